@@ -1,0 +1,648 @@
+Interface specification
+=======================
+
+Alloa-UWB is the transmit baseband of an impulse-radio UWB tag. You give it a
+frame descriptor and a payload in one of its two TX buffers, and it places a
+stream of shaped pulses on a five-lane DAC bus at the time you asked for, to
+one sixteenth of a DAC sample. This page specifies everything that can be seen
+at the ports and in the registers. Where a rule names a constant in capitals
+(for example ``PIPE``), its value is given in the constants table and in the
+package ``al_pkg``.
+
+Clock, reset and ports
+----------------------
+
+The block has one clock, ``i_clk`` at 399.36 MHz, and one synchronous
+active-low reset, ``i_rst_n``. The AHB-Lite port runs on the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 399.36 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_hsel``, ``i_haddr``, ``i_htrans``, ``i_hwrite``, ``i_hsize``,
+       ``i_hburst``, ``i_hprot``, ``i_hwdata``, ``i_hready``
+     - in
+     - 1, 12, 2, 1, 3, 3, 4, 32, 1
+     - AHB-Lite slave, 4 KiB window
+   * - ``o_hrdata``, ``o_hreadyout``, ``o_hresp``
+     - out
+     - 32, 1, 1
+     - AHB-Lite slave
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, active high
+   * - ``o_dac_data``
+     - out
+     - 5 x 8
+     - signed samples, ``o_dac_data[l]`` is lane ``l``, lane 0 earliest
+   * - ``o_rmarker``, ``o_rmarker_lane``
+     - out
+     - 1, 3
+     - cycle and lane of tap 0 of the RMARKER chip
+   * - ``o_tx_en``, ``o_pa_en``, ``o_lo_en``
+     - out
+     - 1 each
+     - AFE enables
+
+Every output other than the AHB-Lite read path comes from a flop.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``LEAD_FIXED``
+     - 128 cycles
+     - fixed part of the minimum time from arm to the first chip
+   * - ``PIPE``
+     - 6 cycles
+     - from the scheduler's start decision to tap 0 of the first chip on the lane bus (internal, given for reference)
+   * - ``ARM_LATENCY``
+     - 1 cycle
+     - from the data phase of a ``DESC_PUSH`` write to the arm cycle, with the transmitter idle
+   * - ``DECIDE_LATENCY``
+     - 4 cycles
+     - from the arm cycle to the decision cycle, in which the late rule is applied
+   * - ``ABORT_TAIL``
+     - 12 cycles
+     - from the cycle an abort is applied to the last cycle that can carry a sample of an aborted frame
+   * - ``ABORT_HOLD``
+     - 16 cycles
+     - no frame is armed in the ``ABORT_HOLD`` cycles after an abort is applied
+   * - ``RECORD_LATENCY``
+     - 4 cycles
+     - a frame's completion record is readable at most this many cycles after the lane-bus cycle that carries its last sample
+
+Time and the lane bus
+---------------------
+
+The system time is a 40-bit count in units of 1/16 DAC sample (31.3 ps). It
+reads 0 in the first cycle after reset and advances by 80 every cycle, so it
+wraps after 34.4 s. Its low four bits are always zero.
+
+The lane bus is defined against the system time. The sample on lane ``l`` in
+the cycle in which the system time reads ``T`` is the sample at time
+``T + 16*l``, which is absolute sample index ``(T >> 4) + l``. A testbench can
+therefore tag every sample with its index by counting cycles from reset or from
+a time load.
+
+You load the system time by writing ``TIME_LOAD_LO`` and ``TIME_LOAD_HI`` and
+then any value to ``TIME_LOAD``. The load is taken only while the transmitter
+is idle, which means that the descriptor queue is empty and no frame is armed
+or in flight (``STATUS.BUSY`` is 0). Otherwise the load is ignored and
+``ERROR.TIME_LOAD_BUSY`` is set. A taken load makes the system time read
+``{TIME_LOAD_HI[7:0], TIME_LOAD_LO[31:4], 4'b0}`` in the cycle after the
+data phase of the ``TIME_LOAD`` write.
+
+Frame timing
+------------
+
+A chip at time ``t`` drives samples ``(t >> 4) + j`` for taps ``j = 0..31``
+with the coefficients of phase ``t mod 16``. Chips are four samples apart, so
+every chip of a frame has the same phase. The RMARKER is the first chip after
+the SFD.
+
+For a frame with ``R`` preamble symbols:
+
+* At time (``D_TIMING.MODE`` = 1): the RMARKER time is
+  ``T_r = T_s + T_antd`` (modulo 2^40), where ``T_s`` is ``D_TIME`` and
+  ``T_antd`` is ``D_ANTD``. The first chip is at
+  ``T_first = T_r - (R + 8) * 32512``.
+* Immediate (``D_TIMING.MODE`` = 0): ``T_first = T_dec + (LEAD_FIXED + N) * 80``
+  and ``T_r = T_first + (R + 8) * 32512``. The antenna delay is not applied.
+
+``T_dec`` is the system time in the frame's decision cycle and ``N`` is the
+lead need, both defined below. The timestamp reported in the frame's completion record
+is ``T_r``. ``o_rmarker`` is high in the single cycle whose lane bus carries
+tap 0 of the RMARKER chip, and ``o_rmarker_lane`` gives its lane in that
+cycle (0 otherwise).
+
+Arm and the late rule
+---------------------
+
+A frame is armed when the transmitter is idle and the queue holds a
+descriptor, or when the previous frame's last chip has been produced by the
+frame sources. In the arm cycle ``c_arm`` the descriptor leaves the queue and
+its sequence number is taken from ``SEQ_NEXT``, which then increments by one
+modulo 256. With the transmitter idle, ``c_arm`` is exactly ``ARM_LATENCY``
+cycles after the data phase of the ``DESC_PUSH`` write. The late rule is
+applied in the decision cycle ``c_dec = c_arm + DECIDE_LATENCY``, and
+``T_dec`` is the system time in that cycle.
+
+For each AFE enable ``e`` (tx, pa, lo), let ``lead_e`` be the frame's lead and
+``h_e`` the number of consecutive cycles, up to and including ``c_dec``, in
+which the enable output was high (0 if it is low in ``c_dec``, saturating at
+4095). The enable's need is ``lead_e`` when it is low and
+``max(0, lead_e - h_e)`` when it is high. The frame's need is
+``N = max_e need_e``.
+
+With ``d = (T_first - T_dec) mod 2^40``, an at-time frame is late when
+``d >= 2^39`` (the start is in the past) or ``d < (LEAD_FIXED + N) * 80``.
+An immediate frame is never late. A late frame emits nothing, does not move
+the AFE enables, releases its buffer reference, and gets a LATE record in arm
+order. The next descriptor is then armed.
+
+The need rule counts how long an enable has been high, so that an enable left
+high by the lag of an earlier or an aborted frame waives only the part of the
+lead that it has already covered.
+
+AFE enables
+-----------
+
+For a frame that is not late, let ``c0`` be the lane-bus cycle that carries
+tap 0 of its first chip and ``c31`` the lane-bus cycle that carries tap 31 of
+its last chip. Enable ``e`` is high from cycle ``c0 - lead_e`` through cycle
+``c31 + lag_e``. Where ``c0 - lead_e`` is not after ``c_dec`` (possible only
+for an enable that is high in ``c_dec``), the window starts at ``c_dec + 1``
+instead, so the enable stays high without a gap. The output
+is the OR of the windows of all frames, so overlapping or touching windows
+merge. Leads and lags are 12-bit cycle counts, 0 to 4095.
+
+After an abort applied in cycle ``c_a``, the window of every aborted frame
+that has not reached its ``c31`` ends at cycle ``c_a + ABORT_TAIL + lag_e``.
+A window that has not opened by ``c_a`` never opens. A window already past
+its ``c31`` keeps its end.
+
+Frame format
+------------
+
+Without STS a frame is the preamble, the SFD, the PHR and, unless the PSDU
+length is zero, the payload. Every section is a whole number of 4-chip words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Section
+     - Content
+     - Chips
+   * - preamble
+     - ``R`` symbols of the frame's m-sequence
+     - 508 R
+   * - SFD
+     - 8 symbols of the m-sequence, symbol ``i`` negated where ``D_PHY.SFD`` bit ``i`` is 1
+     - 4064
+   * - PHR
+     - 78 data symbols at ``L_PHR = min(4 L, 512)`` chips
+     - 78 L_PHR
+   * - payload
+     - ``6 S + 6`` data symbols at ``L`` chips, ``S`` the coded payload symbols
+     - (6 S + 6) L
+
+Preamble symbol
+~~~~~~~~~~~~~~~
+
+Code index ``c`` (0 to 17) selects the ``c``-th primitive polynomial of degree
+7 in increasing numeric order, with bit ``i`` the coefficient of ``x^i``:
+0x83, 0x89, 0x8F, 0x91, 0x9D, 0xA7, 0xAB, 0xB9, 0xBF, 0xC1, 0xCB, 0xD3, 0xD5,
+0xE5, 0xEF, 0xF1, 0xF7, 0xFD. The sequence ``a`` starts with
+``a_0 = ... = a_6 = 1`` and follows ``a_{n+7} = XOR of p_i a_{n+i}`` over
+``i = 0..6``, where ``p_i`` is bit ``i`` of the polynomial. A preamble symbol
+is ``a_0 .. a_126``, each element as one chip (+1 for ``a = 1``, -1 for
+``a = 0``) followed by three zero chips.
+
+PHR and PSDU
+~~~~~~~~~~~~
+
+The PHR is 24 bits: PSDU length in 9:0, rate (``D_PHY.SYMLEN``) in 11:10,
+burst mode in 12, STS mode in 14:13, STS segment code in 16:15, and zero in
+23:17. PHR symbol ``i`` (0 to 3) is PHR bits ``6i+5 .. 6i``.
+
+The PSDU length ``P`` counts every PSDU byte. For ``P > 0`` the PSDU is the
+automatic header if ``D_FRAME.AUTOHDR`` is set (``D_TAG`` bits 7:0, bits 15:8,
+then the frame's sequence number), then ``P - 2 - H`` bytes of the frame's TX
+buffer starting at byte 0 (``H`` is 3 with the header and 0 without), then the
+FCS. The FCS is the CRC-16 with polynomial x^16+x^12+x^5+1 over all preceding
+PSDU bytes, bit-reflected, initial value 0 and no final inversion (CRC-16/KERMIT,
+0x2189 for the ASCII string 123456789), sent low byte first. Byte ``k`` of a
+TX buffer is byte lane ``k mod 4`` of word ``k / 4``, little-endian.
+
+The PSDU bytes are taken as a bit stream, each byte LSB first, and packed into
+6-bit symbols, the first bit of the stream in bit 0 of the first symbol. The
+last symbol is padded with zero bits. The ``ceil(8P/6)`` data symbols are cut
+into blocks of 55, the last block holding the remainder (1 to 55).
+
+Reed-Solomon code
+~~~~~~~~~~~~~~~~~
+
+Each block of ``k`` data symbols ``m_0 .. m_{k-1}`` is a shortened systematic
+RS(63,55) codeword over GF(64) built with x^6+x+1, symbol bit ``i`` being the
+coefficient of alpha^i. With ``m(x) = m_0 x^{k-1} + ... + m_{k-1}`` and
+``g(x) = (x - alpha^1) ... (x - alpha^8)``, the parity is
+``r(x) = x^8 m(x) mod g(x)``. The codeword is sent as ``m_0 .. m_{k-1}``
+followed by ``r_7 .. r_0``. The PHR is one codeword with ``k = 4`` (12
+symbols). The payload has ``S`` coded symbols in all, data and parity.
+
+Convolutional code
+~~~~~~~~~~~~~~~~~~
+
+The PHR's 12 symbols and the payload's ``S`` symbols are each serialised LSB
+first into bits ``u``, and six zero tail bits are appended, giving 78 bits for
+the PHR and ``6 S + 6`` for the payload. Each section starts in state zero.
+For input ``u_n``, with ``v = {u_n, u_{n-1}, ..., u_{n-6}}`` (``u_n`` in bit
+6, earlier bits taken as zero at the start of the section),
+``g0 = XOR(v & 0o133)`` and ``g1 = XOR(v & 0o171)``.
+
+Data symbols
+~~~~~~~~~~~~
+
+Each encoder input bit gives one data symbol of ``Ls`` chips (``L_PHR`` in the
+PHR and ``L`` in the payload), made of two halves of ``Ls/2`` chips. ``g0``
+selects the half that holds the burst (0 the first, 1 the second) and ``g1``
+is its polarity. Chips outside the burst are zero.
+
+* 62.4 MHz mode (``D_PHY.BURST`` = 0): each half has four slots of ``Ls/8``
+  chips. The symbol's first scrambler output ``h`` puts the burst in slot
+  ``h`` of its half. The burst's ``Ls/8`` chips then take the next ``Ls/8``
+  scrambler outputs.
+* 124.8 MHz mode (``D_PHY.BURST`` = 1): the burst is the first ``Ls/4`` chips
+  of its half and takes ``Ls/4`` scrambler outputs. No hop bit is drawn.
+
+A burst chip is +1 when ``g1 XOR s`` is 0 and -1 when it is 1, with ``s`` its
+scrambler output. The scrambler is the LFSR 1+x^14+x^15: a 15-bit state ``x``
+loaded with ``D_SCRAMBLER`` at the first PHR symbol, output
+``s = x[13] XOR x[14]`` and next state ``{x[13:0], s}``. It advances once per
+drawn output only and runs on from the PHR into the payload.
+
+Pulse shaper
+~~~~~~~~~~~~
+
+The frame's chips are placed on a sample grid: ``chip(x)`` is the value of the
+chip whose tap-0 sample is ``x``, or 0 where no chip starts at ``x``. With
+``C[shape][p][j]`` the coefficient ROM (signed 10 bits), ``p`` the frame's
+phase and ``g`` its 6-bit gain, the sample at index ``s`` is
+
+``A = sum over j = 0..31 of C[shape][p][j] * chip(s - j)``
+
+``y = clamp((A * g + 128) >>> 8, -128, 127)``
+
+where ``>>>`` is an arithmetic shift (rounding half up). Samples with no chip
+in their window are 0. Frames never overlap on the lane bus, so every sample
+uses one frame's configuration only. The ROM contents are a generated table
+(see the pulse shape section of the microarchitecture); the generated table
+file is the reference for the model.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. Reserved bits read 0 and
+ignore writes. Register reads of any size return the addressed word on the
+bus lanes. Register writes must be 32 bits wide.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x414C5558
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - 15:0 minor, 31:16 major
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - 0
+     - 0 ``ABORT``, 1 ``FLUSH`` (write 1 to issue, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 0 ``BUSY``, 3:1 queue count, 7:4 record count, 8 ``TX_EN``,
+       9 ``PA_EN``, 10 ``LO_EN``, 11 buffer 0 owned, 12 buffer 1 owned
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``DONE`` (a record was written), 1 ``LATE`` (a LATE record was
+       written), 2 ``ERROR`` (a bit of ``ERROR`` was set)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 2:0 enables for the ``IRQ_STATUS`` bits
+   * - 0x018
+     - ``ERROR``
+     - W1C
+     - 0
+     - 0 ``PUSH_INVALID``, 1 ``PUSH_FULL``, 2 ``TIME_LOAD_BUSY``,
+       3 ``BUF_OWNED``, 4 ``BAD_ACCESS``, 5 ``RECORD_OVF``, 6 ``UNDERRUN``
+   * - 0x020
+     - ``SYSTIME_LO``
+     - RO
+     - 0
+     - system time 31:0; a read copies 39:32 into ``SYSTIME_HI``
+   * - 0x024
+     - ``SYSTIME_HI``
+     - RO
+     - 0
+     - 7:0 system time 39:32 as copied by the last ``SYSTIME_LO`` read
+   * - 0x028
+     - ``TIME_LOAD_LO``
+     - RW
+     - 0
+     - 31:4 load value bits 31:4
+   * - 0x02C
+     - ``TIME_LOAD_HI``
+     - RW
+     - 0
+     - 7:0 load value bits 39:32
+   * - 0x030
+     - ``TIME_LOAD``
+     - WO
+     - 0
+     - any write loads the system time
+   * - 0x034
+     - ``SEQ_NEXT``
+     - RW
+     - 0
+     - 7:0 sequence number of the next armed frame
+   * - 0x040 to 0x05C
+     - slot timer
+     - 
+     - 
+     - not built in this release
+   * - 0x060 to 0x06C
+     - test modes
+     - 
+     - 
+     - not built in this release
+   * - 0x100
+     - ``D_TIMING``
+     - RW
+     - 0
+     - 1:0 ``MODE`` (0 immediate, 1 at time, 2 at slot)
+   * - 0x104
+     - ``D_TIME_LO``
+     - RW
+     - 0
+     - scheduled time ``T_s`` 31:0
+   * - 0x108
+     - ``D_TIME_HI``
+     - RW
+     - 0
+     - 7:0 ``T_s`` 39:32
+   * - 0x10C
+     - ``D_SLOT_OFFSET``
+     - RW
+     - 0
+     - slot offset in time units (slot mode)
+   * - 0x110
+     - ``D_FRAME``
+     - RW
+     - 0
+     - 9:0 ``PSDU_LEN``, 12 ``BUFFER``, 16 ``AUTOHDR``
+   * - 0x114
+     - ``D_PHY``
+     - RW
+     - 0
+     - 1:0 ``SYMLEN`` (0: 512, 1: 128, 2: 32 chips), 4 ``BURST``
+       (0: 62.4 MHz, 1: 124.8 MHz), 12:8 ``CODE``, 23:16 ``SFD``
+   * - 0x118
+     - ``D_PREAMBLE``
+     - RW
+     - 0
+     - 10:0 preamble symbols ``R``
+   * - 0x11C
+     - ``D_STS``
+     - RW
+     - 0
+     - 1:0 ``MODE`` (0 off, 1 before PHR, 2 after payload), 5:4 ``SEGMENTS``
+       (0: 1, 1: 2, 2: 4)
+   * - 0x120 to 0x12C
+     - ``D_STS_KEY0`` to ``D_STS_KEY3``
+     - RW
+     - 0
+     - STS key, ``KEY0`` holds bits 31:0
+   * - 0x130 to 0x138
+     - ``D_STS_IV0`` to ``D_STS_IV2``
+     - RW
+     - 0
+     - STS IV, ``IV0`` holds bits 31:0
+   * - 0x140
+     - ``D_SHAPE``
+     - RW
+     - 0
+     - 0 ``SHAPE``, 13:8 ``GAIN``
+   * - 0x144
+     - ``D_ANTD``
+     - RW
+     - 0
+     - 15:0 antenna delay in time units
+   * - 0x148
+     - ``D_TAG``
+     - RW
+     - 0
+     - 15:0 tag ID
+   * - 0x14C
+     - ``D_SCRAMBLER``
+     - RW
+     - 0
+     - 14:0 scrambler seed
+   * - 0x150, 0x154, 0x158
+     - ``D_TX_EN``, ``D_PA_EN``, ``D_LO_EN``
+     - RW
+     - 0
+     - 11:0 lead, 27:16 lag, in cycles
+   * - 0x160
+     - ``DESC_PUSH``
+     - WO
+     - 
+     - any write pushes the staged descriptor
+   * - 0x164
+     - ``QUEUE_STATUS``
+     - RO
+     - 0
+     - 2:0 queued descriptors (0 to 4)
+   * - 0x180
+     - ``REC_STATUS``
+     - RO
+     - 0
+     - head record: 0 ``VALID``, 3:1 status, 4 buffer, 15:8 sequence number
+   * - 0x184
+     - ``REC_TS_LO``
+     - RO
+     - 0
+     - head record timestamp 31:0
+   * - 0x188
+     - ``REC_TS_HI``
+     - RO
+     - 0
+     - 7:0 head record timestamp 39:32
+   * - 0x18C
+     - ``REC_POP``
+     - WO
+     - 
+     - any write removes the head record (ignored when empty)
+   * - 0x800 to 0xBFF
+     - TX buffer 0
+     - RW
+     - 
+     - 1 KiB payload buffer
+   * - 0xC00 to 0xFFF
+     - TX buffer 1
+     - RW
+     - 
+     - 1 KiB payload buffer
+
+Any other address in 0x000 to 0x7FF, including the slot timer and test-mode
+ranges in this release, is unmapped.
+
+Descriptor push
+~~~~~~~~~~~~~~~
+
+The staging registers ``D_*`` keep their values after a push, so you write
+only what changes. A write to ``DESC_PUSH`` checks the staged values and, if
+they pass, copies all of them into the next queue entry and takes a reference
+on the named TX buffer. It completes OKAY with no wait state. A push to a full
+queue gets an ERROR response, sets ``PUSH_FULL`` and changes nothing. Otherwise
+a push with an invalid field gets an ERROR response, sets ``PUSH_INVALID`` and
+changes nothing. A field is invalid when:
+
+* ``D_TIMING.MODE`` is 2 or 3 (slot mode is not built in this release),
+* ``PSDU_LEN`` is 1, or 1 to 4 with ``AUTOHDR`` set (a PSDU must have room
+  for the FCS and, when enabled, the header),
+* ``SYMLEN`` is 3, ``CODE`` is above 17, or ``SFD`` is 0,
+* ``R`` is below 16 or above 1024,
+* ``D_STS.MODE`` is not 0 (STS is not built in this release),
+* ``D_SCRAMBLER`` is 0.
+
+A frame uses only the values it latched at push. A staging register write
+never reaches a descriptor already pushed.
+
+Completion records
+~~~~~~~~~~~~~~~~~~
+
+Every pushed descriptor ends in exactly one record.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Written
+   * - ``SENT``
+     - 0
+     - within ``RECORD_LATENCY`` cycles after the frame's last sample is on the lane bus
+   * - ``LATE``
+     - 1
+     - after its predecessor's record, or at arm when there is none
+   * - ``ABORTED``
+     - 2
+     - one per cycle from the cycle after the abort is applied
+   * - ``FLUSHED``
+     - 3
+     - one per cycle from the cycle after the flush is applied
+   * - ``UNDERRUN``
+     - 4
+     - when the chip path ran dry (never expected)
+
+The timestamp of a ``SENT``, ``LATE``, ``ABORTED`` or ``UNDERRUN`` record is the
+frame's ``T_r``, and its sequence number is the one taken at arm. An
+immediate frame aborted before its decision cycle has timestamp 0. A
+``FLUSHED`` record has sequence number 0 and timestamp 0. Records of armed
+frames are written in arm order. The buffer reference of a frame is released
+in the cycle its record is written, and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
+LATE record) is set in that cycle. The record FIFO holds 8 records. A record
+that finds it full is dropped and sets ``ERROR.RECORD_OVF``; the buffer is
+still released.
+
+Abort and flush
+~~~~~~~~~~~~~~~
+
+A write of ``CTRL.ABORT`` is applied in cycle ``c_a``, one cycle after its data
+phase. Every armed frame (the one on the air and one armed behind it) ends with
+an ABORTED record, written in arm order with any LATE records still pending.
+No chip whose tap 0 would reach the lane bus in cycle ``c_a + PIPE`` or later
+is emitted. Chips with tap 0 in earlier cycles are emitted in full, so the
+lane bus returns to 0 by cycle ``c_a + ABORT_TAIL``. Queued descriptors are
+kept, and the next one is armed no earlier than ``c_a + ABORT_HOLD``.
+
+A write of ``CTRL.FLUSH`` is applied in the same cycle ``c_a``. Every
+descriptor still in the queue in that cycle is dropped with a FLUSHED record,
+in queue order, and its buffer reference released. A descriptor armed in that
+cycle is not in the queue and is not flushed. FLUSHED records are written when
+the flush is applied and can therefore precede the record of a frame that is
+still on the air. With both bits set, the abort is applied and then the flush.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - staging register write while frames are queued or on the air
+     - taken; affects only later pushes
+   * - ``DESC_PUSH`` to a full queue
+     - ERROR, ``PUSH_FULL``, no change
+   * - push in the same cycle as an arm that frees an entry
+     - the push sees the queue count before the arm, so it is refused if the queue was full
+   * - host access to a TX buffer referenced by a queued, armed or on-air
+       descriptor
+     - ERROR, ``BUF_OWNED``, no effect; reads return 0
+   * - ``TIME_LOAD`` while busy
+     - ignored, ``TIME_LOAD_BUSY``
+   * - ``TIME_LOAD`` in the cycle a push is written
+     - the push is seen first, so the load is ignored
+   * - abort in the same cycle as an arm, or between an arm and its decision
+     - the armed frame is aborted
+   * - flush in the same cycle as an arm
+     - the armed descriptor is not flushed
+   * - ``SEQ_NEXT`` write in an arm cycle
+     - the armed frame takes the old value, and ``SEQ_NEXT`` then holds the written value
+   * - W1C of an ``IRQ_STATUS`` or ``ERROR`` bit in the cycle it is set again
+     - the bit stays set
+   * - ``REC_POP`` in the cycle a record is written
+     - both take effect
+   * - read of a TX buffer whose address phase meets a write's data phase on the same buffer
+     - the read waits one cycle
+   * - byte or halfword write to a TX buffer
+     - one wait state (read-modify-write)
+
+AHB-Lite port
+-------------
+
+The port accepts every ``HSIZE`` up to a word and every ``HTRANS``. IDLE and
+BUSY transfers get a zero-wait OKAY. ``HBURST`` and ``HPROT`` are ignored.
+An access is answered ERROR, with no effect and ``ERROR.BAD_ACCESS`` set, when
+it is unaligned, when ``HSIZE`` is above 2, when it addresses an unmapped
+register, or when it writes a register with fewer than 32 bits. An ERROR is
+the usual two-cycle response: ``o_hreadyout`` low with ``o_hresp`` high, then
+both high. Register accesses have no wait state.
+
+Reset
+-----
+
+While ``i_rst_n`` is low, every output is low, including ``o_hreadyout``.
+The AHB-Lite address phase is still captured during reset whenever
+``i_hready`` is high, because another slave can end the previous data phase.
+Such a transfer's data phase is held with ``o_hreadyout`` low until reset
+ends, and the transfer is then performed on the reset state. A transfer whose
+address phase is in the first cycle after reset is taken normally. Reset
+clears the queue, the records, the buffer references and every armed frame
+without writing records. TX buffer contents are not cleared.

@@ -1,0 +1,314 @@
+Microarchitecture
+=================
+
+The block is one clock domain. A frame descriptor goes from the host port's
+queue into the frame context in ``al_frame_ctrl``, the scheduler decides
+whether it can start on time, and the frame sources then fill an 8-word chip
+FIFO that the gearbox drains at exactly 1.25 chips per cycle from the start
+cycle on. The pulse shaper turns the chips into five samples a cycle.
+
+.. code-block:: text
+
+   AHB-Lite --> al_host_port --desc--> al_frame_ctrl --arm--> al_scheduler --go--> al_gearbox
+                   ^   |                  |  ^   ^                 |                  |
+                   |   +-- TX buffer --> frame_builder -> rs_enc -> conv_enc -> bpm_mapper
+                   |                      |  |   +---- al_preamble_gen              |
+                   +------ records -------+  +--> chip FIFO -----------------------+
+                                                                                    v
+                         al_afe_seq <-- rises --  al_scheduler     al_pulse_shaper --> lane bus
+                             |  <------------- last tap -------------------+
+
+The signal names below are the module ports. A pulse is high for one cycle.
+``desc_t``, ``record_t``, ``chip_t``, ``chip_word_t``, ``sym_beat_t`` and
+``coded_beat_t`` are defined in ``al_pkg``. Every valid/ready link transfers
+a beat in a cycle in which both are high. A valid never falls and its data
+never changes until the beat is taken, except on ``i_abort``.
+
+Units and modules
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Modules
+   * - host port
+     - ``al_host_port`` over ``al_ahb_slave``, ``al_regfile``,
+       ``al_desc_queue``, ``al_txbuf``, ``al_status_fifo``; ``al_ram_sp``
+   * - timebase and scheduler
+     - ``al_timebase``, ``al_scheduler``
+   * - frame control
+     - ``al_frame_ctrl``
+   * - coding chain
+     - ``al_frame_builder``, ``al_rs_enc``, ``al_conv_enc``, ``al_bpm_mapper``
+   * - preamble and SFD
+     - ``al_preamble_gen``
+   * - chip path
+     - ``al_gearbox``, ``al_pulse_shaper``, ``al_coef_rom``
+   * - AFE
+     - ``al_afe_seq``
+   * - top
+     - ``al_uwb_tx``
+
+Shared interfaces
+-----------------
+
+Abort
+~~~~~
+
+``o_abort`` of the host port is a pulse in cycle ``c_a``. Every unit that
+holds frame state takes it as ``i_abort`` and is idle in cycle ``c_a + 1``.
+The frame sources drop their outputs in ``c_a``, the chip FIFO is emptied,
+and the gearbox places no chip from ``c_a + 1`` on, so nothing reaches the
+lane bus from cycle ``c_a + PIPE``.
+
+Host port (``al_host_port``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - AHB-Lite ports and ``o_irq``
+     - as at the top level
+   * - ``i_time[39:0]``
+     - system time, for ``SYSTIME_LO``
+   * - ``o_time_load``, ``o_time_load_value[39:0]``
+     - high in the data-phase cycle of a taken ``TIME_LOAD`` write
+   * - ``i_tx_busy``
+     - frame control has a frame armed, deciding or in flight
+   * - ``o_abort``
+     - abort pulse in ``c_a``
+   * - ``o_desc_valid``, ``o_desc`` (``desc_t``)
+     - queue head, a registered value
+   * - ``i_desc_pop``
+     - the head leaves the queue in this cycle (``c_arm``)
+   * - ``o_seq[7:0]``
+     - ``SEQ_NEXT``, taken by frame control in the pop cycle
+   * - ``i_rec_valid``, ``i_rec`` (``record_t``), ``o_rec_ready``
+     - completion records from frame control; accepting one releases the reference on ``i_rec.buffer``
+   * - ``i_underrun``
+     - pulse, sets ``ERROR.UNDERRUN``
+   * - ``i_afe_en[2:0]``
+     - enable outputs, for ``STATUS``
+   * - ``i_buf_rd_en``, ``i_buf_rd_sel``, ``i_buf_rd_addr[7:0]``, ``o_buf_rd_data[31:0]``
+     - frame builder read port; data in the cycle after ``i_buf_rd_en``
+
+The transmitter is busy when the queue is not empty or ``i_tx_busy`` is high.
+Flush is handled inside the host port: it drops the queue entries, writes
+their FLUSHED records and releases their references. Records from frame
+control and from a flush share the record FIFO; frame control waits on
+``o_rec_ready``.
+
+Timebase (``al_timebase``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_load``, ``i_load_value[39:0]`` and ``o_time[39:0]``. ``o_time`` is a
+register, 0 in the first cycle after reset. It reads ``i_load_value`` with
+bits 3:0 cleared in the cycle after ``i_load``, and otherwise adds 80 each
+cycle.
+
+Scheduler (``al_scheduler``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_time[39:0]``
+     - system time
+   * - ``i_arm``, ``i_arm_desc`` (``desc_t``)
+     - pulse in ``c_arm`` with the descriptor that is armed
+   * - ``i_afe_high[2:0]``, ``i_afe_high_cycles[2:0][11:0]``
+     - each enable's output in this cycle and ``h_e``
+   * - ``i_abort``
+     - abort
+   * - ``o_decide``, ``o_late``, ``o_t_r[39:0]``, ``o_phase[3:0]``
+     - pulse in ``c_dec`` with the late decision, ``T_r`` and ``T_first mod 16``
+   * - ``o_busy``
+     - from ``c_arm`` until the cycle of the frame's ``c0``, or ``c_dec`` for a late frame
+   * - ``o_go``, ``o_go_lane[2:0]``
+     - pulse in cycle ``c0 - PIPE``, with the lane of tap 0 of the first chip
+   * - ``o_afe_rise[2:0]``
+     - pulse per enable in cycle ``max(c0 - lead_e, c_dec + 1) - 1``, only for a frame that is not late
+
+All 40-bit arithmetic is split so that no path holds more than one 40-bit
+add or compare. The countdown holds ``d`` for the current cycle and compares
+it against precomputed thresholds: ``o_go`` when ``d - PIPE*80`` lies in
+``[0, 80)``, ``o_go_lane = (d - PIPE*80) >> 4``, and each rise when ``d``
+lies in ``[(lead_e + 1)*80, (lead_e + 2)*80)``, or in ``c_dec`` when that
+point has passed. ``(R + 8) * 32512`` is ``((R + 8) << 15) - ((R + 8) << 8)``.
+
+AFE sequencer (``al_afe_seq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_rise[2:0]``
+     - from the scheduler; opens a window of the newest frame in the next cycle
+   * - ``i_afe`` (``afe_timing_t [2:0]``)
+     - the frame context's leads and lags; each lag is taken at its rise
+   * - ``i_last_tap``
+     - in the cycle ``c31`` of a frame, from the shaper
+   * - ``i_abort``
+     - abort
+   * - ``o_tx_en``, ``o_pa_en``, ``o_lo_en``
+     - enable outputs, from flops
+   * - ``o_high[2:0]``, ``o_high_cycles[2:0][11:0]``
+     - output state and ``h_e`` of the current cycle
+
+Each enable keeps up to two windows, the frame on the air and the one armed
+behind it. ``i_last_tap`` ends the older open window, whose enable then stays
+high for ``lag`` more cycles. On abort every open window that has not seen its
+``i_last_tap`` counts its lag from ``c_a + ABORT_TAIL``, and ``i_last_tap`` is
+ignored from ``c_a`` to ``c_a + ABORT_TAIL``.
+
+Frame control (``al_frame_ctrl``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_desc_valid``, ``i_desc``, ``o_desc_pop``, ``i_seq[7:0]``
+     - queue head, pop in ``c_arm``, sequence number
+   * - ``i_abort``
+     - abort
+   * - ``o_tx_busy``
+     - a frame is armed, deciding, in the chip path, or has an unwritten record
+   * - ``o_arm``, ``o_arm_desc``
+     - to the scheduler, in ``c_arm``
+   * - ``i_decide``, ``i_late``, ``i_t_r[39:0]``
+     - from the scheduler
+   * - ``o_ctx`` (``desc_t``), ``o_ctx_seq[7:0]``
+     - frame context, registered in ``c_arm``, stable until the next arm
+   * - ``o_src_start``
+     - pulse to the preamble generator, the frame builder and the mapper, after a decision that is not late
+   * - ``i_pre_chips``, ``i_pre_valid``, ``i_pre_last``, ``o_pre_ready``
+     - preamble and SFD words
+   * - ``i_map_chips``, ``i_map_valid``, ``i_map_last``, ``o_map_ready``
+     - PHR and payload words from the mapper
+   * - ``o_cw`` (``chip_word_t``), ``o_cw_valid``, ``i_cw_ready``
+     - chip FIFO head to the gearbox
+   * - ``i_frame_done``, ``i_frame_done_parity``
+     - from the shaper, in ``c31`` of a frame
+   * - ``i_underrun``, ``i_underrun_parity``
+     - from the gearbox
+   * - ``o_rec_valid``, ``o_rec``, ``i_rec_ready``
+     - completion records
+
+The chip FIFO is 8 words deep. Frame control sets ``first`` on the first
+preamble word, ``rmarker`` on the first mapper word, ``last`` on the mapper's
+last word and ``parity`` on every word of the frame. The next frame is armed
+in the cycle after the last word of a frame enters the FIFO (or after a late
+decision). Each armed frame pushes a tag into an 8-entry tag FIFO at its
+decision; records are written from the tag FIFO head in arm order. A LATE tag
+is written as soon as it reaches the head. An abort writes every tag as
+ABORTED (LATE tags stay LATE), ignores ``i_frame_done`` and blocks arming for
+``ABORT_HOLD`` cycles.
+
+Preamble generator (``al_preamble_gen``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``i_start``, ``i_abort``, ``i_code_index[4:0]``, ``i_preamble_len[10:0]``,
+``i_sfd_pol[7:0]`` (from the context, stable from start to last word), and
+the word stream ``o_chips`` (``chip_t [3:0]``), ``o_valid``, ``o_last``,
+``i_ready``. One word a cycle; ``o_last`` marks the last SFD word.
+
+Coding chain
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+   * - ``al_frame_builder``
+     - ``i_start``, ``i_abort``, ``i_ctx``, ``i_seq``; read port ``o_buf_rd_en``, ``o_buf_rd_sel``,
+       ``o_buf_rd_addr[7:0]``, ``i_buf_rd_data[31:0]``; output ``o_sym`` (``sym_beat_t``),
+       ``o_valid``, ``i_ready``
+   * - ``al_rs_enc``
+     - ``i_abort``; ``i_sym``, ``i_valid``, ``o_ready``; ``o_sym``, ``o_valid``, ``i_ready``
+   * - ``al_conv_enc``
+     - ``i_abort``; ``i_sym``, ``i_valid``, ``o_ready``; ``o_coded`` (``coded_beat_t``), ``o_valid``, ``i_ready``
+   * - ``al_bpm_mapper``
+     - ``i_start``, ``i_abort``, ``i_sym_len``, ``i_burst_mode``, ``i_scr_seed``, ``i_blink``
+       (PSDU length 0); ``i_coded``, ``i_valid``, ``o_ready``; ``o_chips`` (``chip_t [3:0]``),
+       ``o_valid``, ``o_last``, ``i_ready``
+
+The builder emits the 4 PHR symbols (``phr`` set, ``block_last`` and
+``section_last`` on the fourth), then the payload symbols with ``block_last``
+on the last data symbol of every block and ``section_last`` on the last one.
+The RS encoder passes data symbols through and appends 8 parity symbols after
+each ``block_last``, moving ``section_last`` to the last parity symbol of the
+section. The convolutional encoder emits one coded pair per input bit, LSB of
+each symbol first, then six tail pairs, with ``section_last`` on the last
+tail pair. The mapper emits ``Ls/4`` words per coded pair.
+
+Gearbox (``al_gearbox``)
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_cw``, ``i_cw_valid``, ``o_cw_ready``
+     - chip FIFO head
+   * - ``i_go``, ``i_go_lane[2:0]``
+     - start of the frame at the FIFO head
+   * - ``i_abort``
+     - abort
+   * - ``o_slots`` (``chip_t [4:0]``)
+     - chip whose tap 0 falls on lane ``l`` of this cycle, or zero
+   * - ``o_frame_start``
+     - the first chip of a frame is in ``o_slots``
+   * - ``o_rmarker``, ``o_rmarker_lane[2:0]``
+     - the RMARKER chip is in ``o_slots``
+   * - ``o_last``, ``o_last_lane[2:0]``, ``o_last_parity``
+     - the frame's last chip is in ``o_slots``
+   * - ``o_underrun``, ``o_underrun_parity``
+     - pulse when a started frame needs a word and the FIFO is empty; the frame ends there
+
+``i_go`` in cycle ``c`` puts chip 0 in ``o_slots[i_go_lane]`` in cycle
+``c + GEARBOX_LATENCY``; every following chip is four lanes later. A frame's
+words wait at the FIFO head until its ``i_go``.
+
+Pulse shaper (``al_pulse_shaper``, ``al_coef_rom``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_load``, ``i_phase[3:0]``, ``i_shape``, ``i_gain[5:0]``
+     - in ``c_dec`` of a frame that is not late: the next frame's configuration, copied during its lead
+   * - gearbox outputs
+     - ``i_slots``, ``i_frame_start``, ``i_rmarker``, ``i_rmarker_lane``, ``i_last``, ``i_last_lane``, ``i_last_parity``
+   * - ``o_dac[4:0][7:0]``
+     - lane bus, registered
+   * - ``o_rmarker``, ``o_rmarker_lane[2:0]``
+     - the lane-bus cycle carrying tap 0 of the RMARKER chip
+   * - ``o_last_tap``, ``o_last_tap_parity``
+     - the lane-bus cycle ``c31`` carrying tap 31 of the frame's last chip
+
+A slot in cycle ``c`` reaches the lane bus as tap 0 in cycle
+``c + SHAPER_LATENCY``. The shaper keeps the active frame's phase row, shape
+and gain until that frame's last tap, and swaps in the loaded row at
+``i_frame_start``.
+
+RAM wrapper (``al_ram_sp``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Parameters ``WIDTH`` and ``DEPTH``; ports ``i_clk``, ``i_en``, ``i_we``,
+``i_addr``, ``i_wdata``, ``o_rdata``. A read returns data in the next cycle;
+``o_rdata`` is undefined after a write. Up to 4,096 bits it is a flop array.
+Above that it instantiates the ASAP7 one-port macro of that shape, with its
+own simulation model in the testbench tree.
