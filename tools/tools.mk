@@ -1,0 +1,13 @@
+# Commands of the team's tools
+
+# Simulator, with Verilator's options and C++ harnesses
+SIM_VERILATE := poppy verilate
+SIM_SV := poppy sim
+
+# Synthesis, layout and equivalence
+SYNTH := gatesyn
+PNR := laypnr
+EQUIV := eqcheck
+
+# Design read: no latch, loop, undriven or multiply driven net
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
