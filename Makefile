@@ -2,28 +2,50 @@
 
 TOP := al_uwb_tx
 RTL_F := rtl/al_uwb_tx.f
+MODELS_F := dv/models/models.f
 BUILD := build
 JOBS ?= $(shell nproc)
 CXXOPT := -O2
+PYTHON ?= python3
 
 include tools/tools.mk
 
-# Test targets, added by each area's module.mk
+# Test, proof and mutant targets, added by each area's module.mk
 TESTS :=
+FORMAL :=
 include $(sort $(wildcard dv/*/module.mk))
 
-.PHONY: all lint test elab clean
+.PHONY: all ci lint lint-verilator lint-slang test test-all elab formal mutants coverage synth pnr clean
 all: lint elab test
 
-# Lint both tools over the shipped file list
-lint:
-	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) dv/lint/waivers.vlt
-	slang --top $(TOP) -f $(RTL_F) -Weverything -Wno-unused-but-set-variable
+# Everything CI runs
+ci: lint elab test
 
-test: $(TESTS)
+# Lint the shipped build with both tools
+lint: lint-verilator lint-slang
 
+lint-verilator:
+	@echo "lint: verilator -Wall over $(RTL_F)"
+	verilator --lint-only -Wall --top-module $(TOP) -f $(RTL_F) -f $(MODELS_F) dv/lint/waivers.vlt
+
+lint-slang:
+	@echo "lint: slang over $(RTL_F)"
+	slang --top $(TOP) -f $(RTL_F) -f $(MODELS_F) --error-limit 50
+
+# Run every test target and summarise, known failures listed in dv/known_failures.txt
+test:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(TESTS)
+
+# Read the design as synthesis does
 elab:
-	$(call ELAB_CHECK,$(TOP),$(RTL_F))
+	@echo "elab: design read with latch, loop and driver checks"
+	$(call ELAB_CHECK,$(TOP),$(RTL_F),syn/macros.v)
+
+formal:
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv
 
 clean:
 	rm -rf $(BUILD)

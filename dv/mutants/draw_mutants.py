@@ -1,0 +1,179 @@
+#!/usr/bin/env python3
+# Mutant line draw
+#
+# Draws RTL lines with shuf from a fixed random source and gives each one a
+# fault from a fixed list of operators. New rows are appended to the table and
+# never replace old ones, so run it only to extend the table.
+
+import argparse
+import hashlib
+import os
+import re
+import subprocess
+import sys
+
+# Unit of each RTL file and the test that must catch its faults
+UNITS = {
+    "al_ram_sp.sv": ("host", "test-host"),
+    "al_ahb_slave.sv": ("host", "test-host"),
+    "al_regfile.sv": ("host", "test-host"),
+    "al_desc_queue.sv": ("host", "test-host"),
+    "al_txbuf.sv": ("host", "test-host"),
+    "al_status_fifo.sv": ("host", "test-host"),
+    "al_host_port.sv": ("host", "test-host"),
+    "al_timebase.sv": ("sched", "test-sched"),
+    "al_scheduler.sv": ("sched", "test-sched"),
+    "al_afe_seq.sv": ("sched", "test-sched"),
+    "al_frame_ctrl.sv": ("fctrl", "test-fctrl"),
+    "al_preamble_gen.sv": ("preamble", "test-preamble"),
+    "al_gearbox.sv": ("gearbox", "test-gearbox"),
+    "al_pulse_shaper.sv": ("shaper", "test-shaper"),
+    "al_rs_enc.sv": ("rs", "test-rs"),
+    "al_frame_builder.sv": ("coding", "test-coding"),
+    "al_conv_enc.sv": ("coding", "test-coding"),
+    "al_bpm_mapper.sv": ("coding", "test-coding"),
+}
+
+# Fault operators, tried in this order of preference per line
+OPERATORS = [
+    ("eq-to-ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne-to-eq", r"!=(?!=)", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("lt-to-le", r"(?<![<\s])\s<\s(?![<=])", " <= "),
+    ("gt-to-ge", r"(?<![>-])>(?![>=])", ">="),
+    ("ge-to-gt", r">=", ">"),
+    ("plus-to-minus", r"(?<![+'])\+(?![+:])", "-"),
+    ("minus-to-plus", r"(?<![-:])-(?![-:>])", "+"),
+    ("one-to-zero", r"1'b1", "1'b0"),
+    ("zero-to-one", r"1'b0", "1'b1"),
+    ("not-dropped", r"!(?!=)", ""),
+    ("bitand-to-bitor", r"(?<![&])&(?![&])", "|"),
+    ("xor-to-xnor", r"\^(?!~)", "~^"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|busy|start|last|first|go\b|late|abort|count|empty|full|pop|push|"
+    r"flush|done|arm|decide|hold|enable|_en\b|irq|error|wait|owned|release"
+)
+SKIP_LINE = re.compile(
+    r"^\s*(//|`|input|output|inout|logic|wire|reg|localparam|parameter|typedef|import|module|"
+    r"endmodule|function|endfunction|task|endtask|genvar|assert|assume|cover|property|endproperty|\$)"
+)
+
+
+def candidate_lines(path):
+    lines = []
+    with open(path) as handle:
+        text = handle.read().splitlines()
+    in_checks = False
+    for number, line in enumerate(text, start=1):
+        stripped = line.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_checks = True
+        if in_checks:
+            if stripped.startswith("`endif"):
+                in_checks = False
+            continue
+        if not stripped or SKIP_LINE.match(stripped):
+            continue
+        code = stripped.split("//")[0]
+        if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+            lines.append((number, line))
+    return lines
+
+
+def pick_operator(line, key):
+    code = line.split("//")[0]
+    usable = [op for op in OPERATORS if re.search(op[1], code)]
+    digest = int(hashlib.sha256(key.encode()).hexdigest(), 16)
+    name, pattern, replacement = usable[digest % len(usable)]
+    prefix = line[: len(code)]
+    new_code = re.sub(pattern, replacement, prefix, count=1)
+    return name, new_code + line[len(code):]
+
+
+def random_source(seed, path):
+    # Expand the seed into a byte stream for shuf
+    with open(path, "wb") as handle:
+        block = seed.encode()
+        for _ in range(4096):
+            block = hashlib.sha256(block).digest()
+            handle.write(block)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--seed", default="alloa-uwb-mutants-1")
+    parser.add_argument("--control", type=int, default=15)
+    parser.add_argument("--data", type=int, default=15)
+    parser.add_argument("--units", default="", help="comma-separated units to draw from")
+    args = parser.parse_args()
+
+    # List the candidate lines of every unit
+    wanted = set(filter(None, args.units.split(",")))
+    candidates = []
+    for name, (unit, test) in sorted(UNITS.items()):
+        path = os.path.join("rtl", name)
+        if wanted and unit not in wanted:
+            continue
+        if not os.path.exists(path):
+            print(f"missing {path}")
+            return 1
+        for number, line in candidate_lines(path):
+            candidates.append(f"{path}:{number}")
+
+    # Keep rows already drawn
+    existing = []
+    if os.path.exists(args.table):
+        with open(args.table) as handle:
+            existing = [l.rstrip("\n").split("\t") for l in handle if l.strip() and not l.startswith("#")]
+    taken = {f"{row[2]}:{row[3]}" for row in existing}
+
+    # Shuffle once with shuf and walk the order
+    os.makedirs("build/mutants", exist_ok=True)
+    source = "build/mutants/random_source.bin"
+    random_source(args.seed, source)
+    order = subprocess.run(
+        ["shuf", f"--random-source={source}"],
+        input="\n".join(candidates) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split()
+
+    rows = []
+    need = {"control": args.control, "data": args.data}
+    next_id = len(existing) + 1
+    for key in order:
+        if key in taken or not any(need.values()):
+            continue
+        path, number = key.rsplit(":", 1)
+        line = open(path).read().splitlines()[int(number) - 1]
+        kind = "control" if CONTROL_WORDS.search(line.split("//")[0]) else "data"
+        if need[kind] == 0:
+            continue
+        operator, new_line = pick_operator(line, key)
+        if new_line == line:
+            continue
+        need[kind] -= 1
+        unit, test = UNITS[os.path.basename(path)]
+        rows.append([f"M{next_id:02d}", unit, path, number, kind, operator, line.strip(), new_line.strip(), test, "no", ""])
+        next_id += 1
+
+    # Append the new rows
+    header = "# id\tunit\tfile\tline\tclass\toperator\told\tnew\ttest\tin_ci\twaiver\n"
+    write_header = not os.path.exists(args.table)
+    with open(args.table, "a") as handle:
+        if write_header:
+            handle.write("# Deliberate test bugs: each row is one planted fault, applied to a copy of the tree.\n")
+            handle.write(header)
+        for row in rows:
+            handle.write("\t".join(row) + "\n")
+    print(f"drew {len(rows)} rows into {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

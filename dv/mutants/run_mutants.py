@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+# Mutant runner
+#
+# Applies each enabled row of the table to its own copy of the tree and runs
+# the row's test there. A mutant is killed only when its test runs and fails,
+# a cycle watchdog included. A build error or a wall-clock time-out is no kill.
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+
+
+def load_table(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            fields += [""] * (11 - len(fields))
+            keys = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "in_ci", "waiver"]
+            rows.append(dict(zip(keys, fields)))
+    return rows
+
+
+def make_copy(root, dest):
+    # Copy the tracked files only, so no earlier build is reused
+    files = subprocess.run(["git", "ls-files"], cwd=root, capture_output=True, text=True, check=True).stdout.split("\n")
+    if os.path.exists(dest):
+        shutil.rmtree(dest)
+    for name in filter(None, files):
+        source = os.path.join(root, name)
+        if not os.path.isfile(source):
+            continue
+        target = os.path.join(dest, name)
+        os.makedirs(os.path.dirname(target), exist_ok=True)
+        shutil.copy2(source, target)
+
+
+def apply_fault(dest, row):
+    path = os.path.join(dest, row["file"])
+    with open(path) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
+
+
+def run_row(root, work, row, timeout):
+    dest = os.path.join(work, row["id"])
+    make_copy(root, dest)
+    if not apply_fault(dest, row):
+        return row, "LINE-GONE", ""
+    log_path = os.path.join(work, row["id"] + ".log")
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(
+                ["make", "--no-print-directory", "JOBS=2", row["test"]],
+                cwd=dest,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                timeout=timeout,
+            )
+    except subprocess.TimeoutExpired:
+        return row, "SURVIVED-TIMEOUT", log_path
+    failed = None
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            match = SUMMARY.match(line.strip())
+            if match:
+                failed = int(match.group(2))
+    if failed is None:
+        return row, "BUILD-ERROR" if proc.returncode else "NO-SUMMARY", log_path
+    if failed > 0 or proc.returncode != 0:
+        return row, "KILLED", log_path
+    return row, "SURVIVED", log_path
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
+    parser.add_argument("--only", default="", help="comma-separated row ids")
+    args = parser.parse_args()
+
+    root = os.getcwd()
+    work = os.path.join(root, "build", "mutants")
+    os.makedirs(work, exist_ok=True)
+    rows = load_table(args.table)
+    if args.only:
+        chosen = set(args.only.split(","))
+        rows = [r for r in rows if r["id"] in chosen]
+    elif not args.all:
+        rows = [r for r in rows if r["in_ci"] == "yes"]
+    if not rows:
+        print("no mutant rows to run")
+        print("0 passed, 1 failed")
+        return 1
+
+    # Run the rows side by side, two make jobs each
+    workers = max(1, args.jobs // 2)
+    print(f"running {len(rows)} mutants, {workers} at a time", flush=True)
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
+        futures = [pool.submit(run_row, root, work, row, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, log_path = future.result()
+            waived = verdict.startswith("SURVIVED") and row["waiver"]
+            shown = verdict + (" (waived)" if waived else "")
+            print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
+            results.append((row, verdict, waived))
+
+    # Count kills; a waived survivor passes, anything else fails
+    killed = sum(1 for _, v, _ in results if v == "KILLED")
+    waived = sum(1 for _, v, w in results if w)
+    failed = len(results) - killed - waived
+    print(f"killed {killed}, waived {waived}, other {failed}")
+    print(f"{killed + waived} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
