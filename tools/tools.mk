@@ -9,5 +9,5 @@ SYNTH := gatesyn
 PNR := laypnr
 EQUIV := eqcheck
 
-# Design read: no latch, loop, undriven or multiply driven net
-ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches -f $(2)
+# Design read: no latch, loop, undriven or multiply driven net; macros as port-only cells
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches --ours $(3) --empty-blackboxes -f $(2)
