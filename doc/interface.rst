@@ -104,8 +104,9 @@ a time load.
 
 You load the system time by writing ``TIME_LOAD_LO`` and ``TIME_LOAD_HI`` and
 then any value to ``TIME_LOAD``. The load is taken only while the transmitter
-is idle, which means that the descriptor queue is empty and no frame is armed
-or in flight (``STATUS.BUSY`` is 0). Otherwise the load is ignored and
+is idle, which means that the descriptor queue is empty, no frame is armed
+or in flight, and no abort was applied in the last ``ABORT_HOLD`` cycles
+(``STATUS.BUSY`` is 0). Otherwise the load is ignored and
 ``ERROR.TIME_LOAD_BUSY`` is set. A taken load makes the system time read
 ``{TIME_LOAD_HI[7:0], TIME_LOAD_LO[31:4], 4'b0}`` in the cycle after the
 data phase of the ``TIME_LOAD`` write.
@@ -549,7 +550,7 @@ Every pushed descriptor ends in exactly one record.
      - within ``RECORD_LATENCY`` cycles after the frame's last sample is on the lane bus
    * - ``LATE``
      - 1
-     - after its predecessor's record, or at arm when there is none
+     - after its predecessor's record, or in the cycle after its decision when there is none
    * - ``ABORTED``
      - 2
      - one per cycle from the cycle after the abort is applied
@@ -561,8 +562,9 @@ Every pushed descriptor ends in exactly one record.
      - when the chip path ran dry (never expected)
 
 The timestamp of a ``SENT``, ``LATE``, ``ABORTED`` or ``UNDERRUN`` record is the
-frame's ``T_r``, and its sequence number is the one taken at arm. An
-immediate frame aborted before its decision cycle has timestamp 0. A
+frame's ``T_r``, and its sequence number is the one taken at arm. A frame
+aborted before its decision cycle has ``T_s + T_antd`` as its timestamp when
+it is an at-time frame, and 0 when it is immediate. A
 ``FLUSHED`` record has sequence number 0 and timestamp 0. Records of armed
 frames are written in arm order. The buffer reference of a frame is released
 in the cycle its record is written, and ``IRQ_STATUS.DONE`` (and ``LATE`` for a

@@ -205,7 +205,9 @@ Frame control (``al_frame_ctrl``)
 
 The chip FIFO is 8 words deep. Frame control sets ``first`` on the first
 preamble word, ``rmarker`` on the first mapper word, ``last`` on the mapper's
-last word and ``parity`` on every word of the frame. The next frame is armed
+last word and ``parity`` on every word of the frame. The parity toggles for
+every frame that starts (late frames do not count), and a frame end is taken
+only with the parity of the oldest started frame. The next frame is armed
 in the cycle after the last word of a frame enters the FIFO (or after a late
 decision). Each armed frame pushes a tag into an 8-entry tag FIFO at its
 decision; records are written from the tag FIFO head in arm order. A LATE tag
@@ -274,11 +276,13 @@ Gearbox (``al_gearbox``)
    * - ``o_last``, ``o_last_lane[2:0]``, ``o_last_parity``
      - the frame's last chip is in ``o_slots``
    * - ``o_underrun``, ``o_underrun_parity``
-     - pulse when a started frame needs a word and the FIFO is empty; the frame ends there
+     - pulse when a started frame needs a word and the FIFO is empty; the frame ends there, with ``o_last`` on the first missing slot
 
 ``i_go`` in cycle ``c`` puts chip 0 in ``o_slots[i_go_lane]`` in cycle
 ``c + GEARBOX_LATENCY``; every following chip is four lanes later. A frame's
-words wait at the FIFO head until its ``i_go``.
+words wait at the FIFO head until its ``i_go``. After an underrun the gearbox
+itself drops the rest of the starved frame's words, up to its ``last`` word or
+the next ``first`` word.
 
 Pulse shaper (``al_pulse_shaper``, ``al_coef_rom``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

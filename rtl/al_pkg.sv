@@ -187,7 +187,7 @@ package al_pkg;
 
   // Symbol length in chips from the descriptor code
   function automatic logic [9:0] sym_chips(sym_len_e code);
-    unique case (code)
+    case (code)
       SYM_512: sym_chips = 10'd512;
       SYM_128: sym_chips = 10'd128;
       default: sym_chips = 10'd32;
@@ -196,7 +196,7 @@ package al_pkg;
 
   // PHR symbol length, 4L capped at 512
   function automatic logic [9:0] phr_sym_chips(sym_len_e code);
-    unique case (code)
+    case (code)
       SYM_32:  phr_sym_chips = 10'd128;
       default: phr_sym_chips = 10'd512;
     endcase
