@@ -1,0 +1,136 @@
+// Frame control bench top
+
+module tb_fctrl
+  import al_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Queue head fields
+    input  logic                i_desc_valid,
+    input  logic                i_desc_at_time,
+    input  logic [  TIME_W-1:0] i_desc_time,
+    input  logic [  ANTD_W-1:0] i_desc_antd,
+    input  logic                i_desc_buffer,
+    input  logic [TAG_ID_W-1:0] i_desc_tag,
+    output logic                o_desc_pop,
+    input  logic [   SEQ_W-1:0] i_seq,
+    input  logic                i_abort,
+    output logic                o_tx_busy,
+    output logic                o_arm,
+    output logic [TAG_ID_W-1:0] o_arm_tag,
+    input  logic                i_decide,
+    input  logic                i_late,
+    input  logic [  TIME_W-1:0] i_t_r,
+    output logic [TAG_ID_W-1:0] o_ctx_tag,
+    output logic                o_ctx_buffer,
+    output logic [   SEQ_W-1:0] o_ctx_seq,
+    output logic                o_src_start,
+
+    // Source words as bytes, chip 0 in bits 1:0
+    input  logic [7:0] i_pre_chips,
+    input  logic       i_pre_valid,
+    input  logic       i_pre_last,
+    output logic       o_pre_ready,
+    input  logic [7:0] i_map_chips,
+    input  logic       i_map_valid,
+    input  logic       i_map_last,
+    output logic       o_map_ready,
+
+    // Chip FIFO head
+    output logic [7:0] o_cw_chips,
+    output logic       o_cw_first,
+    output logic       o_cw_rmarker,
+    output logic       o_cw_last,
+    output logic       o_cw_parity,
+    output logic       o_cw_valid,
+    input  logic       i_cw_ready,
+
+    input logic i_frame_done,
+    input logic i_frame_done_parity,
+    input logic i_underrun,
+    input logic i_underrun_parity,
+
+    // Completion records
+    output logic              o_rec_valid,
+    output logic [       2:0] o_rec_status,
+    output logic              o_rec_buffer,
+    output logic [ SEQ_W-1:0] o_rec_seq,
+    output logic [TIME_W-1:0] o_rec_timestamp,
+    input  logic              i_rec_ready
+);
+
+  desc_t desc;
+
+  // The harness checks a few fields of the forwarded descriptor and the context
+  /* verilator lint_off UNUSEDSIGNAL */
+  desc_t arm_desc;
+  desc_t ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  chip_word_t cw;
+  record_t rec;
+
+  // Fill the fields that frame control reads
+  always_comb begin
+    desc = '0;
+    desc.timing = i_desc_at_time ? TIMING_AT_TIME : TIMING_IMMEDIATE;
+    desc.sched_time = i_desc_time;
+    desc.antd = i_desc_antd;
+    desc.buffer = i_desc_buffer;
+    desc.tag_id = i_desc_tag;
+  end
+
+  al_frame_ctrl u_frame_ctrl (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_desc_valid       (i_desc_valid),
+      .i_desc             (desc),
+      .o_desc_pop         (o_desc_pop),
+      .i_seq              (i_seq),
+      .i_abort            (i_abort),
+      .o_tx_busy          (o_tx_busy),
+      .o_arm              (o_arm),
+      .o_arm_desc         (arm_desc),
+      .i_decide           (i_decide),
+      .i_late             (i_late),
+      .i_t_r              (i_t_r),
+      .o_ctx              (ctx),
+      .o_ctx_seq          (o_ctx_seq),
+      .o_src_start        (o_src_start),
+      .i_pre_chips        (i_pre_chips),
+      .i_pre_valid        (i_pre_valid),
+      .i_pre_last         (i_pre_last),
+      .o_pre_ready        (o_pre_ready),
+      .i_map_chips        (i_map_chips),
+      .i_map_valid        (i_map_valid),
+      .i_map_last         (i_map_last),
+      .o_map_ready        (o_map_ready),
+      .o_cw               (cw),
+      .o_cw_valid         (o_cw_valid),
+      .i_cw_ready         (i_cw_ready),
+      .i_frame_done       (i_frame_done),
+      .i_frame_done_parity(i_frame_done_parity),
+      .i_underrun         (i_underrun),
+      .i_underrun_parity  (i_underrun_parity),
+      .o_rec_valid        (o_rec_valid),
+      .o_rec              (rec),
+      .i_rec_ready        (i_rec_ready)
+  );
+
+  // Flatten the outputs for the harness
+  always_comb begin
+    o_arm_tag = arm_desc.tag_id;
+    o_ctx_tag = ctx.tag_id;
+    o_ctx_buffer = ctx.buffer;
+    o_cw_chips = cw.chips;
+    o_cw_first = cw.first;
+    o_cw_rmarker = cw.rmarker;
+    o_cw_last = cw.last;
+    o_cw_parity = cw.parity;
+    o_rec_status = rec.status;
+    o_rec_buffer = rec.buffer;
+    o_rec_seq = rec.seq;
+    o_rec_timestamp = rec.timestamp;
+  end
+
+endmodule
