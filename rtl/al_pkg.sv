@@ -75,7 +75,7 @@ package al_pkg;
   localparam int CHIP_FIFO_DEPTH = 8;
   localparam int TXBUF_WORDS = 256;
   localparam int TXBUF_AW = 8;
-  localparam int REF_W = 3;
+  localparam int REF_W = 4;
 
   // Ternary chip, two's complement of -1, 0 and +1
   typedef logic [1:0] chip_t;

@@ -1,0 +1,1 @@
+dv/models/fakeram7_256x32.sv

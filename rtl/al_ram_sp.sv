@@ -1,0 +1,48 @@
+// Single-port RAM wrapper
+
+module al_ram_sp #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 256,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
+);
+
+  localparam int FLOP_LIMIT_BITS = 4096;
+
+  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        if (i_we) begin
+          mem_r[i_addr] <= i_wdata;
+        end else begin
+          rdata_r <= mem_r[i_addr];
+        end
+      end
+    end
+
+    assign o_rdata = rdata_r;
+
+  end else if (WIDTH == 32 && DEPTH == 256) begin : g_macro_256x32
+    fakeram7_256x32 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (i_wdata),
+        .rd_out (o_rdata)
+    );
+
+  end else begin : g_no_macro
+    $error("al_ram_sp: no ASAP7 macro for %0d x %0d", DEPTH, WIDTH);
+  end
+
+endmodule
