@@ -294,9 +294,9 @@ phase and ``g`` its 6-bit gain, the sample at index ``s`` is
 
 where ``>>>`` is an arithmetic shift (rounding half up). Samples with no chip
 in their window are 0. Frames never overlap on the lane bus, so every sample
-uses one frame's configuration only. The ROM contents are a generated table
-(see the pulse shape section of the microarchitecture); the generated table
-file is the reference for the model.
+uses one frame's configuration only. The ROM contents are a generated table,
+described in the document Pulse shapes, and the generated table file is the
+reference for the model.
 
 Registers
 ---------
@@ -529,6 +529,7 @@ changes nothing. A field is invalid when:
 * ``SYMLEN`` is 3, ``CODE`` is above 17, or ``SFD`` is 0,
 * ``R`` is below 16 or above 1024,
 * ``D_STS.MODE`` is not 0 (STS is not built in this release),
+* ``D_STS.SEGMENTS`` is 3,
 * ``D_SCRAMBLER`` is 0.
 
 A frame uses only the values it latched at push. A staging register write
@@ -588,7 +589,8 @@ descriptor still in the queue in that cycle is dropped with a FLUSHED record,
 in queue order, and its buffer reference released. A descriptor armed in that
 cycle is not in the queue and is not flushed. FLUSHED records are written when
 the flush is applied and can therefore precede the record of a frame that is
-still on the air. With both bits set, the abort is applied and then the flush.
+still on the air. With both bits set, the abort is applied and then the flush,
+and the ABORTED records come before the FLUSHED ones.
 
 Where requests meet
 -------------------
@@ -640,7 +642,9 @@ both high. Register accesses have no wait state.
 Reset
 -----
 
-While ``i_rst_n`` is low, every output is low, including ``o_hreadyout``.
+From the first clock edge with ``i_rst_n`` low until reset ends, every
+output is low, including ``o_hreadyout`` (the AHB-Lite outputs are low from
+the first reset cycle itself).
 The AHB-Lite address phase is still captured during reset whenever
 ``i_hready`` is high, because another slave can end the previous data phase.
 Such a transfer's data phase is held with ``o_hreadyout`` low until reset
