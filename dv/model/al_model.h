@@ -58,9 +58,13 @@ std::vector<uint8_t> payload_symbols(const std::vector<uint8_t>& psdu);  // code
 std::vector<uint8_t> phr_symbols(const Desc& d);  // 12 coded symbols
 std::vector<std::array<uint8_t, 2>> conv_encode(const std::vector<uint8_t>& symbols);  // {g0, g1} per bit, tail included
 
-// Chips of a whole frame, +1, 0 or -1, first chip first
+// Chips of a whole frame (+1, 0 or -1), first chip first, or none when desc_valid refuses d.
+// Byte k of the frame's TX buffer is txbuf[k].
 std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq);
-size_t rmarker_chip_index(const Desc& d);
+size_t rmarker_chip_index(const Desc& d);  // first PHR chip
+
+// Chips of the preamble, SFD, PHR and payload, from the frame format table
+std::array<size_t, 4> section_chips(const Desc& d);
 
 // Coefficient ROM, read from the generated table file
 bool load_coef_table(const char* path);
@@ -81,5 +85,9 @@ struct AfeState {
 };
 int lead_need(const Desc& d, const AfeState& s);
 bool is_late(const Desc& d, uint64_t t_dec, const AfeState& s);
+
+// Immediate frame, placed from the decision cycle
+uint64_t t_first_immediate(const Desc& d, uint64_t t_dec, const AfeState& s);
+uint64_t t_r_immediate(const Desc& d, uint64_t t_dec, const AfeState& s);
 
 }  // namespace al

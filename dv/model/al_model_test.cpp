@@ -1,0 +1,560 @@
+// Reference model self-test
+
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <fstream>
+#include <random>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "al_model.h"
+
+namespace {
+
+int g_passed = 0;
+int g_failed = 0;
+
+void check(bool ok, const std::string& what) {
+  if (ok) {
+    g_passed++;
+  } else {
+    g_failed++;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+// GF(64) product by shift and reduce, kept apart from the model's log tables
+uint8_t gf_mul(uint8_t a, uint8_t b) {
+  unsigned product = 0;
+  for (int i = 0; i < 6; i++) {
+    if ((b >> i) & 1) product ^= static_cast<unsigned>(a) << i;
+  }
+  for (int bit = 10; bit >= 6; bit--) {
+    if ((product >> bit) & 1) product ^= 0x43u << (bit - 6);
+  }
+  return static_cast<uint8_t>(product);
+}
+
+uint8_t gf_pow_alpha(int n) {
+  uint8_t x = 1;
+  for (int i = 0; i < n; i++) x = gf_mul(x, 2);
+  return x;
+}
+
+// Codeword c_0 .. c_{n-1}, c_0 the highest power, evaluated at alpha^1..alpha^8
+bool zero_syndromes(const std::vector<uint8_t>& word) {
+  for (int root = 1; root <= 8; root++) {
+    uint8_t a = gf_pow_alpha(root);
+    uint8_t acc = 0;
+    for (uint8_t c : word) acc = static_cast<uint8_t>(gf_mul(acc, a) ^ c);
+    if (acc != 0) return false;
+  }
+  return true;
+}
+
+int chips_per_symbol(int sym_len) { return sym_len == 0 ? 512 : (sym_len == 1 ? 128 : 32); }
+
+void test_crc() {
+  std::printf("crc16\n");
+  const char* text = "123456789";
+  check(al::crc16(reinterpret_cast<const uint8_t*>(text), std::strlen(text)) == 0x2189, "CRC-16/KERMIT check value");
+  check(al::crc16(nullptr, 0) == 0, "CRC of no bytes");
+
+  // Appending the FCS low byte first leaves a zero residue
+  std::mt19937 rng(7);
+  bool residue_ok = true;
+  for (int trial = 0; trial < 200; trial++) {
+    std::vector<uint8_t> bytes(rng() % 64 + 1);
+    for (auto& b : bytes) b = static_cast<uint8_t>(rng());
+    uint16_t fcs = al::crc16(bytes.data(), bytes.size());
+    bytes.push_back(static_cast<uint8_t>(fcs));
+    bytes.push_back(static_cast<uint8_t>(fcs >> 8));
+    residue_ok = residue_ok && al::crc16(bytes.data(), bytes.size()) == 0;
+  }
+  check(residue_ok, "CRC residue over message and FCS");
+}
+
+void test_preamble() {
+  std::printf("preamble m-sequences\n");
+  std::set<std::vector<int8_t>> seen;
+  for (int code = 0; code < 18; code++) {
+    std::vector<int8_t> chips = al::preamble_symbol(code);
+    std::string name = "code " + std::to_string(code);
+    check(chips.size() == 508, name + " symbol length 508");
+    if (chips.size() != 508) continue;
+
+    // Spreading and ones count
+    std::vector<int> a(127);
+    bool spread_ok = true;
+    int ones = 0;
+    for (int n = 0; n < 127; n++) {
+      int c = chips[4 * static_cast<size_t>(n)];
+      spread_ok = spread_ok && (c == 1 || c == -1) && chips[4 * n + 1] == 0 && chips[4 * n + 2] == 0 &&
+                  chips[4 * n + 3] == 0;
+      a[n] = c == 1;
+      ones += a[n];
+    }
+    check(spread_ok, name + " one chip and three zeros per element");
+    check(ones == 64, name + " has 64 ones");
+    check(a[0] && a[1] && a[2] && a[3] && a[4] && a[5] && a[6], name + " starts with seven ones");
+
+    // Two-valued autocorrelation proves period 127 with no shorter period
+    bool corr_ok = true;
+    for (int shift = 1; shift < 127; shift++) {
+      int sum = 0;
+      for (int n = 0; n < 127; n++) sum += (a[n] ? 1 : -1) * (a[(n + shift) % 127] ? 1 : -1);
+      corr_ok = corr_ok && sum == -1;
+    }
+    check(corr_ok, name + " cyclic autocorrelation -1 at every shift");
+    seen.insert(chips);
+  }
+  check(seen.size() == 18, "18 distinct preamble symbols");
+  check(al::preamble_symbol(18).empty(), "code 18 has no symbol");
+}
+
+void test_rs() {
+  std::printf("Reed-Solomon syndromes\n");
+  std::mt19937 rng(11);
+  bool all_zero = true;
+  bool one_symbol_ok = true;
+  for (int trial = 0; trial < 2000; trial++) {
+    size_t k = trial < 55 ? static_cast<size_t>(trial + 1) : rng() % 55 + 1;
+    std::vector<uint8_t> word(k);
+    for (auto& m : word) m = static_cast<uint8_t>(rng() & 63);
+    std::vector<uint8_t> parity = al::rs_parity(word);
+    if (parity.size() != 8) {
+      all_zero = false;
+      continue;
+    }
+    word.insert(word.end(), parity.begin(), parity.end());
+    all_zero = all_zero && zero_syndromes(word);
+  }
+  check(all_zero, "2000 random codewords of 1 to 55 symbols");
+
+  // A one-symbol block is that symbol times g(x)
+  for (uint8_t m = 0; m < 64; m++) {
+    std::vector<uint8_t> word = {m};
+    auto parity = al::rs_parity(word);
+    word.insert(word.end(), parity.begin(), parity.end());
+    one_symbol_ok = one_symbol_ok && zero_syndromes(word);
+  }
+  check(one_symbol_ok, "every one-symbol block");
+
+  // A corrupted codeword must show a syndrome
+  std::vector<uint8_t> word = {1, 2, 3, 4, 5};
+  auto parity = al::rs_parity(word);
+  word.insert(word.end(), parity.begin(), parity.end());
+  word[2] ^= 1;
+  check(!zero_syndromes(word), "corrupted codeword has a syndrome");
+
+  // PHR codeword
+  bool phr_ok = true;
+  for (int len : {0, 2, 5, 42, 127, 1023}) {
+    for (int sym = 0; sym < 3; sym++) {
+      al::Desc d;
+      d.psdu_len = len;
+      d.sym_len = sym;
+      d.burst_mode = len & 1;
+      std::vector<uint8_t> symbols = al::phr_symbols(d);
+      uint32_t bits = al::phr_bits(d);
+      phr_ok = phr_ok && symbols.size() == 12 && zero_syndromes(symbols);
+      phr_ok = phr_ok && (bits & 0x3FF) == static_cast<uint32_t>(len) && ((bits >> 10) & 3) == static_cast<uint32_t>(sym);
+      for (int i = 0; i < 4 && symbols.size() == 12; i++) phr_ok = phr_ok && symbols[i] == ((bits >> (6 * i)) & 63);
+    }
+  }
+  check(phr_ok, "PHR fields and codeword");
+}
+
+void test_payload_symbols() {
+  std::printf("payload symbols\n");
+  std::mt19937 rng(13);
+  bool ok = true;
+  for (int p : {2, 3, 5, 41, 42, 43, 84, 1023}) {
+    std::vector<uint8_t> psdu(static_cast<size_t>(p));
+    for (auto& b : psdu) b = static_cast<uint8_t>(rng());
+    std::vector<uint8_t> coded = al::payload_symbols(psdu);
+    size_t data = (8 * static_cast<size_t>(p) + 5) / 6;
+    size_t blocks = (data + 54) / 55;
+    ok = ok && coded.size() == data + 8 * blocks;
+
+    // Unpack the data symbols and check each block
+    std::vector<uint8_t> bits;
+    size_t pos = 0;
+    for (size_t b = 0; b < blocks && ok; b++) {
+      size_t k = std::min<size_t>(55, data - 55 * b);
+      std::vector<uint8_t> word(coded.begin() + static_cast<long>(pos), coded.begin() + static_cast<long>(pos + k + 8));
+      ok = ok && zero_syndromes(word);
+      for (size_t i = 0; i < k; i++) {
+        for (int bit = 0; bit < 6; bit++) bits.push_back((word[i] >> bit) & 1);
+      }
+      pos += k + 8;
+    }
+    for (size_t i = 0; i < bits.size() && ok; i++) {
+      int expected = i < 8 * psdu.size() ? (psdu[i / 8] >> (i % 8)) & 1 : 0;
+      ok = ok && bits[i] == expected;
+    }
+  }
+  check(ok, "bit packing, block split and syndromes");
+  // 42 bytes are 56 data symbols, so the second block holds one
+  std::vector<uint8_t> psdu(42, 0xC3);
+  std::vector<uint8_t> coded = al::payload_symbols(psdu);
+  std::vector<uint8_t> last(coded.begin() + 63, coded.end());
+  check(coded.size() == 72 && zero_syndromes(last), "42-byte PSDU ends in a one-symbol block");
+}
+
+void test_conv() {
+  std::printf("convolutional code\n");
+  std::mt19937 rng(17);
+  bool ok = true;
+  for (int trial = 0; trial < 200; trial++) {
+    std::vector<uint8_t> symbols(rng() % 80 + 1);
+    for (auto& s : symbols) s = static_cast<uint8_t>(rng() & 63);
+    auto coded = al::conv_encode(symbols);
+    ok = ok && coded.size() == 6 * symbols.size() + 6;
+
+    // Independent shift register, newest bit in bit 0
+    unsigned state = 0;
+    size_t n = 0;
+    auto step = [&](int u) {
+      unsigned reg = (state << 1) | static_cast<unsigned>(u);
+      int g0 = ((reg >> 0) ^ (reg >> 2) ^ (reg >> 3) ^ (reg >> 5) ^ (reg >> 6)) & 1;
+      int g1 = ((reg >> 0) ^ (reg >> 1) ^ (reg >> 2) ^ (reg >> 3) ^ (reg >> 6)) & 1;
+      ok = ok && n < coded.size() && coded[n][0] == g0 && coded[n][1] == g1;
+      n++;
+      state = reg & 0x3F;
+    };
+    for (uint8_t s : symbols) {
+      for (int b = 0; b < 6; b++) step((s >> b) & 1);
+    }
+    for (int t = 0; t < 6; t++) step(0);
+    ok = ok && state == 0;
+  }
+  check(ok, "200 random sections match and end in state zero");
+
+  // Impulse response gives the generators
+  auto impulse = al::conv_encode({1});
+  unsigned g0 = 0, g1 = 0;
+  for (int i = 0; i < 7; i++) {
+    g0 |= static_cast<unsigned>(impulse[static_cast<size_t>(i)][0]) << (6 - i);
+    g1 |= static_cast<unsigned>(impulse[static_cast<size_t>(i)][1]) << (6 - i);
+  }
+  check(g0 == 0133 && g1 == 0171, "impulse response is 133 and 171 octal");
+}
+
+// Descriptor for the frame tests
+al::Desc frame_desc(int p, int sym_len, int burst, int preamble, bool hdr) {
+  al::Desc d;
+  d.psdu_len = p;
+  d.sym_len = sym_len;
+  d.burst_mode = burst;
+  d.preamble_len = preamble;
+  d.auto_hdr = hdr;
+  d.code_index = (p + sym_len) % 18;
+  d.sfd = 0xA5;
+  d.scr_seed = 0x1234;
+  d.tag_id = 0xBEEF;
+  return d;
+}
+
+void test_frame() {
+  std::printf("frame chips\n");
+  std::vector<uint8_t> txbuf(1024);
+  for (size_t i = 0; i < txbuf.size(); i++) txbuf[i] = static_cast<uint8_t>(i * 7 + 3);
+
+  bool count_ok = true, sfd_ok = true, burst_ok = true, rmarker_ok = true, table_ok = true;
+  for (int p : {0, 2, 7, 42, 100, 1023}) {
+    for (int sym = 0; sym < 3; sym++) {
+      for (int burst = 0; burst < 2; burst++) {
+        int preamble = (p == 1023) ? 16 : 16 + 8 * sym + burst;
+        al::Desc d = frame_desc(p, sym, burst, preamble, p >= 5);
+        std::vector<int8_t> chips = al::frame_chips(d, txbuf.data(), 9);
+
+        // Section table of the frame format
+        int l = chips_per_symbol(sym);
+        int l_phr = std::min(4 * l, 512);
+        size_t data = (8 * static_cast<size_t>(p) + 5) / 6;
+        size_t s = data + 8 * ((data + 54) / 55);
+        size_t expected = 508 * static_cast<size_t>(preamble) + 4064 + 78 * static_cast<size_t>(l_phr) +
+                          (p ? (6 * s + 6) * static_cast<size_t>(l) : 0);
+        count_ok = count_ok && chips.size() == expected;
+        auto sections = al::section_chips(d);
+        table_ok = table_ok && sections[0] + sections[1] + sections[2] + sections[3] == expected &&
+                   sections[0] == 508 * static_cast<size_t>(preamble);
+        rmarker_ok = rmarker_ok && al::rmarker_chip_index(d) == 508 * static_cast<size_t>(preamble + 8);
+        if (chips.size() != expected) continue;
+
+        // SFD polarity
+        std::vector<int8_t> symbol = al::preamble_symbol(d.code_index);
+        for (int i = 0; i < 8; i++) {
+          int sign = ((d.sfd >> i) & 1) ? -1 : 1;
+          for (size_t c = 0; c < 508; c++) {
+            sfd_ok = sfd_ok && chips[508 * static_cast<size_t>(preamble + i) + c] == sign * symbol[c];
+          }
+        }
+
+        // One burst per data symbol, in a legal slot of one half
+        size_t pos = al::rmarker_chip_index(d);
+        size_t symbols_total = 78 + (p ? 6 * s + 6 : 0);
+        for (size_t n = 0; n < symbols_total; n++) {
+          int ls = n < 78 ? l_phr : l;
+          int width = burst ? ls / 4 : ls / 8;
+          std::vector<size_t> nonzero;
+          for (int c = 0; c < ls; c++) {
+            if (chips[pos + static_cast<size_t>(c)] != 0) nonzero.push_back(static_cast<size_t>(c));
+          }
+          bool legal = nonzero.size() == static_cast<size_t>(width);
+          if (legal) {
+            size_t first = nonzero.front();
+            size_t offset = first % static_cast<size_t>(ls / 2);
+            legal = nonzero.back() == first + static_cast<size_t>(width) - 1 &&
+                    (offset == 0 || (!burst && offset == static_cast<size_t>(width))) && first % 4 == 0;
+          }
+          burst_ok = burst_ok && legal;
+          pos += static_cast<size_t>(ls);
+        }
+      }
+    }
+  }
+  check(count_ok, "chip count equals the section table");
+  check(table_ok, "section_chips agrees with the table");
+  check(rmarker_ok, "RMARKER is the first PHR chip");
+  check(sfd_ok, "SFD symbols follow the polarity register");
+  check(burst_ok, "one burst per data symbol in a legal slot");
+
+  // PSDU assembly with the automatic header
+  al::Desc d = frame_desc(10, 1, 0, 16, true);
+  std::vector<uint8_t> psdu = al::psdu_bytes(d, txbuf.data(), 0x5A);
+  bool psdu_ok = psdu.size() == 10 && psdu[0] == 0xEF && psdu[1] == 0xBE && psdu[2] == 0x5A;
+  for (int i = 0; i < 5 && psdu_ok; i++) psdu_ok = psdu[3 + static_cast<size_t>(i)] == txbuf[static_cast<size_t>(i)];
+  psdu_ok = psdu_ok && al::crc16(psdu.data(), psdu.size()) == 0;
+  check(psdu_ok, "PSDU header, buffer bytes and FCS");
+  check(al::psdu_bytes(frame_desc(0, 1, 0, 16, false), txbuf.data(), 0).empty(), "PHR-only blink has no PSDU");
+  check(al::psdu_bytes(frame_desc(2, 1, 0, 16, false), txbuf.data(), 0).size() == 2, "two-byte PSDU is the FCS");
+}
+
+void test_scrambler_period() {
+  std::printf("scrambler\n");
+  // The PHR of the 124.8 MHz mode at L_PHR 128 draws 32 outputs per symbol, read back from polarity
+  al::Desc d = frame_desc(0, 2, 1, 16, false);
+  d.scr_seed = 1;
+  std::vector<int8_t> chips = al::frame_chips(d, nullptr, 0);
+  auto coded = al::conv_encode(al::phr_symbols(d));
+  std::vector<int> s;
+  size_t pos = al::rmarker_chip_index(d);
+  for (const auto& pair : coded) {
+    size_t start = pos + (pair[0] ? 64 : 0);
+    for (size_t c = 0; c < 32; c++) s.push_back((chips[start + c] < 0) ^ pair[1]);
+    pos += 128;
+  }
+
+  // The outputs must obey s[n] = s[n-14] XOR s[n-15], seeded by state 1
+  bool ok = s.size() == 78 * 32;
+  for (size_t n = 15; n < s.size() && ok; n++) ok = s[n] == (s[n - 14] ^ s[n - 15]);
+  int first_ok = s.size() > 14 && s[0] == 0 && s[13] == 1;
+  check(ok, "scrambler outputs follow 1+x^14+x^15");
+  check(first_ok, "scrambler outputs start from the seed");
+}
+
+void test_validity() {
+  std::printf("descriptor push check\n");
+  al::Desc good = frame_desc(20, 1, 0, 64, true);
+  check(al::desc_valid(good), "typical descriptor accepted");
+
+  struct Case {
+    const char* name;
+    void (*edit)(al::Desc&);
+    bool valid;
+  };
+  const Case cases[] = {
+      {"immediate", [](al::Desc& d) { d.timing = 0; }, true},
+      {"slot mode", [](al::Desc& d) { d.timing = 2; }, false},
+      {"timing 3", [](al::Desc& d) { d.timing = 3; }, false},
+      {"PSDU 0", [](al::Desc& d) { d.psdu_len = 0; }, true},
+      {"PSDU 1", [](al::Desc& d) { d.psdu_len = 1; d.auto_hdr = false; }, false},
+      {"PSDU 2", [](al::Desc& d) { d.psdu_len = 2; d.auto_hdr = false; }, true},
+      {"PSDU 4 with header", [](al::Desc& d) { d.psdu_len = 4; }, false},
+      {"PSDU 5 with header", [](al::Desc& d) { d.psdu_len = 5; }, true},
+      {"PSDU 0 with header", [](al::Desc& d) { d.psdu_len = 0; }, true},
+      {"PSDU 1023", [](al::Desc& d) { d.psdu_len = 1023; }, true},
+      {"SYMLEN 3", [](al::Desc& d) { d.sym_len = 3; }, false},
+      {"CODE 17", [](al::Desc& d) { d.code_index = 17; }, true},
+      {"CODE 18", [](al::Desc& d) { d.code_index = 18; }, false},
+      {"SFD 0", [](al::Desc& d) { d.sfd = 0; }, false},
+      {"R 15", [](al::Desc& d) { d.preamble_len = 15; }, false},
+      {"R 16", [](al::Desc& d) { d.preamble_len = 16; }, true},
+      {"R 1024", [](al::Desc& d) { d.preamble_len = 1024; }, true},
+      {"R 1025", [](al::Desc& d) { d.preamble_len = 1025; }, false},
+      {"STS before PHR", [](al::Desc& d) { d.sts_mode = 1; }, false},
+      {"STS segments only", [](al::Desc& d) { d.sts_segments = 2; }, true},
+      {"scrambler 0", [](al::Desc& d) { d.scr_seed = 0; }, false},
+      {"scrambler 0x7FFF", [](al::Desc& d) { d.scr_seed = 0x7FFF; }, true},
+  };
+  for (const Case& c : cases) {
+    al::Desc d = good;
+    c.edit(d);
+    check(al::desc_valid(d) == c.valid, std::string("push check: ") + c.name);
+  }
+  check(al::frame_chips(frame_desc(1, 1, 0, 16, false), nullptr, 0).empty(), "refused descriptor has no chips");
+}
+
+void test_timing() {
+  std::printf("timing and late rule\n");
+  const uint64_t half = uint64_t{1} << 39;
+  std::mt19937_64 rng(23);
+  bool boundary_ok = true, past_ok = true, need_ok = true;
+  for (int trial = 0; trial < 500; trial++) {
+    al::Desc d = frame_desc(0, 1, 0, 16 + static_cast<int>(rng() % 1009), false);
+    for (int e = 0; e < 3; e++) {
+      d.lead[e] = static_cast<uint16_t>(rng() % 4096);
+      d.lag[e] = static_cast<uint16_t>(rng() % 4096);
+    }
+    d.antd = static_cast<uint16_t>(rng());
+    al::AfeState s;
+    int expected_need = 0;
+    for (int e = 0; e < 3; e++) {
+      s.high[e] = rng() & 1;
+      s.high_cycles[e] = s.high[e] ? static_cast<int>(rng() % 4096) : 0;
+      int own = s.high[e] ? std::max(0, d.lead[e] - s.high_cycles[e]) : d.lead[e];
+      expected_need = std::max(expected_need, own);
+    }
+    need_ok = need_ok && al::lead_need(d, s) == expected_need;
+
+    // Place T_first exactly dist after T_dec, wrapping anywhere
+    uint64_t t_dec = (rng() & al::kTimeMask) & ~uint64_t{15};
+    auto late_at = [&](uint64_t dist) {
+      uint64_t t_first = (t_dec + dist) & al::kTimeMask;
+      d.sched_time = (t_first + al::frame_span_units(d) - d.antd) & al::kTimeMask;
+      return al::is_late(d, t_dec, s);
+    };
+    uint64_t edge = static_cast<uint64_t>(al::kLeadFixed + expected_need) * 80;
+    boundary_ok = boundary_ok && !late_at(edge) && late_at(edge - 1) && late_at(0);
+    past_ok = past_ok && !late_at(half - 1) && late_at(half) && late_at(al::kTimeMask);
+  }
+  check(need_ok, "lead need per enable state");
+  check(boundary_ok, "late exactly below (LEAD_FIXED + N) * 80");
+  check(past_ok, "late from 2^39 on");
+
+  // Timestamps
+  al::Desc d = frame_desc(0, 1, 0, 16, false);
+  d.sched_time = 100;
+  d.antd = 0xFFFF;
+  check(al::frame_span_units(d) == 24 * 32512, "frame span of R = 16");
+  check(al::t_r_at_time(d) == 100 + 0xFFFF, "T_r adds the antenna delay");
+  check(al::t_first_from_t_r(d, al::t_r_at_time(d)) == ((100 + 0xFFFF - 24 * 32512) & al::kTimeMask),
+        "T_first wraps below zero");
+  d.sched_time = al::kTimeMask;
+  d.antd = 2;
+  check(al::t_r_at_time(d) == 1, "T_r wraps at 2^40");
+
+  // Immediate frames
+  d.timing = al::kImmediate;
+  d.lead = {10, 300, 20};
+  al::AfeState s;
+  s.high[1] = true;
+  s.high_cycles[1] = 250;
+  check(al::lead_need(d, s) == 50, "high enable waives its covered lead");
+  check(!al::is_late(d, 0, s), "immediate frame never late");
+  check(al::t_first_immediate(d, al::kTimeMask - 79, s) == ((al::kTimeMask - 79 + 178 * 80) & al::kTimeMask),
+        "immediate T_first");
+  check(al::t_r_immediate(d, 160, s) == 160 + 178 * 80 + 24 * 32512, "immediate T_r has no antenna delay");
+}
+
+// Write a table of known coefficients in the loader's format
+bool write_small_table(const std::string& path) {
+  std::ofstream out(path);
+  if (!out) return false;
+  out << "# test table\n";
+  for (int shape = 0; shape < 2; shape++) {
+    for (int phase = 0; phase < 16; phase++) {
+      for (int tap = 0; tap < 32; tap++) {
+        int value = ((shape * 16 + phase) * 32 + tap) % 1024 - 512;
+        out << shape << ' ' << phase << ' ' << tap << ' ' << value << '\n';
+      }
+    }
+  }
+  return static_cast<bool>(out);
+}
+
+void test_shaper(const std::string& build_dir, const std::string& rom_path) {
+  std::printf("coefficient table and shaper\n");
+  std::string small = build_dir + "/coef_small.txt";
+  check(write_small_table(small), "write small table");
+  check(al::load_coef_table(small.c_str()), "load small table");
+  bool values_ok = true;
+  for (int shape = 0; shape < 2; shape++) {
+    for (int phase = 0; phase < 16; phase++) {
+      for (int tap = 0; tap < 32; tap++) {
+        values_ok = values_ok && al::coef(shape, phase, tap) == ((shape * 16 + phase) * 32 + tap) % 1024 - 512;
+      }
+    }
+  }
+  check(values_ok, "small table values");
+
+  // Direct sum against the shaper, with gains that round and saturate
+  std::mt19937 rng(29);
+  bool shape_ok = true;
+  int saturated = 0;
+  for (int trial = 0; trial < 40; trial++) {
+    std::vector<int8_t> chips(rng() % 60 + 1);
+    for (auto& c : chips) c = static_cast<int8_t>(static_cast<int>(rng() % 3) - 1);
+    int phase = static_cast<int>(rng() % 16), shape = static_cast<int>(rng() % 2), gain = static_cast<int>(rng() % 64);
+    std::vector<int8_t> samples = al::shape_frame(chips, phase, shape, gain);
+    shape_ok = shape_ok && samples.size() == 4 * (chips.size() - 1) + 32;
+    for (size_t x = 0; x < samples.size() && shape_ok; x++) {
+      long acc = 0;
+      for (int j = 0; j < 32; j++) {
+        long at = static_cast<long>(x) - j;
+        if (at >= 0 && at % 4 == 0 && static_cast<size_t>(at / 4) < chips.size()) {
+          acc += chips[static_cast<size_t>(at / 4)] * al::coef(shape, phase, j);
+        }
+      }
+      double y = std::floor((static_cast<double>(acc) * gain + 128.0) / 256.0);
+      y = std::min(127.0, std::max(-128.0, y));
+      if (y == 127.0 || y == -128.0) saturated++;
+      shape_ok = shape_ok && samples[x] == static_cast<int8_t>(y);
+    }
+  }
+  check(shape_ok, "shaped samples equal the direct sum");
+  check(saturated > 0, "saturation exercised");
+
+  // Rounding half up on negative sums
+  check(!al::load_coef_table((build_dir + "/no_such_table.txt").c_str()), "missing table refused");
+  std::string rounding = build_dir + "/coef_round.txt";
+  {
+    std::ofstream out(rounding);
+    for (int shape = 0; shape < 2; shape++)
+      for (int phase = 0; phase < 16; phase++)
+        for (int tap = 0; tap < 32; tap++) out << shape << ' ' << phase << ' ' << tap << ' ' << (tap == 0 ? -129 : tap == 1 ? -128 : tap == 2 ? 127 : 0) << '\n';
+  }
+  check(al::load_coef_table(rounding.c_str()), "load rounding table");
+  std::vector<int8_t> y = al::shape_frame({1}, 0, 0, 1);
+  check(y.size() == 32 && y[0] == -1 && y[1] == 0 && y[2] == 0, "(A*g + 128) >>> 8 rounds half up");
+  y = al::shape_frame({-1}, 0, 0, 1);
+  check(y.size() == 32 && y[0] == 1 && y[1] == 1 && y[2] == 0, "negated chip rounds half up");
+
+  // Generated ROM table
+  check(al::load_coef_table(rom_path.c_str()), "load " + rom_path);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  if (argc != 3) {
+    std::fprintf(stderr, "usage: al_model_test BUILD_DIR COEF_TABLE\n");
+    return 2;
+  }
+  test_crc();
+  test_preamble();
+  test_rs();
+  test_payload_symbols();
+  test_conv();
+  test_frame();
+  test_scrambler_period();
+  test_validity();
+  test_timing();
+  test_shaper(argv[1], argv[2]);
+  std::printf("%d passed, %d failed\n", g_passed, g_failed);
+  return g_failed ? 1 : 0;
+}

@@ -1,0 +1,137 @@
+#!/usr/bin/env python3
+"""SQNR script checked on dumps made from the model's own samples"""
+
+import math
+import os
+import re
+import subprocess
+import sys
+
+import numpy as np
+
+import model_cli
+import pulse_ref
+
+INDEX_MASK = (1 << 36) - 1
+TIME_MASK = (1 << 40) - 1
+SQNR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sqnr.py")
+BUILD = os.environ.get("PY_BUILD", os.path.join("build", "py"))
+
+passed = 0
+failed = 0
+
+
+def check(ok, what):
+    global passed, failed
+    if ok:
+        passed += 1
+    else:
+        failed += 1
+        print(f"FAIL {what}")
+
+
+def model_samples(fields, phase):
+    words = model_cli.desc_words(dict(fields, phase=phase, table=pulse_ref.table_path()))
+    return [int(v) for v in model_cli.run("shape", words).split()]
+
+
+def write_dump(path, fields, t_first, phase, samples, edit=None):
+    first = t_first >> 4
+    rows = [(((first + i) & INDEX_MASK), v) for i, v in enumerate(samples)]
+    if edit:
+        rows = edit(rows)
+    header = dict(fields, t_first=t_first, phase=phase)
+    with open(path, "w") as out:
+        for key, value in header.items():
+            out.write(f"# {key}={value}\n")
+        for index, value in rows:
+            out.write(f"{index} {value}\n")
+
+
+def run_sqnr(path):
+    done = subprocess.run([sys.executable, SQNR, path], capture_output=True, text=True)
+    figures = {}
+    for line in done.stdout.splitlines():
+        match = re.match(r"SQNR (\S+)\s+(\S+)", line)
+        if match and match.group(2) != "n/a":
+            figures[match.group(1)] = float(match.group(2))
+        match = re.search(r"max error ([0-9.]+) LSB", line)
+        if match:
+            figures["max_error"] = float(match.group(1))
+    return done.returncode, figures, done.stdout + done.stderr
+
+
+def direct_sqnr(chips, samples, shape, phase, gain):
+    """Sum every pulse sample by sample, from the generator's own ideal table."""
+    taps = pulse_ref.generator().ideal_table()[shape, phase]
+    ideal = np.zeros(len(samples))
+    for i, chip in enumerate(chips):
+        if chip:
+            ideal[4 * i:4 * i + 32] += chip * taps * gain / 256.0
+    error = np.array(samples, dtype=float) - ideal
+    return 10.0 * math.log10(np.sum(ideal**2) / np.sum(error**2))
+
+
+def main():
+    os.makedirs(BUILD, exist_ok=True)
+
+    # A frame of over 1,000 data symbols, starting at lane 4 phase 11 just before the time wraps
+    cases = [
+        ("long", dict(timing=1, preamble_len=64, psdu_len=120, sym_len=1, burst_mode=1, code_index=9, sfd=0x5A,
+                      scr_seed=0x3C3C, auto_hdr=1, tag_id=0x0042, seq=17, shape=0, gain=63,
+                      txbuf=bytes(range(117)).hex()), ((1 << 40) - 100 * 80 + 4 * 16 + 11) & TIME_MASK, 11),
+        ("gauss", dict(timing=1, preamble_len=16, psdu_len=30, sym_len=2, burst_mode=0, code_index=17, sfd=0xFF,
+                       scr_seed=0x0001, shape=1, gain=63, txbuf="a5" * 28), 123456789 * 16 + 15, 15),
+        ("low gain", dict(timing=1, preamble_len=16, psdu_len=0, sym_len=0, burst_mode=0, code_index=3, sfd=0x81,
+                          scr_seed=0x7FFF, shape=0, gain=21), 80 * 1000, 0),
+    ]
+
+    for name, fields, t_first, phase in cases:
+        print(f"case {name}: shape {fields['shape']}, gain {fields['gain']}, phase {phase}")
+        samples = model_samples(fields, phase)
+        chips, _, _ = model_cli.frame_chips(fields)
+        path = os.path.join(BUILD, f"sqnr_self_{name.replace(' ', '_')}.txt")
+        write_dump(path, fields, t_first, phase, samples)
+        code, figures, text = run_sqnr(path)
+        print("  " + "\n  ".join(line for line in text.splitlines() if line.startswith("SQNR")))
+
+        # Agreement with a direct sum, and the error bound of two roundings
+        expected = direct_sqnr(chips, samples, fields["shape"], phase, fields["gain"])
+        bound = 0.5 + fields["gain"] / 256.0 * 0.5 * 8
+        target_ok = code == 0 if fields["gain"] == 63 else True
+        check(target_ok, f"{name}: model output meets the 40 dB target")
+        check("frame" in figures and abs(figures["frame"] - expected) < 0.01,
+              f"{name}: frame SQNR {figures.get('frame')} equals the direct sum {expected:.2f} dB")
+        check(figures.get("max_error", math.inf) <= bound, f"{name}: error within {bound:.2f} LSB")
+
+    # Faults the script must catch, on the long frame
+    name, fields, t_first, phase = cases[0]
+    samples = model_samples(fields, phase)
+    faults = {
+        "shifted by one sample": lambda rows: [((i + 1) & INDEX_MASK, v) for i, v in rows],
+        "one sample missing": lambda rows: rows[:1000] + rows[1001:],
+        "negated preamble symbol": lambda rows: [(i, -v if 4 * 508 * 3 <= n < 4 * 508 * 4 else v)
+                                                 for n, (i, v) in enumerate(rows)],
+    }
+    for fault, edit in faults.items():
+        path = os.path.join(BUILD, "sqnr_self_fault.txt")
+        write_dump(path, fields, t_first, phase, samples, edit)
+        code, figures, _ = run_sqnr(path)
+        print(f"fault {fault}: exit {code}, frame {figures.get('frame')}, preamble {figures.get('preamble')}")
+        if fault == "negated preamble symbol":
+            check(figures.get("preamble", math.inf) < 20.0, f"{fault}: preamble SQNR falls")
+        else:
+            check(code != 0, f"{fault}: script fails")
+
+    write_dump(os.path.join(BUILD, "sqnr_self_fault.txt"), dict(fields, phase=3), t_first, 3, samples)
+    code, _, _ = run_sqnr(os.path.join(BUILD, "sqnr_self_fault.txt"))
+    check(code != 0, "phase that is not t_first mod 16: script fails")
+    code, _, _ = run_sqnr(os.path.join(BUILD, "no_such_dump.txt"))
+    check(code != 0, "missing dump: script fails")
+
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
