@@ -628,6 +628,19 @@ Where requests meet
    * - byte or halfword write to a TX buffer
      - one wait state (read-modify-write)
 
+Test modes
+----------
+
+The test modes (CW, PN and repeated frame) and their registers are not built
+in this release. When they are, these rules hold. A test mode is entered by
+register only while the transmitter is idle. Repeated-frame mode sends the
+head descriptor again every programmed interval, each time as a full frame
+with its own record and timestamp, and the descriptor holds its one buffer
+reference until the mode is left. A write that leaves the mode is accepted at
+any time as a stop request: no further repetition is armed, the frames already
+armed finish (or are aborted by ``CTRL.ABORT``), and the mode is left and the
+buffer released after the last of their records.
+
 AHB-Lite port
 -------------
 

@@ -306,7 +306,16 @@ Pulse shaper (``al_pulse_shaper``, ``al_coef_rom``)
 A slot in cycle ``c`` reaches the lane bus as tap 0 in cycle
 ``c + SHAPER_LATENCY``. The shaper keeps the active frame's phase row, shape
 and gain until that frame's last tap, and swaps in the loaded row at
-``i_frame_start``.
+``i_frame_start``. The gain travels down the pipeline with its samples, so
+the tail of a frame keeps its own gain. Two timing rules follow from the lead
+time and are asserted: ``i_frame_start`` comes at least 10 cycles after
+``i_load``, and at a frame start in cycle ``c`` the previous frame's last
+chip lies at sample ``5c - 32`` or earlier.
+
+``al_coef_rom`` reads four taps per address: ``i_shape``, ``i_phase[3:0]``
+and ``i_group[2:0]`` give ``o_coef[3:0][9:0]``, taps ``4 i_group`` to
+``4 i_group + 3``. The shaper copies a phase row in eight reads during the
+lead.
 
 RAM wrapper (``al_ram_sp``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
