@@ -47,5 +47,16 @@ formal:
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv
 
+# Synthesis at the slow corner
+synth:
+	$(SYNTH_RUN)
+
+# Layout, equivalence and the gate-level reset check, outside CI
+pnr: synth $(MODEL_LIB)
+	$(GATE_RESET_RUN)
+	$(GATE_TOP_RUN)
+	$(LAYOUT_RUN)
+	$(EQUIV_RUN)
+
 clean:
 	rm -rf $(BUILD)

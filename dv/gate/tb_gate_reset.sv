@@ -1,0 +1,104 @@
+// Gate-level reset check
+
+`timescale 1ns / 1ps
+
+module tb_gate_reset;
+
+  localparam int RESET_CYCLES = 4;
+  localparam int IDLE_CYCLES = 16;
+  localparam realtime HALF_PERIOD = 1.252ns;
+
+  logic        i_clk = 1'b0;
+  logic        i_rst_n = 1'b0;
+  logic        i_hsel = 1'b0;
+  logic [11:0] i_haddr = '0;
+  logic [ 1:0] i_htrans = '0;
+  logic        i_hwrite = 1'b0;
+  logic [ 2:0] i_hsize = '0;
+  logic [ 2:0] i_hburst = '0;
+  logic [ 3:0] i_hprot = '0;
+  logic [31:0] i_hwdata = '0;
+  logic        i_hready = 1'b1;
+  logic [31:0] o_hrdata;
+  logic        o_hreadyout;
+  logic        o_hresp;
+  logic        o_irq;
+  logic [39:0] o_dac_data;
+  logic        o_rmarker;
+  logic [ 2:0] o_rmarker_lane;
+  logic        o_tx_en;
+  logic        o_pa_en;
+  logic        o_lo_en;
+
+  int          errors = 0;
+
+  al_uwb_tx u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hsel        (i_hsel),
+      .i_haddr       (i_haddr),
+      .i_htrans      (i_htrans),
+      .i_hwrite      (i_hwrite),
+      .i_hsize       (i_hsize),
+      .i_hburst      (i_hburst),
+      .i_hprot       (i_hprot),
+      .i_hwdata      (i_hwdata),
+      .i_hready      (i_hready),
+      .o_hrdata      (o_hrdata),
+      .o_hreadyout   (o_hreadyout),
+      .o_hresp       (o_hresp),
+      .o_irq         (o_irq),
+      .o_dac_data    (o_dac_data),
+      .o_rmarker     (o_rmarker),
+      .o_rmarker_lane(o_rmarker_lane),
+      .o_tx_en       (o_tx_en),
+      .o_pa_en       (o_pa_en),
+      .o_lo_en       (o_lo_en)
+  );
+
+  always #(HALF_PERIOD) i_clk = ~i_clk;
+
+  // Report each output that holds an unknown bit
+  task automatic check_outputs(input int cycle);
+    if ($isunknown(o_hreadyout)) report_unknown("o_hreadyout", cycle);
+    if ($isunknown(o_hresp)) report_unknown("o_hresp", cycle);
+    if ($isunknown(o_irq)) report_unknown("o_irq", cycle);
+    if ($isunknown(o_rmarker)) report_unknown("o_rmarker", cycle);
+    if ($isunknown(o_rmarker_lane)) report_unknown("o_rmarker_lane", cycle);
+    if ($isunknown(o_tx_en)) report_unknown("o_tx_en", cycle);
+    if ($isunknown(o_pa_en)) report_unknown("o_pa_en", cycle);
+    if ($isunknown(o_lo_en)) report_unknown("o_lo_en", cycle);
+    if ($isunknown(o_dac_data)) report_unknown("o_dac_data", cycle);
+    if ($isunknown(o_hrdata)) report_unknown("o_hrdata", cycle);
+  endtask
+
+  task automatic report_unknown(input string name, input int cycle);
+    errors++;
+    $display("gate-reset: %s unknown in cycle %0d after reset", name, cycle);
+  endtask
+
+  initial begin
+    $display("gate-reset: holding reset for %0d cycles from unknown state", RESET_CYCLES);
+    repeat (RESET_CYCLES) @(posedge i_clk);
+
+    // Release reset away from the clock edge
+    #(HALF_PERIOD / 2);
+    i_rst_n = 1'b1;
+    $display("gate-reset: reset released, checking %0d idle cycles", IDLE_CYCLES);
+
+    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
+      @(negedge i_clk);
+      check_outputs(cycle);
+    end
+
+    if (errors == 0) begin
+      $display("gate-reset: every output known");
+      $display("1 passed, 0 failed");
+    end else begin
+      $display("0 passed, 1 failed");
+      $error("gate-reset: %0d unknown outputs", errors);
+    end
+    $finish;
+  end
+
+endmodule
