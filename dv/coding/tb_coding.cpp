@@ -13,6 +13,7 @@
 #include "al_model.h"
 #include "coding_ref.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 using coding_ref::Frame;
 using coding_ref::Pair;
@@ -412,6 +413,7 @@ int main(int argc, char** argv) {
   }
 
   std::printf("coding: done after %llu cycles\n", static_cast<unsigned long long>(b.cycle));
+  al_coverage_dump(b.ctx.get(), "coding");
   b.finish();
   return 0;
 }

@@ -10,6 +10,7 @@
 #include "Val_rs_enc.h"
 #include "coding_ref.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 using coding_ref::Sym;
 
@@ -230,6 +231,7 @@ int main(int argc, char** argv) {
   }
 
   std::printf("rs: done after %llu cycles\n", static_cast<unsigned long long>(b.cycle));
+  al_coverage_dump(b.ctx.get(), "rs");
   b.finish();
   return 0;
 }

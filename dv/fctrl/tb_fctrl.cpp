@@ -13,6 +13,7 @@
 
 #include "Vtb_fctrl.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 namespace {
 
@@ -922,6 +923,7 @@ int main(int argc, char** argv) {
   test_reset_mid_frame(bench, result);
   for (uint64_t seed : {11u, 12u, 13u}) test_random(bench, result, seed);
 
+  al_coverage_dump(context.get(), "fctrl");
   printf("%d passed, %d failed\n", result.passed, result.failed);
   return result.failed == 0 ? 0 : 1;
 }

@@ -11,6 +11,7 @@
 
 #include "Val_gearbox.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 namespace {
 
@@ -642,6 +643,7 @@ int main(int argc, char** argv) {
     tally.record("abort after an underrun", bench.run(plans, 1, 40000));
   }
 
+  al_coverage_dump(context.get(), "gearbox");
   printf("%d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

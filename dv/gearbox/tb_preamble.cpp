@@ -10,6 +10,7 @@
 #include "Val_preamble_gen.h"
 #include "al_model.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 namespace {
 
@@ -299,6 +300,7 @@ int main(int argc, char** argv) {
 
   int assertion_failures = context->errorCount();
   tally.record("no assertion failed", assertion_failures == 0);
+  al_coverage_dump(context.get(), "preamble");
   printf("%d passed, %d failed\n", tally.passed, tally.failed);
   return tally.failed == 0 ? 0 : 1;
 }

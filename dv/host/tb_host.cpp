@@ -15,6 +15,7 @@
 #include "al_uwb_tx_regs.h"
 #include "host_model.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 namespace {
 
@@ -1146,6 +1147,7 @@ int main(int argc, char** argv) {
   std::printf("%-26s %s\n", "coverage of rules", covered ? "pass" : "FAIL");
   (covered ? passed : failed)++;
 
+  al_coverage_dump(ctx.get(), "host");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }

@@ -15,6 +15,7 @@
 
 #include "Val_pulse_shaper.h"
 #include "verilated.h"
+#include "../cov/coverage_dump.h"
 
 namespace {
 
@@ -661,6 +662,7 @@ int main(int argc, char** argv) {
     run_test(h, s, "300 random frames");
   }
 
+  al_coverage_dump(ctx.get(), "shaper");
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
