@@ -1,0 +1,416 @@
+// Frame scheduler
+
+module al_scheduler
+  import al_pkg::*;
+#(
+    parameter int LEAD_FIXED_CYCLES = LEAD_FIXED
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic  [ TIME_W-1:0]                i_time,
+    input  logic                               i_arm,
+    // The scheduler reads only the timing fields of the descriptor.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  desc_t                              i_arm_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic  [  AFE_N-1:0]                i_afe_high,
+    input  logic  [  AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
+    input  logic                               i_abort,
+    output logic                               o_decide,
+    output logic                               o_late,
+    output logic  [ TIME_W-1:0]                o_t_r,
+    output logic  [PHASE_W-1:0]                o_phase,
+    output logic                               o_busy,
+    output logic                               o_go,
+    output logic  [ LANE_W-1:0]                o_go_lane,
+    output logic  [  AFE_N-1:0]                o_afe_rise
+);
+
+  // Widths of the short threshold arithmetic
+  localparam int NEED_W = AFE_CNT_W;
+  localparam int THR_W = 19;
+  localparam int LOW_W = 20;
+  localparam int SPAN_W = 26;
+  localparam int R8_W = PREAMBLE_W;
+  localparam int SPAN_SHIFT_HI = 15;
+  localparam int SPAN_SHIFT_LO = 8;
+
+  // Short constants
+  localparam logic [R8_W-1:0] SFD_LEN = R8_W'(SFD_SYMBOLS);
+  localparam logic [THR_W-1:0] FIXED_CYCLES = THR_W'(LEAD_FIXED_CYCLES);
+  localparam logic [THR_W-1:0] ONE_CYCLE = THR_W'(1);
+  localparam logic [THR_W-1:0] TWO_CYCLES = THR_W'(2);
+  localparam logic [NEED_W:0] RISE_NEED_OFFSET = (NEED_W + 1)'(LEAD_FIXED_CYCLES - 2);
+  localparam logic [LANE_W-1:0] LANE_COUNT = LANE_W'(LANES);
+
+  // Time constants in units
+  localparam logic [TIME_W-1:0] CYCLE_UNITS = TIME_W'(UNITS_PER_CYCLE);
+  localparam logic [TIME_W-1:0] DECIDE_UNITS = TIME_W'(DECIDE_LATENCY * UNITS_PER_CYCLE);
+  localparam logic [TIME_W-1:0] PIPE_UNITS = TIME_W'(PIPE * UNITS_PER_CYCLE);
+  localparam logic [TIME_W-1:0] FIXED_UNITS = TIME_W'(LEAD_FIXED_CYCLES * UNITS_PER_CYCLE);
+  localparam logic [THR_W-1:0] FIXED_THR = THR_W'(LEAD_FIXED_CYCLES * UNITS_PER_CYCLE);
+  localparam logic [THR_W-1:0] START_THR = THR_W'((LEAD_FIXED_CYCLES - 1) * UNITS_PER_CYCLE);
+  localparam logic [THR_W-1:0] GO_LO = THR_W'(PIPE * UNITS_PER_CYCLE);
+  localparam logic [THR_W-1:0] GO_HI = THR_W'((PIPE + 1) * UNITS_PER_CYCLE);
+  localparam logic [THR_W-1:0] END_HI = THR_W'(UNITS_PER_CYCLE);
+
+  // Multiply a cycle count by 80 units
+  function automatic logic [THR_W-1:0] cycles_to_units(logic [THR_W-1:0] cycles);
+    cycles_to_units = (cycles << 6) + (cycles << 4);
+  endfunction
+
+  // Compare a 40-bit distance against a short threshold
+  function automatic logic below(logic [TIME_W-1:0] distance, logic [THR_W-1:0] threshold);
+    below = (distance[TIME_W-1:THR_W] == '0) && (distance[THR_W-1:0] < threshold);
+  endfunction
+
+  // Arm stage valid bits, one per cycle up to the decision
+  logic [DECIDE_LATENCY-1:0]             stage_r;
+  logic [DECIDE_LATENCY-1:0]             stage_nxt;
+  logic                                  arm_take;
+  logic                                  dec_valid;
+
+  // Descriptor fields held from arm
+  logic                                  immediate_r;
+  logic [        TIME_W-1:0]             sched_time_r;
+  logic [        ANTD_W-1:0]             antd_r;
+  logic [          R8_W-1:0]             r8_r;
+  logic [         AFE_N-1:0][NEED_W-1:0] lead_r;
+  logic [        TIME_W-1:0]             t_dec_r;
+
+  // Stage 1 results
+  logic [        TIME_W-1:0]             t_r_r;
+  logic [        SPAN_W-1:0]             span_r;
+  logic [        TIME_W-1:0]             imm_first_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] thr_low_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] lead_units_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] rise_lo_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] rise_hi_r;
+  logic [         AFE_N-1:0][  NEED_W:0] rise_need_r;
+
+  // Stage 2 results
+  logic [        TIME_W-1:0]             diff_r;
+  logic [        TIME_W-1:0]             imm_base_r;
+
+  // Stage 3 results
+  logic [        TIME_W-1:0]             d_dec_r;
+  logic [  TIME_W-LOW_W-1:0]             imm_hi_inc_r;
+  logic [         AFE_N-1:0][NEED_W-1:0] need_high_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] need_high_units_r;
+  logic [         AFE_N-1:0][ THR_W-1:0] thr_high_r;
+  logic [         AFE_N-1:0][NEED_W-1:0] need_high_nxt;
+  logic [         AFE_N-1:0][ THR_W-1:0] need_high_units_nxt;
+  logic [         AFE_N-1:0][ THR_W-1:0] thr_high_nxt;
+
+  // Decision cycle
+  logic [         AFE_N-1:0][NEED_W-1:0] need_sel;
+  logic [         AFE_N-1:0][ THR_W-1:0] need_units_sel;
+  logic [        NEED_W-1:0]             need_max;
+  logic [         THR_W-1:0]             need_max_units;
+  logic [           LOW_W:0]             imm_low;
+  logic [        TIME_W-1:0]             imm_t_r;
+  logic [         THR_W-1:0]             imm_start;
+  logic [         AFE_N-1:0]             late_e;
+  logic [         AFE_N-1:0]             rise_now;
+  logic                                  late;
+  logic                                  start_count;
+  logic [        TIME_W-1:0]             d_start;
+
+  // Countdown
+  logic                                  count_r;
+  logic                                  count_nxt;
+  logic [        TIME_W-1:0]             d_r;
+  logic [        TIME_W-1:0]             d_nxt;
+  logic                                  go_hit;
+  logic                                  end_hit;
+  logic [         AFE_N-1:0]             rise_hit;
+  logic [         THR_W-1:0]             lane_offset;
+
+  // Arm pipeline
+  assign arm_take  = i_arm && !i_abort;
+  assign dec_valid = stage_r[DECIDE_LATENCY-1] && !i_abort;
+
+  always_comb begin
+    stage_nxt = {stage_r[DECIDE_LATENCY-2:0], arm_take};
+    if (i_abort) begin
+      stage_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage_r <= '0;
+    end else begin
+      stage_r <= stage_nxt;
+    end
+  end
+
+  // Capture the descriptor, the decision time and R + 8
+  always_ff @(posedge i_clk) begin
+    if (i_arm) begin
+      immediate_r  <= (i_arm_desc.timing == TIMING_IMMEDIATE);
+      sched_time_r <= i_arm_desc.sched_time;
+      antd_r       <= i_arm_desc.antd;
+      r8_r         <= i_arm_desc.preamble_len + SFD_LEN;
+      t_dec_r      <= i_time + DECIDE_UNITS;
+      for (int e = 0; e < AFE_N; e++) begin
+        lead_r[e] <= i_arm_desc.afe[e].lead;
+      end
+    end
+  end
+
+  // Stage 1: RMARKER time, preamble span and fixed thresholds
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      t_r_r       <= sched_time_r + TIME_W'(antd_r);
+      span_r      <= (SPAN_W'(r8_r) << SPAN_SHIFT_HI) - (SPAN_W'(r8_r) << SPAN_SHIFT_LO);
+      imm_first_r <= t_dec_r + FIXED_UNITS;
+      for (int e = 0; e < AFE_N; e++) begin
+        thr_low_r[e] <= cycles_to_units(THR_W'(lead_r[e]) + FIXED_CYCLES);
+        lead_units_r[e] <= cycles_to_units(THR_W'(lead_r[e]));
+        rise_lo_r[e] <= cycles_to_units(THR_W'(lead_r[e]) + ONE_CYCLE);
+        rise_hi_r[e] <= cycles_to_units(THR_W'(lead_r[e]) + TWO_CYCLES);
+        rise_need_r[e] <= (NEED_W + 1)'(lead_r[e]) - RISE_NEED_OFFSET;
+      end
+    end
+  end
+
+  // Stage 2: distance to RMARKER and immediate base
+  always_ff @(posedge i_clk) begin
+    if (stage_r[1]) begin
+      diff_r     <= t_r_r - t_dec_r;
+      imm_base_r <= imm_first_r + TIME_W'(span_r);
+    end
+  end
+
+  // Need of a high enable, from its count one cycle before the decision.
+  // A high enable in the decision cycle has count min(h + 1, 4095) there, and
+  // h + 1 unsaturated gives the same need because a lead is at most 4095.
+  always_comb begin
+    for (int e = 0; e < AFE_N; e++) begin
+      logic [ NEED_W:0] covered;
+      logic [THR_W-1:0] covered_units;
+      covered = (NEED_W + 1)'(i_afe_high_cycles[e]) + 1'b1;
+      covered_units = cycles_to_units(THR_W'(covered));
+      if ((NEED_W + 1)'(lead_r[e]) > covered) begin
+        need_high_nxt[e]       = NEED_W'((NEED_W + 1)'(lead_r[e]) - covered);
+        need_high_units_nxt[e] = lead_units_r[e] - covered_units;
+        thr_high_nxt[e]        = thr_low_r[e] - covered_units;
+      end else begin
+        need_high_nxt[e]       = '0;
+        need_high_units_nxt[e] = '0;
+        thr_high_nxt[e]        = FIXED_THR;
+      end
+    end
+  end
+
+  // Stage 3: distance to the first chip and candidate needs
+  always_ff @(posedge i_clk) begin
+    if (stage_r[2]) begin
+      d_dec_r           <= diff_r - TIME_W'(span_r);
+      imm_hi_inc_r      <= imm_base_r[TIME_W-1:LOW_W] + 1'b1;
+      need_high_r       <= need_high_nxt;
+      need_high_units_r <= need_high_units_nxt;
+      thr_high_r        <= thr_high_nxt;
+    end
+  end
+
+  // Select each need by the enable state of the decision cycle
+  always_comb begin
+    for (int e = 0; e < AFE_N; e++) begin
+      need_sel[e]       = i_afe_high[e] ? need_high_r[e] : lead_r[e];
+      need_units_sel[e] = i_afe_high[e] ? need_high_units_r[e] : lead_units_r[e];
+    end
+  end
+
+  // Take the largest need, compared pairwise in parallel
+  always_comb begin
+    logic tx_ge_pa;
+    logic tx_ge_lo;
+    logic pa_ge_lo;
+    tx_ge_pa = need_sel[AFE_TX] >= need_sel[AFE_PA];
+    tx_ge_lo = need_sel[AFE_TX] >= need_sel[AFE_LO];
+    pa_ge_lo = need_sel[AFE_PA] >= need_sel[AFE_LO];
+    if (tx_ge_pa && tx_ge_lo) begin
+      need_max       = need_sel[AFE_TX];
+      need_max_units = need_units_sel[AFE_TX];
+    end else if (!tx_ge_pa && pa_ge_lo) begin
+      need_max       = need_sel[AFE_PA];
+      need_max_units = need_units_sel[AFE_PA];
+    end else begin
+      need_max       = need_sel[AFE_LO];
+      need_max_units = need_units_sel[AFE_LO];
+    end
+  end
+
+  // Immediate RMARKER time, with a carry select on the upper bits
+  assign imm_low = (LOW_W + 1)'(imm_base_r[LOW_W-1:0]) + (LOW_W + 1)'(need_max_units);
+  assign imm_t_r = {imm_low[LOW_W] ? imm_hi_inc_r : imm_base_r[TIME_W-1:LOW_W], imm_low[LOW_W-1:0]};
+  assign imm_start = START_THR + need_max_units;
+
+  // Late rule and rises due at the decision
+  always_comb begin
+    for (int e = 0; e < AFE_N; e++) begin
+      late_e[e] = i_afe_high[e] ? below(d_dec_r, thr_high_r[e]) : below(d_dec_r, thr_low_r[e]);
+      if (immediate_r) begin
+        rise_now[e] = $signed({1'b0, need_max}) < $signed(rise_need_r[e]);
+      end else begin
+        rise_now[e] = below(d_dec_r, rise_hi_r[e]);
+      end
+    end
+    late = !immediate_r && (d_dec_r[TIME_W-1] || (|late_e));
+  end
+
+  // Decision outputs
+  assign o_decide    = dec_valid;
+  assign o_late      = late;
+  assign o_t_r       = immediate_r ? imm_t_r : t_r_r;
+  assign o_phase     = immediate_r ? '0 : t_r_r[PHASE_W-1:0];
+
+  // Countdown from the cycle after the decision
+  assign start_count = dec_valid && !late;
+  assign d_start     = immediate_r ? TIME_W'(imm_start) : d_dec_r - CYCLE_UNITS;
+  assign go_hit      = count_r && !below(d_r, GO_LO) && below(d_r, GO_HI);
+  assign end_hit     = count_r && below(d_r, END_HI);
+  assign lane_offset = d_r[THR_W-1:0] - GO_LO;
+
+  always_comb begin
+    for (int e = 0; e < AFE_N; e++) begin
+      rise_hit[e] = count_r && !below(d_r, rise_lo_r[e]) && below(d_r, rise_hi_r[e]);
+    end
+  end
+
+  always_comb begin
+    count_nxt = count_r;
+    d_nxt     = d_r - CYCLE_UNITS;
+    if (start_count) begin
+      count_nxt = 1'b1;
+      d_nxt     = d_start;
+    end else if (end_hit) begin
+      count_nxt = 1'b0;
+    end
+    if (i_abort) begin
+      count_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= 1'b0;
+    end else begin
+      count_r <= count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    d_r <= d_nxt;
+  end
+
+  // Start and enable outputs
+  assign o_go       = go_hit && !i_abort;
+  assign o_go_lane  = go_hit ? LANE_W'(lane_offset >> 4) : '0;
+  assign o_afe_rise = i_abort ? '0 : (rise_hit | ({AFE_N{start_count}} & rise_now));
+  assign o_busy     = i_arm || (|stage_r) || count_r;
+
+`ifndef SYNTHESIS
+  // Shadow of the first-chip distance, kept apart from the countdown
+  logic              shadow_live_r;
+  logic              shadow_go_seen_r;
+  logic [TIME_W-1:0] shadow_d_r;
+  logic [TIME_W-1:0] shadow_go_d;
+  logic              shadow_go_due;
+
+  assign shadow_go_d   = shadow_d_r - PIPE_UNITS;
+  assign shadow_go_due = shadow_live_r && (shadow_go_d < CYCLE_UNITS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_live_r    <= 1'b0;
+      shadow_go_seen_r <= 1'b0;
+    end else if (i_abort) begin
+      shadow_live_r    <= 1'b0;
+      shadow_go_seen_r <= 1'b0;
+    end else if (o_decide) begin
+      shadow_live_r    <= !o_late;
+      shadow_go_seen_r <= 1'b0;
+      shadow_d_r       <= (immediate_r ? TIME_W'(imm_start) + CYCLE_UNITS : d_dec_r) - CYCLE_UNITS;
+    end else begin
+      shadow_d_r <= shadow_d_r - CYCLE_UNITS;
+      if (o_go) begin
+        shadow_go_seen_r <= 1'b1;
+      end
+      if (shadow_live_r && shadow_d_r < CYCLE_UNITS) begin
+        shadow_live_r <= 1'b0;
+      end
+    end
+  end
+
+  // Arm only while idle, and decide exactly DECIDE_LATENCY cycles later
+  a_arm_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_arm |-> !(|stage_r) && !count_r);
+
+  a_decide_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      arm_take ##1 !i_abort [* DECIDE_LATENCY] |-> o_decide);
+
+  a_decide_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide |-> $past(
+      stage_r[DECIDE_LATENCY-2]
+  ) && !i_abort);
+
+  // Go only for a frame that is armed and not late, once, on its cycle
+  a_go_armed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> shadow_live_r);
+
+  a_go_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go |-> !shadow_go_seen_r);
+
+  a_go_on_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_go == (shadow_go_due && !i_abort));
+
+  a_go_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_go |-> o_go_lane < LANE_COUNT && o_go_lane == LANE_W'(shadow_go_d >> 4));
+
+  // Rises only for a frame that is not late
+  a_rise_not_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      |o_afe_rise |-> (o_decide && !o_late) || count_r);
+
+  a_late_no_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide && o_late |-> o_afe_rise == '0 && !o_go);
+
+  // Idle after an abort
+  a_abort_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !(|stage_r) && !count_r);
+
+  // System time runs without a load while a frame is deciding
+  a_time_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |stage_r |-> i_time == $past(
+      i_time
+  ) + CYCLE_UNITS || $past(
+      !i_rst_n
+  ));
+
+  // Enable counts follow the enable states
+  for (genvar e = 0; e < AFE_N; e++) begin : g_high_check
+    a_high_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_r[DECIDE_LATENCY-1] && !$past(
+        !i_rst_n
+    ) |-> i_afe_high[e] ? i_afe_high_cycles[e] == ($past(
+        i_afe_high_cycles[e]
+    ) == '1 ? '1 : $past(
+        i_afe_high_cycles[e]
+    ) + 1'b1) : i_afe_high_cycles[e] == '0);
+  end
+
+  initial begin
+    assert (DECIDE_LATENCY == 4)
+    else $error("arm pipeline is built for DECIDE_LATENCY of 4");
+    assert (LEAD_FIXED_CYCLES > PIPE + 1)
+    else $error("LEAD_FIXED_CYCLES must exceed PIPE + 1");
+  end
+`endif
+
+endmodule
