@@ -1,0 +1,139 @@
+Test plan
+=========
+
+Verification rests on one C++ transaction-level model that turns a
+descriptor and a TX buffer into the frame's chips and samples. It is written
+from the interface specification alone. The top-level testbench drives the
+block through an AHB-Lite bus-functional model, tags every lane-bus sample
+with its absolute index, and compares every sample, record and enable with
+the model. The hardest units also have testbenches of their own, and two
+properties are proved formally. Every bench starts from random initial
+state with assertions on, runs on fixed seeds under a cycle watchdog, and
+ends with a line of the form ``N passed, M failed``.
+
+Test targets
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Expected values from
+   * - ``test-host``
+     - AHB-Lite protocol, every register, push checks, queue, buffer
+       ownership, narrow writes, record FIFO, flush, reset with the address
+       phase captured in reset
+     - the bench's own register model
+   * - ``test-sched``
+     - late rule and its boundary, lead need with high enables, go cycle and
+       lane for every lane and phase, 40-bit wrap, AFE windows and merges,
+       abort in the lead, reset in the countdown
+     - the bench's own model of the timing rules
+   * - ``test-fctrl``
+     - arm, tags, records in arm order, abort in every phase of a frame,
+       underrun, record backpressure, reset
+     - the bench's own model of the tag and record rules
+   * - ``test-preamble``
+     - all 18 m-sequences, preamble lengths 16 and 1024, SFD patterns,
+       backpressure, abort
+     - the bench's own m-sequence generator and the reference model
+   * - ``test-gearbox``
+     - every start lane, every position of the 5-in-4 pattern, frame lengths,
+       back-to-back frames, abort, underrun, reset
+     - the bench's own placement model
+   * - ``test-rs``
+     - RS(63,55) blocks of 1 to 55 symbols with backpressure, zero syndromes
+     - the bench's own RS encoder
+   * - ``test-coding``
+     - builder, RS, convolutional encoder and mapper together, all symbol
+       lengths and burst modes, PSDU lengths 0 to 1023, header on and off,
+       abort and reset
+     - the bench's own bit-level chain and the reference model
+   * - ``test-shaper``
+     - both shapes, all phases, gains 0, 1, 32 and 63, worst-case patterns,
+       back-to-back frames with new configurations, RMARKER and last tap
+     - the bench's own output formula over the generated table
+   * - ``test-model``
+     - the reference model against values known from the specification
+     - the specification
+   * - ``test-py``
+     - model RS parity against galois and reedsolo, CRC and convolutional
+       code against separate Python code, pulse spectra against SciPy
+     - galois, reedsolo, SciPy, Python
+   * - ``test-pulses``
+     - SQNR of each section type from the table, bandwidths, no saturation
+     - NumPy double-precision pulses
+   * - ``test-top``
+     - directed top-level cases, listed below
+     - the reference model
+   * - ``test-top-random``
+     - 2,000 random schedules over every mode, lane, phase, timing mode and
+       wrap, with short preambles and payloads weighted
+     - the reference model
+   * - ``formal-gearbox``
+     - chips out in order equal chips in at their slots, 5 chips per 4
+       cycles, first chip on its lane
+     - proof
+   * - ``formal-late``
+     - a frame is emitted at exactly its time or not at all
+     - proof
+
+Top-level cases
+---------------
+
+The directed cases of ``test-top`` are modes (each symbol length and burst
+mode), lanes_phases (every lane and phase, lane 4 with phase 15 included),
+antenna_delay, immediate, time_wrap (a 40-bit wrap in mid-frame, reached by a
+time load), late (too soon, in the past, behind a frame on the air),
+late_boundary (one time unit either side of the threshold), back_to_back
+(different buffers 2 us apart with a mode, shape and gain change queued),
+back_to_back_long_lead (lo_en lead longer than the gap), abort_in_lead (a
+frame 200 cycles away after an abort in a 4,000-cycle lead must be late),
+queue_full_invalid, owned_buffer, time_load_busy, abort_mid_frame,
+abort_overlap, flush, psdu_shapes (PHR-only blink, a final RS block of one
+symbol, header on and off), code_index, preamble_lengths, afe (leads and lags
+of 0 and 4095, merged windows), reset (reset in mid-frame with a transfer in
+the last reset cycle and in the first cycle after it, while another slave
+drives ``i_hready``), sqnr_frame (a 1,000-symbol frame at full gain, dumped
+for ``make sqnr``), bus (write and read bursts on one buffer with BUSY beats)
+and irq.
+
+Cover points
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - start on lane 4, phase 15
+     - ``test-top``: lanes_phases; ``test-sched``
+   * - a 40-bit time wrap in mid-frame
+     - ``test-top``: time_wrap; ``test-top-random``; ``test-sched``
+   * - a PHR-only blink
+     - ``test-top``: psdu_shapes; ``test-coding``
+   * - a final RS block of one symbol (42-byte PSDU)
+     - ``test-top``: psdu_shapes; ``test-coding``
+   * - an abort during the STS
+     - not covered: the STS generator is not built
+   * - exit from repeated-frame mode with a repeat armed
+     - not covered: test modes are not built
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of the requirements
+     - Make target
+   * - every RMARKER exact over 2,000 random schedules, timestamp equal
+     - ``test-top-random``
+   * - 10^6 slot starts bit for bit at +/-200 ppm
+     - not measured: the slot timer is not built
+   * - a frame 2 us after the previous frame's last pulse starts on time with
+       a mode, shape and key change queued
+     - ``test-top``: back_to_back (mode and shape; the key waits for the STS)
+   * - SQNR of at least 40 dB at full gain over a 1,000-symbol frame
+     - ``sqnr`` after ``test-top``
