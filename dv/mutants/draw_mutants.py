@@ -44,7 +44,7 @@ OPERATORS = [
     ("gt-to-ge", r"(?<![>-])>(?![>=])", ">="),
     ("ge-to-gt", r">=", ">"),
     ("plus-to-minus", r"(?<![+'])\+(?![+:])", "-"),
-    ("minus-to-plus", r"(?<![-:])-(?![-:>])", "+"),
+    ("minus-to-plus", r"(?<![-:])-(?![-:>]|\s*1\s*[:\]])", "+"),
     ("one-to-zero", r"1'b1", "1'b0"),
     ("zero-to-one", r"1'b0", "1'b1"),
     ("not-dropped", r"!(?!=)", ""),
@@ -54,11 +54,11 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|busy|start|last|first|go\b|late|abort|count|empty|full|pop|push|"
-    r"flush|done|arm|decide|hold|enable|_en\b|irq|error|wait|owned|release"
+    r"flush|done|arm|decide|hold|enable|_en\b|irq|error|wait|owned|release|rst"
 )
 SKIP_LINE = re.compile(
     r"^\s*(//|`|input|output|inout|logic|wire|reg|localparam|parameter|typedef|import|module|"
-    r"endmodule|function|endfunction|task|endtask|genvar|assert|assume|cover|property|endproperty|\$)"
+    r"endmodule|function|endfunction|task|endtask|genvar|assert|assume|cover|property|endproperty|for\s*\(|\$)"
 )
 
 
