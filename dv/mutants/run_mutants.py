@@ -15,6 +15,10 @@ import sys
 
 SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
 
+# Signs that the test ran and failed before it could print its summary
+RUN_FAILURE = re.compile(r"Assertion failed|Verilog \$stop|\bFAIL\b|watchdog|mismatch")
+BUILD_FAILURE = re.compile(r"%Error: Exiting due to|\berror: |Error 1 \(ignored\)|No rule to make target")
+
 
 def load_table(path):
     rows = []
@@ -76,12 +80,20 @@ def run_row(root, work, row, timeout):
     except subprocess.TimeoutExpired:
         return row, "SURVIVED-TIMEOUT", log_path
     failed = None
+    ran_and_failed = False
+    build_failed = False
     with open(log_path, errors="replace") as log:
         for line in log:
+            if BUILD_FAILURE.search(line):
+                build_failed = True
             match = SUMMARY.match(line.strip())
             if match:
                 failed = int(match.group(2))
+            if RUN_FAILURE.search(line):
+                ran_and_failed = True
     if failed is None:
+        if proc.returncode and ran_and_failed and not build_failed:
+            return row, "KILLED", log_path
         return row, "BUILD-ERROR" if proc.returncode else "NO-SUMMARY", log_path
     if failed > 0 or proc.returncode != 0:
         return row, "KILLED", log_path
