@@ -19,7 +19,7 @@ include $(sort $(wildcard dv/*/module.mk))
 all: lint elab test
 
 # Everything CI runs
-ci: lint elab test
+ci: lint elab test sqnr formal coverage mutants
 
 # Lint the shipped build with both tools
 lint: lint-verilator lint-slang
@@ -33,7 +33,7 @@ lint-slang:
 	slang --top $(TOP) -f $(RTL_F) -f $(MODELS_F) --error-limit 50
 
 # Run every test target and summarise, known failures listed in dv/known_failures.txt
-test:
+test: model-lib
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(TESTS)
 
 # Read the design as synthesis does
@@ -41,7 +41,7 @@ elab:
 	@echo "elab: design read with latch, loop and driver checks"
 	$(call ELAB_CHECK,$(TOP),$(RTL_F),syn/macros.v)
 
-formal:
+formal: model-lib
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)
 
 mutants:

@@ -9,7 +9,7 @@ import subprocess
 import sys
 import time
 
-SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
 
 
 def load_known(path):

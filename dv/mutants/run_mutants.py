@@ -13,7 +13,7 @@ import shutil
 import subprocess
 import sys
 
-SUMMARY = re.compile(r"^(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
 
 # Signs that the test ran and failed before it could print its summary
 RUN_FAILURE = re.compile(r"Assertion failed|Verilog \$stop|\bFAIL\b|watchdog|mismatch")

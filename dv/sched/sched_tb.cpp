@@ -16,6 +16,8 @@
 #include "Val_sched_tb.h"
 #include "verilated.h"
 
+#include "../cov/coverage_dump.h"
+
 namespace {
 
 constexpr uint64_t kMask = (uint64_t{1} << 40) - 1;
@@ -888,6 +890,7 @@ int main(int argc, char** argv) {
       std::printf("FAIL %s (seed %" PRIu64 ", %d mismatches)\n", entry.name, entry.seed,
                   bench.errors);
     }
+    al_coverage_dump(context.get(), "sched");
     std::fflush(stdout);
   }
   std::printf("%d passed, %d failed\n", total.passed, total.failed);

@@ -1,0 +1,1002 @@
+// Top-level testbench harness
+
+#include "bench.h"
+
+#include <algorithm>
+#include <cstdarg>
+#include <cstdio>
+#include <stdexcept>
+
+#include "../cov/coverage_dump.h"
+#include "Val_uwb_tx.h"
+#include "verilated.h"
+
+struct WatchdogExpired : std::runtime_error {
+  using std::runtime_error::runtime_error;
+};
+
+namespace {
+
+constexpr uint64_t kTimeMask = al::kTimeMask;
+
+// Lane l of the DAC bus, packed or unpacked
+int8_t lane_of(uint64_t bus, int l) { return static_cast<int8_t>((bus >> (8 * l)) & 0xFF); }
+template <class Array>
+int8_t lane_of(const Array& bus, int l) {
+  return static_cast<int8_t>(bus[static_cast<size_t>(l)]);
+}
+
+const char* status_name(int status) {
+  static const char* names[] = {"SENT", "LATE", "ABORTED", "FLUSHED", "UNDERRUN", "?5", "?6", "?7"};
+  return names[status & 7];
+}
+
+}  // namespace
+
+Bench::Bench(VerilatedContext* context, uint64_t seed, const std::string& name)
+    : top_(new Val_uwb_tx(context, "top")), name_(name), rng_(seed) {
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->i_hsel = 0;
+  top_->i_htrans = kIdle;
+  top_->i_hready = 1;
+  top_->eval();
+
+  // Reset, then clear both buffers, which reset leaves as they were
+  reset(8);
+  for (int buffer = 0; buffer < 2; buffer++) write_buffer(buffer, std::vector<uint8_t>(1024, 0));
+}
+
+Bench::~Bench() {
+  al_coverage_dump(top_->contextp(), "top");
+  top_->final();
+}
+
+void Bench::fail(const char* format, ...) {
+  failures_++;
+  if (quiet_ && failures_ > 40) return;
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("  FAIL [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
+  std::fflush(stdout);
+}
+
+// Clock and monitors
+
+void Bench::tick() {
+  if (watchdog_ != 0 && cycle_ >= watchdog_) {
+    fail("watchdog expired");
+    throw WatchdogExpired("watchdog");
+  }
+
+  other_ready_ = other_wait_ <= 0.0 || std::uniform_real_distribution<double>(0, 1)(rng_) >= other_wait_;
+  top_->i_clk = 0;
+
+  // The ready this slave sees is its own only while it owns the data phase
+  if (dp_ours_) {
+    top_->eval();
+    hready_ = top_->o_hreadyout != 0;
+  } else {
+    hready_ = other_ready_;
+  }
+  top_->i_hready = hready_;
+  top_->eval();
+  sampled_rdata_ = top_->o_hrdata;
+  sampled_resp_ = top_->o_hresp != 0;
+  monitor();
+  top_->i_clk = 1;
+  top_->eval();
+  cycle_++;
+}
+
+void Bench::monitor() {
+  bool rst = top_->i_rst_n == 0;
+  if (rst) {
+    if (!in_reset_) {
+      in_reset_ = true;
+      reset_start_ = cycle_;
+    } else {
+      // Outputs must be low from the second reset cycle on
+      bool quiet = top_->o_hreadyout == 0 && top_->o_hresp == 0 && top_->o_irq == 0 && top_->o_rmarker == 0 &&
+                   top_->o_tx_en == 0 && top_->o_pa_en == 0 && top_->o_lo_en == 0 && top_->o_hrdata == 0;
+      for (int l = 0; l < 5; l++) quiet = quiet && lane_of(top_->o_dac_data, l) == 0;
+      if (!quiet) fail("output not low in reset");
+    }
+    for (int e = 0; e < 3; e++) {
+      if (enable_now_[e]) {
+        enables_[e].push_back({cycle_, false});
+        enable_now_[e] = false;
+      }
+    }
+    return;
+  }
+
+  if (in_reset_) {
+    in_reset_ = false;
+    epoch_cycle_ = cycle_;
+    epoch_time_ = 0;
+  }
+
+  // Lane bus, tagged by bench cycle and lane
+  for (int l = 0; l < 5; l++) {
+    int8_t v = lane_of(top_->o_dac_data, l);
+    if (v != 0) seen_.push_back({static_cast<int64_t>(cycle_ * 5 + l), v});
+  }
+  if (top_->o_rmarker) {
+    if (top_->o_rmarker_lane > 4) fail("o_rmarker_lane %d out of range", top_->o_rmarker_lane);
+    rmarkers_.push_back(static_cast<int64_t>(cycle_ * 5 + top_->o_rmarker_lane));
+  } else if (top_->o_rmarker_lane != 0) {
+    fail("o_rmarker_lane %d without o_rmarker", top_->o_rmarker_lane);
+  }
+
+  // Enables, as transitions
+  bool now[3] = {top_->o_tx_en != 0, top_->o_pa_en != 0, top_->o_lo_en != 0};
+  for (int e = 0; e < 3; e++) {
+    if (now[e] != enable_now_[e]) {
+      enables_[e].push_back({cycle_, now[e]});
+      enable_now_[e] = now[e];
+    }
+  }
+
+  check_protocol();
+}
+
+void Bench::check_protocol() {
+  if (!dp_ours_) {
+    error_first_ = false;
+    return;
+  }
+  bool ready = top_->o_hreadyout != 0;
+  bool resp = top_->o_hresp != 0;
+  if (error_first_) {
+    if (!(ready && resp)) fail("ERROR response: second cycle has hreadyout=%d hresp=%d", ready, resp);
+    error_first_ = false;
+    return;
+  }
+  if (resp && ready) fail("ERROR response without its first cycle");
+  if (resp && !ready) error_first_ = true;
+  if (!dp_active_ && (!ready || resp)) fail("IDLE or BUSY transfer not answered with zero-wait OKAY");
+}
+
+void Bench::idle(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles; i++) {
+    top_->i_hsel = 0;
+    top_->i_htrans = kIdle;
+    tick();
+    if (hready_) {
+      dp_ours_ = false;
+      dp_active_ = false;
+    }
+  }
+}
+
+void Bench::run_until(uint64_t target) {
+  while (cycle_ < target) {
+    uint64_t step = std::min<uint64_t>(target - cycle_, 256);
+    idle(step);
+    if (cycle_ + 100 < target) drain_records();
+  }
+}
+
+void Bench::reset(int cycles) {
+  top_->i_rst_n = 0;
+  idle(static_cast<uint64_t>(cycles));
+  top_->i_rst_n = 1;
+
+  // Frames still without a record are cut by the reset
+  for (auto& f : frames_) {
+    if (!f.have_record && f.expect != Expect::kCut) f.expect = Expect::kCut;
+  }
+  if (!frames_.empty() && !cut_) {
+    cut_ = true;
+    cut_cycle_ = reset_start_;
+  }
+  if (frames_.empty()) {
+    seq_next_ = 0;
+  } else {
+    seq_after_reset_ = 0;
+    seq_reset_pending_ = true;
+  }
+  abort_seen_ = false;
+}
+
+void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
+  top_->i_rst_n = 0;
+  idle(static_cast<uint64_t>(cycles > 1 ? cycles - 1 : 0));
+  release_after_accepts_ = 1;
+  transfer(beats);
+  if (release_after_accepts_ != -1) fail("address phase in the last reset cycle was not taken");
+  release_after_accepts_ = -1;
+  top_->i_rst_n = 1;
+
+  for (auto& f : frames_) {
+    if (!f.have_record) f.expect = Expect::kCut;
+  }
+  if (!frames_.empty() && !cut_) {
+    cut_ = true;
+    cut_cycle_ = reset_start_;
+  }
+  if (frames_.empty()) {
+    seq_next_ = 0;
+  } else {
+    seq_after_reset_ = 0;
+    seq_reset_pending_ = true;
+  }
+  abort_seen_ = false;
+}
+
+uint64_t Bench::time_at(uint64_t cycle) const {
+  return (epoch_time_ + 80 * (cycle - epoch_cycle_)) & kTimeMask;
+}
+
+int64_t Bench::sample_g(uint64_t sample_index, uint64_t epoch_cycle, uint64_t epoch_time) const {
+  uint64_t offset = (sample_index - (epoch_time >> 4)) & kSampleMask;
+  return static_cast<int64_t>(epoch_cycle * 5 + offset);
+}
+
+// Bus functional model
+
+void Bench::transfer(std::vector<Beat>& beats) {
+  size_t next = 0;
+  int addr = -1;
+  int data = -1;
+  bool data_in_reset = false;
+  if (!beats.empty()) {
+    addr = 0;
+    next = 1;
+  }
+  while (addr >= 0 || data >= 0) {
+    if (addr >= 0) {
+      const Beat& b = beats[static_cast<size_t>(addr)];
+      top_->i_hsel = b.sel;
+      top_->i_haddr = b.addr & 0xFFF;
+      top_->i_htrans = b.trans;
+      top_->i_hwrite = b.write;
+      top_->i_hsize = b.size;
+      top_->i_hburst = (b.trans == kSeq || b.trans == kBusy) ? 1 : 0;
+      top_->i_hprot = 3;
+    } else {
+      top_->i_hsel = 0;
+      top_->i_htrans = kIdle;
+    }
+    if (data >= 0 && beats[static_cast<size_t>(data)].write) {
+      top_->i_hwdata = beats[static_cast<size_t>(data)].wdata;
+    } else {
+      top_->i_hwdata = static_cast<uint32_t>(rng_());
+    }
+
+    if (top_->i_rst_n == 0 && data >= 0) data_in_reset = true;
+    tick();
+    uint32_t rdata = sampled_rdata_;
+    bool resp = sampled_resp_;
+
+    if (data >= 0 && !hready_) beats[static_cast<size_t>(data)].waits++;
+    if (!hready_) continue;
+
+    // Leave reset once the planned address phase has been taken
+    if (release_after_accepts_ > 0 && addr >= 0 && --release_after_accepts_ == 0) {
+      top_->i_rst_n = 1;
+      release_after_accepts_ = -1;
+    }
+
+    if (data >= 0) {
+      Beat& b = beats[static_cast<size_t>(data)];
+      b.rdata = rdata;
+      b.error = resp;
+      b.data_cycle = cycle_ - 1;
+      last_beat_ = b;
+
+      // Wait states allowed by the port
+      if (b.sel && !data_in_reset) {
+        bool active = b.trans == kNonSeq || b.trans == kSeq;
+        bool buffer = (b.addr & 0xFFF) >= 0x800;
+        if (!active && (b.waits != 0 || b.error)) fail("IDLE or BUSY beat got waits or ERROR");
+        if (active && b.error && b.waits != 1) fail("ERROR response took %d low cycles", b.waits);
+        if (active && !b.error && !buffer && b.waits != 0) fail("register access 0x%03x took %d wait states", b.addr, b.waits);
+        if (active && !b.error && buffer && b.write && b.size < 2 && b.waits != 1)
+          fail("sub-word buffer write took %d wait states, not 1", b.waits);
+        if (active && !b.error && buffer && b.waits > 1) fail("buffer access took %d wait states", b.waits);
+      }
+      data_in_reset = false;
+    }
+    data = addr;
+    if (addr >= 0) {
+      const Beat& b = beats[static_cast<size_t>(addr)];
+      dp_ours_ = b.sel;
+      dp_active_ = b.trans == kNonSeq || b.trans == kSeq;
+    } else {
+      dp_ours_ = false;
+      dp_active_ = false;
+    }
+    addr = next < beats.size() ? static_cast<int>(next++) : -1;
+  }
+}
+
+bool Bench::write(uint32_t addr, uint32_t data, uint8_t size) {
+  std::vector<Beat> beats(1);
+  beats[0].addr = addr;
+  beats[0].write = true;
+  beats[0].size = size;
+  beats[0].wdata = data;
+  transfer(beats);
+  return !beats[0].error;
+}
+
+uint32_t Bench::read(uint32_t addr, bool* error, uint8_t size) {
+  std::vector<Beat> beats(1);
+  beats[0].addr = addr;
+  beats[0].size = size;
+  transfer(beats);
+  if (error) *error = beats[0].error;
+  return beats[0].rdata;
+}
+
+void Bench::expect_write(uint32_t addr, uint32_t data, bool error, const char* what) {
+  bool ok = write(addr, data);
+  if (ok == error) fail("%s: write 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", ok ? "OKAY" : "ERROR");
+}
+
+uint32_t Bench::expect_read(uint32_t addr, bool error, const char* what) {
+  bool got_error = false;
+  uint32_t value = read(addr, &got_error);
+  if (got_error != error)
+    fail("%s: read 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", got_error ? "ERROR" : "OKAY");
+  return value;
+}
+
+// Registers and descriptors
+
+void Bench::stage(const al::Desc& d) {
+  bool ok = true;
+  ok &= write(reg::kDTiming, static_cast<uint32_t>(d.timing));
+  ok &= write(reg::kDTimeLo, static_cast<uint32_t>(d.sched_time));
+  ok &= write(reg::kDTimeHi, static_cast<uint32_t>((d.sched_time >> 32) & 0xFF));
+  ok &= write(reg::kDFrame, static_cast<uint32_t>(d.psdu_len) | (static_cast<uint32_t>(d.buffer) << 12) |
+                                (d.auto_hdr ? 1u << 16 : 0));
+  ok &= write(reg::kDPhy, static_cast<uint32_t>(d.sym_len) | (static_cast<uint32_t>(d.burst_mode) << 4) |
+                              (static_cast<uint32_t>(d.code_index) << 8) | (static_cast<uint32_t>(d.sfd) << 16));
+  ok &= write(reg::kDPreamble, static_cast<uint32_t>(d.preamble_len));
+  ok &= write(reg::kDSts, static_cast<uint32_t>(d.sts_mode) | (static_cast<uint32_t>(d.sts_segments) << 4));
+  ok &= write(reg::kDShape, static_cast<uint32_t>(d.shape) | (static_cast<uint32_t>(d.gain) << 8));
+  ok &= write(reg::kDAntd, d.antd);
+  ok &= write(reg::kDTag, d.tag_id);
+  ok &= write(reg::kDScrambler, d.scr_seed);
+  for (int e = 0; e < 3; e++) {
+    ok &= write(reg::kDTxEn + 4 * static_cast<uint32_t>(e),
+                static_cast<uint32_t>(d.lead[e]) | (static_cast<uint32_t>(d.lag[e]) << 16));
+  }
+  if (!ok) fail("staging register write got ERROR");
+}
+
+bool Bench::push_raw(uint64_t* data_cycle) {
+  bool ok = write(reg::kDescPush, 1);
+  if (data_cycle) *data_cycle = last_beat_.data_cycle;
+  return ok;
+}
+
+int Bench::push(const al::Desc& d, bool expect_error) {
+  stage(d);
+  return push_staged(d, expect_error);
+}
+
+int Bench::push_staged(const al::Desc& d, bool expect_error) {
+  bool idle_now = bench_idle();
+  uint64_t data_cycle = 0;
+  bool ok = push_raw(&data_cycle);
+  if (ok == expect_error) {
+    fail("DESC_PUSH expected %s, got %s", expect_error ? "ERROR" : "OKAY", ok ? "OKAY" : "ERROR");
+  }
+  if (!ok) return -1;
+
+  Frame f;
+  f.d = d;
+  f.txbuf.assign(mirror_.begin() + 1024 * d.buffer, mirror_.begin() + 1024 * d.buffer + 1024);
+  f.push_cycle = data_cycle;
+  f.idle_armed = idle_now;
+  f.epoch_cycle = epoch_cycle_;
+  f.epoch_time = epoch_time_;
+  frames_.push_back(f);
+  return static_cast<int>(frames_.size()) - 1;
+}
+
+// Push as the first beat of a pipelined sequence
+int Bench::push_staged_with(const al::Desc& d, std::vector<Beat>& beats) {
+  bool idle_now = bench_idle();
+  transfer(beats);
+  if (beats.empty() || beats[0].error) {
+    fail("DESC_PUSH got ERROR");
+    return -1;
+  }
+  Frame f;
+  f.d = d;
+  f.txbuf.assign(mirror_.begin() + 1024 * d.buffer, mirror_.begin() + 1024 * d.buffer + 1024);
+  f.push_cycle = beats[0].data_cycle;
+  f.idle_armed = idle_now;
+  f.epoch_cycle = epoch_cycle_;
+  f.epoch_time = epoch_time_;
+  frames_.push_back(f);
+  return static_cast<int>(frames_.size()) - 1;
+}
+
+void Bench::note_abort(uint64_t cycle) {
+  abort_cycle_ = cycle;
+  abort_seen_ = true;
+  abort_in_batch_ = true;
+}
+
+bool Bench::bench_idle() const {
+  if (abort_seen_ && cycle_ < abort_cycle_ + kAbortHold + 2) return false;
+  for (const auto& f : frames_) {
+    if (!f.have_record && f.expect != Expect::kCut && f.expect != Expect::kDropped) return false;
+  }
+  return true;
+}
+
+void Bench::load_time(uint64_t value, bool expect_taken) {
+  value &= kTimeMask & ~uint64_t{0xF};
+  bool ok = write(reg::kTimeLoadLo, static_cast<uint32_t>(value));
+  ok &= write(reg::kTimeLoadHi, static_cast<uint32_t>(value >> 32));
+  ok &= write(reg::kTimeLoad, 1);
+  if (!ok) fail("time load write got ERROR");
+  uint64_t data_cycle = last_beat_.data_cycle;
+  if (expect_taken) {
+    epoch_cycle_ = data_cycle + 1;
+    epoch_time_ = value;
+  }
+
+  // Read it back, sampled in the address or the data phase
+  bool error = false;
+  uint32_t lo = read(reg::kSystimeLo, &error);
+  uint64_t read_cycle = last_beat_.data_cycle;
+  uint32_t hi = read(reg::kSystimeHi, &error);
+  uint64_t seen = (static_cast<uint64_t>(hi & 0xFF) << 32) | lo;
+  if (error || (seen != time_at(read_cycle) && seen != time_at(read_cycle - 1))) {
+    fail("SYSTIME reads 0x%010llx, expected 0x%010llx", static_cast<unsigned long long>(seen),
+         static_cast<unsigned long long>(time_at(read_cycle)));
+  }
+}
+
+void Bench::write_buffer(int buffer, const std::vector<uint8_t>& bytes) {
+  uint32_t base = buffer ? reg::kTxBuf1 : reg::kTxBuf0;
+  std::vector<Beat> beats;
+  for (size_t k = 0; k < bytes.size(); k += 4) {
+    Beat b;
+    b.trans = beats.empty() ? kNonSeq : kSeq;
+    b.write = true;
+    b.addr = base + static_cast<uint32_t>(k);
+    for (size_t j = 0; j < 4; j++) {
+      uint8_t v = k + j < bytes.size() ? bytes[k + j] : mirror_[1024 * static_cast<size_t>(buffer) + k + j];
+      b.wdata |= static_cast<uint32_t>(v) << (8 * j);
+    }
+    beats.push_back(b);
+  }
+  transfer(beats);
+  for (size_t i = 0; i < beats.size(); i++) {
+    if (beats[i].error) {
+      fail("buffer %d write at 0x%03x got ERROR", buffer, beats[i].addr);
+      continue;
+    }
+    for (size_t j = 0; j < 4; j++) mirror_[1024 * static_cast<size_t>(buffer) + 4 * i + j] = (beats[i].wdata >> (8 * j)) & 0xFF;
+  }
+}
+
+void Bench::abort(bool flush) {
+  if (!write(reg::kCtrl, flush ? 3u : 1u)) fail("CTRL write got ERROR");
+  abort_cycle_ = last_beat_.data_cycle + 1;
+  abort_seen_ = true;
+  abort_in_batch_ = true;
+}
+
+void Bench::flush() {
+  if (!write(reg::kCtrl, 2u)) fail("CTRL write got ERROR");
+}
+
+void Bench::assume_seq_next(int value) {
+  if (seq_reset_pending_) seq_after_reset_ = value & 0xFF;
+  else seq_next_ = value & 0xFF;
+}
+
+void Bench::set_seq_next(int value) {
+  write(reg::kSeqNext, static_cast<uint32_t>(value & 0xFF));
+  assume_seq_next(value);
+}
+
+uint32_t Bench::status() {
+  bool error = false;
+  uint32_t value = read(reg::kStatus, &error);
+  if (error) fail("STATUS read got ERROR");
+
+  // Enable bits follow the outputs, sampled in the address or the data phase
+  uint64_t data_cycle = last_beat_.data_cycle;
+  for (int e = 0; e < 3; e++) {
+    bool bit = (value >> (8 + e)) & 1;
+    if (bit != enable_at(e, data_cycle) && bit != enable_at(e, data_cycle - 1))
+      fail("STATUS enable bit %d is %d, output is %d", 8 + e, bit, enable_at(e, data_cycle));
+  }
+  return value;
+}
+
+void Bench::drain_records() {
+  for (int guard = 0; guard < 16; guard++) {
+    bool error = false;
+    uint32_t st = read(reg::kRecStatus, &error);
+    if (error) fail("REC_STATUS read got ERROR");
+    if (!(st & 1)) return;
+    Record r;
+    r.status = static_cast<int>((st >> 1) & 7);
+    r.buffer = static_cast<int>((st >> 4) & 1);
+    r.seq = static_cast<int>((st >> 8) & 0xFF);
+    uint32_t lo = read(reg::kRecTsLo);
+    uint32_t hi = read(reg::kRecTsHi);
+    r.ts = (static_cast<uint64_t>(hi & 0xFF) << 32) | lo;
+    r.read_cycle = cycle_;
+    write(reg::kRecPop, 1);
+    records_.push_back(r);
+
+    // Attach the record to the next frame of its kind
+    bool flushed = r.status == al::kFlushed;
+    for (auto& f : frames_) {
+      if (f.have_record || f.expect == Expect::kCut || f.expect == Expect::kDropped) continue;
+      if ((f.expect == Expect::kFlushed) != flushed) continue;
+      f.have_record = true;
+      f.record = r;
+      break;
+    }
+  }
+}
+
+bool Bench::enable_at(int e, uint64_t cycle) const {
+  const auto& list = enables_[static_cast<size_t>(e)];
+  auto it = std::upper_bound(list.begin(), list.end(), std::make_pair(cycle, true),
+                             [](const std::pair<uint64_t, bool>& a, const std::pair<uint64_t, bool>& b) {
+                               return a.first < b.first;
+                             });
+  if (it == list.begin()) return enable_base_[static_cast<size_t>(e)];
+  return std::prev(it)->second;
+}
+
+al::AfeState Bench::afe_state(uint64_t cycle) const {
+  al::AfeState s;
+  for (size_t e = 0; e < 3; e++) {
+    const auto& list = enables_[e];
+    auto it = std::upper_bound(list.begin(), list.end(), std::make_pair(cycle, true),
+                               [](const std::pair<uint64_t, bool>& a, const std::pair<uint64_t, bool>& b) {
+                                 return a.first < b.first;
+                               });
+    bool high = it == list.begin() ? enable_base_[e] : std::prev(it)->second;
+    s.high[e] = high;
+    if (!high) {
+      s.high_cycles[e] = 0;
+    } else if (it == list.begin()) {
+      s.high_cycles[e] = 4095;
+    } else {
+      uint64_t count = cycle - std::prev(it)->first + 1;
+      s.high_cycles[e] = static_cast<int>(std::min<uint64_t>(count, 4095));
+    }
+  }
+  return s;
+}
+
+void Bench::wait_quiet(uint64_t limit) {
+  uint64_t stop = cycle_ + limit;
+  while (true) {
+    idle(64);
+    drain_records();
+    bool all = true;
+    for (const auto& f : frames_)
+      all = all && (f.have_record || f.expect == Expect::kCut || f.expect == Expect::kDropped);
+    bool lanes_quiet = seen_.empty() || seen_.back().first < static_cast<int64_t>((cycle_ - 40) * 5);
+    bool enables_low = !enable_now_[0] && !enable_now_[1] && !enable_now_[2];
+    if (all && lanes_quiet && enables_low) {
+      uint32_t st = status();
+      if (!(st & reg::kStatusBusy)) return;
+    }
+    if (cycle_ > stop) {
+      fail("transmitter not quiet after %llu cycles (%zu records for %zu frames)",
+           static_cast<unsigned long long>(limit), records_.size(), frames_.size());
+      throw WatchdogExpired("transmitter never went quiet");
+    }
+  }
+}
+
+void Bench::dump_frame(int id, const std::string& path) {
+  dump_id_ = id;
+  dump_path_ = path;
+}
+
+// Scoreboard
+
+namespace {
+
+struct Placement {
+  int64_t g_first = 0;
+  int64_t c0 = 0;
+  int64_t c31 = 0;
+  uint64_t t_first = 0;
+  std::vector<int8_t> samples;
+  bool rmarker = false;
+  int64_t g_rmarker = 0;
+};
+
+}  // namespace
+
+void Bench::check_batch() {
+  uint64_t end = cut_ ? cut_cycle_ : cycle_;
+  int before = failures_;
+
+  // Records against arm order
+  int seq = seq_next_;
+  std::vector<int> armed;
+  int flushed_frames = 0;
+  int flushed_records = 0;
+  for (const auto& r : records_) flushed_records += r.status == al::kFlushed;
+  for (size_t i = 0; i < frames_.size(); i++) {
+    Frame& f = frames_[i];
+    if (f.expect == Expect::kFlushed) {
+      flushed_frames++;
+      if (f.have_record && (f.record.seq != 0 || f.record.ts != 0 || f.record.buffer != f.d.buffer))
+        fail("frame %zu FLUSHED record seq %d ts 0x%llx buffer %d, expected 0, 0, %d", i, f.record.seq,
+             static_cast<unsigned long long>(f.record.ts), f.record.buffer, f.d.buffer);
+      continue;
+    }
+    if ((f.expect == Expect::kCut || f.expect == Expect::kDropped) && !f.have_record) {
+      f.seq = seq;
+      seq = (seq + 1) & 0xFF;
+      continue;
+    }
+    f.seq = seq;
+    seq = (seq + 1) & 0xFF;
+    armed.push_back(static_cast<int>(i));
+    if (!f.have_record) {
+      fail("frame %zu has no record", i);
+      continue;
+    }
+    if (f.record.status == al::kFlushed) fail("frame %zu got FLUSHED but was armed", i);
+    if (f.record.seq != f.seq) fail("frame %zu record sequence number %d, expected %d", i, f.record.seq, f.seq);
+    if (f.record.buffer != f.d.buffer) fail("frame %zu record buffer %d, expected %d", i, f.record.buffer, f.d.buffer);
+  }
+  if (flushed_frames != flushed_records)
+    fail("%d FLUSHED records for %d flushed descriptors", flushed_records, flushed_frames);
+  if (records_.size() != armed.size() + static_cast<size_t>(flushed_frames))
+    fail("%zu records for %zu armed and %d flushed frames", records_.size(), armed.size(), flushed_frames);
+
+  // Expected samples, markers and enable windows
+  std::vector<std::pair<int64_t, int8_t>> expected;
+  std::vector<int64_t> expected_rm;
+  std::array<std::vector<Window>, 3> windows;
+  int64_t next_lo = -1;
+  int64_t next_hi = -1;
+  for (size_t i = 0; i < frames_.size(); i++) {
+    Frame& f = frames_[i];
+    if (f.expect == Expect::kFlushed || f.expect == Expect::kDropped) continue;
+    bool cut = f.expect == Expect::kCut && !f.have_record;
+    if (!f.have_record && !cut) continue;
+    const al::Desc& d = f.d;
+    int status = cut ? -1 : f.record.status;
+    bool at_time = d.timing == al::kAtTime;
+    uint64_t span = al::frame_span_units(d);
+    uint64_t t_r_sched = al::t_r_at_time(d);
+    auto time_of = [&](int64_t c) { return (f.epoch_time + 80 * (static_cast<uint64_t>(c) - f.epoch_cycle)) & kTimeMask; };
+
+    // Decision cycle, exact on an idle transmitter, else bounded by the predecessor
+    int64_t earliest = static_cast<int64_t>(f.push_cycle) + kArmLatency + kDecideLatency;
+    int64_t lo = std::max(earliest, next_lo);
+    int64_t hi = std::max(earliest, next_hi);
+    if (f.idle_armed) lo = hi = earliest;
+    int64_t c_dec = lo == hi ? lo : -1;
+    al::AfeState dec_state;
+    uint64_t t_dec = 0;
+    if (c_dec >= 0) {
+      dec_state = afe_state(static_cast<uint64_t>(c_dec));
+      t_dec = time_of(c_dec);
+    }
+
+    // Status against the late rule and the test's expectation
+    if (!cut) {
+      if (status == al::kUnderrun) fail("frame %zu ended with UNDERRUN", i);
+      if (at_time && f.record.ts != t_r_sched)
+        fail("frame %zu %s timestamp 0x%010llx, expected T_r 0x%010llx", i, status_name(status),
+             static_cast<unsigned long long>(f.record.ts), static_cast<unsigned long long>(t_r_sched));
+      if (f.expect == Expect::kSent && status != al::kSent)
+        fail("frame %zu expected SENT, got %s", i, status_name(status));
+      if (f.expect == Expect::kLate && status != al::kLate)
+        fail("frame %zu expected LATE, got %s", i, status_name(status));
+      if (f.expect == Expect::kAborted && status != al::kAborted)
+        fail("frame %zu expected ABORTED, got %s", i, status_name(status));
+      if (f.expect == Expect::kEither && status != al::kSent && status != al::kLate)
+        fail("frame %zu expected SENT or LATE, got %s", i, status_name(status));
+      if (f.expect == Expect::kAny && status != al::kSent && status != al::kLate && status != al::kAborted)
+        fail("frame %zu expected SENT, LATE or ABORTED, got %s", i, status_name(status));
+      if (status == al::kAborted && !abort_in_batch_) fail("frame %zu ABORTED without an abort", i);
+      if (!at_time && status == al::kLate) fail("immediate frame %zu got LATE", i);
+      bool after_abort = abort_seen_ && static_cast<uint64_t>(lo) + 40 >= abort_cycle_ &&
+                         static_cast<uint64_t>(hi) <= abort_cycle_ + 40;
+      if (at_time && (status == al::kSent || status == al::kLate) && !after_abort && hi - lo < 200) {
+        // The model's verdict over every possible decision cycle
+        int lates = 0;
+        for (int64_t c = lo; c <= hi; c++) lates += al::is_late(d, time_of(c), afe_state(static_cast<uint64_t>(c)));
+        int total = static_cast<int>(hi - lo + 1);
+        if ((lates == total && status != al::kLate) || (lates == 0 && status != al::kSent)) {
+          al::AfeState s = afe_state(static_cast<uint64_t>(lo));
+          fail("frame %zu late rule: model says %s for decision cycles %lld to %lld (T_dec 0x%010llx, need %d), record says %s",
+               i, lates ? "LATE" : "on time", static_cast<long long>(lo), static_cast<long long>(hi),
+               static_cast<unsigned long long>(time_of(lo)), al::lead_need(d, s), status_name(status));
+        }
+      }
+    }
+
+    // Placement of the frame
+    Placement p;
+    bool placed = false;
+    if (cut) {
+      if (at_time && c_dec >= 0 && static_cast<uint64_t>(c_dec) < end && !al::is_late(d, t_dec, dec_state)) {
+        p.t_first = al::t_first_from_t_r(d, t_r_sched);
+        placed = true;
+      } else if (!at_time && c_dec >= 0 && static_cast<uint64_t>(c_dec) < end) {
+        p.t_first = al::t_first_immediate(d, t_dec, dec_state);
+        placed = true;
+      }
+    } else if (status == al::kSent || (status == al::kAborted && (at_time || f.record.ts != 0))) {
+      uint64_t t_r = at_time ? t_r_sched : f.record.ts;
+      p.t_first = (t_r - span) & kTimeMask;
+      placed = true;
+      if (!at_time) {
+        // Immediate: on a cycle boundary, LEAD_FIXED plus the need after the decision cycle
+        if (((p.t_first - f.epoch_time) & kTimeMask) % 80 != 0)
+          fail("immediate frame %zu T_first 0x%010llx is not on a cycle boundary", i,
+               static_cast<unsigned long long>(p.t_first));
+        int64_t c0 = sample_g(p.t_first >> 4, f.epoch_cycle, f.epoch_time) / 5;
+        if (c_dec >= 0) {
+          uint64_t want = al::t_r_immediate(d, t_dec, dec_state);
+          if (want != f.record.ts)
+            fail("immediate frame %zu T_r 0x%010llx, expected 0x%010llx (T_dec 0x%010llx, need %d)", i,
+                 static_cast<unsigned long long>(f.record.ts), static_cast<unsigned long long>(want),
+                 static_cast<unsigned long long>(t_dec), al::lead_need(d, dec_state));
+        } else {
+          // Find the decision cycles in the bounds that give this T_first
+          int64_t found_lo = -1;
+          int64_t found_hi = -1;
+          for (int64_t c = lo; c <= hi; c++) {
+            al::AfeState s = afe_state(static_cast<uint64_t>(c));
+            if (c + al::kLeadFixed + al::lead_need(d, s) == c0) {
+              if (found_lo < 0) found_lo = c;
+              found_hi = c;
+            }
+          }
+          if (found_lo < 0) {
+            fail("immediate frame %zu starts in cycle %lld, which no decision cycle from %lld to %lld gives", i,
+                 static_cast<long long>(c0), static_cast<long long>(lo), static_cast<long long>(hi));
+          } else {
+            lo = found_lo;
+            hi = found_hi;
+            if (lo == hi) c_dec = lo;
+          }
+        }
+      }
+    }
+
+    // Bounds for the next armed frame
+    if (status == al::kLate) {
+      next_lo = lo + 1 + kDecideLatency;
+      next_hi = hi + 12;
+    } else if (status == al::kAborted) {
+      next_lo = static_cast<int64_t>(abort_cycle_) + kAbortHold + kDecideLatency;
+      next_hi = next_lo + 12;
+    }
+
+    if (placed) {
+      std::vector<int8_t> chips = al::frame_chips(d, f.txbuf.data(), static_cast<uint8_t>(f.seq));
+      if (chips.empty()) {
+        fail("frame %zu: the model refused its descriptor", i);
+        continue;
+      }
+      p.g_first = sample_g(p.t_first >> 4, f.epoch_cycle, f.epoch_time);
+      p.c0 = p.g_first / 5;
+      p.c31 = (p.g_first + 4 * static_cast<int64_t>(chips.size() - 1) + 31) / 5;
+      int64_t c_last = (p.g_first + 4 * static_cast<int64_t>(chips.size() - 1)) / 5;
+      if (status == al::kSent || cut) {
+        next_lo = c_last - 60;
+        next_hi = c_last - 1;
+      }
+
+      // An aborted frame emits only if its decision found it on time
+      if (status == al::kAborted) {
+        bool never = p.c0 < earliest + al::kLeadFixed;
+        if (c_dec >= 0 && at_time && al::is_late(d, t_dec, dec_state)) never = true;
+        if (never) continue;
+      }
+      size_t rm = al::rmarker_chip_index(d);
+
+      // Chips cut by an abort
+      if (status == al::kAborted) {
+        int64_t limit = static_cast<int64_t>(abort_cycle_) + kPipe;
+        for (size_t k = 0; k < chips.size(); k++) {
+          if ((p.g_first + 4 * static_cast<int64_t>(k)) / 5 >= limit) chips[k] = 0;
+        }
+        p.rmarker = (p.g_first + 4 * static_cast<int64_t>(rm)) / 5 < limit;
+      } else {
+        p.rmarker = true;
+      }
+      p.samples = al::shape_frame(chips, static_cast<int>(p.t_first & 15), d.shape, d.gain);
+      p.g_rmarker = p.g_first + 4 * static_cast<int64_t>(rm);
+      for (size_t k = 0; k < p.samples.size(); k++) {
+        int64_t g = p.g_first + static_cast<int64_t>(k);
+        if (cut && g >= static_cast<int64_t>(end * 5)) break;
+        if (p.samples[k] != 0) expected.push_back({g, p.samples[k]});
+      }
+      if (p.rmarker && (!cut || p.g_rmarker < static_cast<int64_t>(end * 5))) expected_rm.push_back(p.g_rmarker);
+
+      // Enable windows; with the decision cycle unknown the rise may fall anywhere it allows
+      for (int e = 0; e < 3; e++) {
+        Window w;
+        int64_t start = p.c0 - d.lead[static_cast<size_t>(e)];
+        w.end = p.c31 + d.lag[static_cast<size_t>(e)];
+        if (c_dec >= 0) {
+          w.start = std::max(start, c_dec + 1);
+          w.fuzzy_from = w.start;
+        } else if (start > hi) {
+          w.start = start;
+          w.fuzzy_from = start;
+        } else {
+          w.start = hi + 1;
+          w.fuzzy_from = std::max(start, lo + 1);
+        }
+        if (status == al::kAborted) {
+          int64_t ca = static_cast<int64_t>(abort_cycle_);
+          if (w.fuzzy_from > ca) continue;
+          if (p.c31 >= ca) w.end = ca + kAbortTail + d.lag[static_cast<size_t>(e)];
+          w.start = std::min(w.start, w.end + 1);
+        }
+        if (cut) w.end = std::min<int64_t>(w.end, static_cast<int64_t>(end) - 1);
+        windows[static_cast<size_t>(e)].push_back(w);
+      }
+
+      // SQNR dump of the seen samples
+      if (static_cast<int>(i) == dump_id_ && !dump_path_.empty()) {
+        FILE* out = std::fopen(dump_path_.c_str(), "w");
+        if (!out) {
+          fail("cannot write %s", dump_path_.c_str());
+        } else {
+          std::fprintf(out, "# timing=%d\n# sched_time=%llu\n# psdu_len=%d\n# buffer=%d\n# auto_hdr=%d\n", d.timing,
+                       static_cast<unsigned long long>(d.sched_time), d.psdu_len, d.buffer, d.auto_hdr ? 1 : 0);
+          std::fprintf(out, "# tag_id=%u\n# sym_len=%d\n# burst_mode=%d\n# preamble_len=%d\n# code_index=%d\n", d.tag_id,
+                       d.sym_len, d.burst_mode, d.preamble_len, d.code_index);
+          std::fprintf(out, "# sfd=%u\n# antd=%u\n# scr_seed=%u\n# seq=%d\n", d.sfd, d.antd, d.scr_seed, f.seq);
+          std::fprintf(out, "# txbuf=");
+          for (int k = 0; k < std::max(0, d.psdu_len - 2 - (d.auto_hdr ? 3 : 0)); k++)
+            std::fprintf(out, "%02x", f.txbuf[static_cast<size_t>(k)]);
+          std::fprintf(out, "\n# t_first=%llu\n# phase=%d\n# shape=%d\n# gain=%d\n",
+                       static_cast<unsigned long long>(p.t_first), static_cast<int>(p.t_first & 15), d.shape, d.gain);
+          auto it = std::lower_bound(seen_.begin(), seen_.end(), std::make_pair(p.g_first, int8_t{-128}));
+          uint64_t first_index = p.t_first >> 4;
+          for (size_t k = 0; k < p.samples.size(); k++) {
+            int64_t g = p.g_first + static_cast<int64_t>(k);
+            while (it != seen_.end() && it->first < g) ++it;
+            int value = (it != seen_.end() && it->first == g) ? it->second : 0;
+            std::fprintf(out, "%llu %d\n", static_cast<unsigned long long>((first_index + k) & kSampleMask), value);
+          }
+          std::fclose(out);
+          std::printf("  wrote %s (%zu samples)\n", dump_path_.c_str(), p.samples.size());
+        }
+      }
+    }
+  }
+
+  // Lane bus, every sample of the batch
+  std::sort(expected.begin(), expected.end());
+  for (size_t k = 1; k < expected.size(); k++) {
+    if (expected[k].first == expected[k - 1].first) {
+      fail("two frames expected on sample slot %lld", static_cast<long long>(expected[k].first));
+      break;
+    }
+  }
+  int64_t g_lo = static_cast<int64_t>(batch_start_ * 5);
+  int64_t g_hi = static_cast<int64_t>(cycle_ * 5);
+  size_t a = 0;
+  size_t b = 0;
+  int mismatches = 0;
+  while (a < expected.size() || b < seen_.size()) {
+    int64_t ga = a < expected.size() ? expected[a].first : INT64_MAX;
+    int64_t gb = b < seen_.size() ? seen_[b].first : INT64_MAX;
+    int64_t g = std::min(ga, gb);
+    int ev = ga == g ? expected[a].second : 0;
+    int sv = gb == g ? seen_[b].second : 0;
+    if (ga == g) a++;
+    if (gb == g) b++;
+    if (g < g_lo || g >= g_hi) continue;
+    if (ev != sv) {
+      if (mismatches < 8)
+        fail("lane bus cycle %lld lane %lld: expected %d, seen %d", static_cast<long long>(g / 5),
+             static_cast<long long>(g % 5), ev, sv);
+      mismatches++;
+    }
+  }
+  if (mismatches > 8) fail("%d sample mismatches in all", mismatches);
+
+  // RMARKER
+  std::sort(expected_rm.begin(), expected_rm.end());
+  std::vector<int64_t> seen_rm;
+  for (int64_t g : rmarkers_)
+    if (g >= g_lo && g < g_hi) seen_rm.push_back(g);
+  if (seen_rm != expected_rm) {
+    std::string text;
+    for (int64_t g : expected_rm) text += " e" + std::to_string(g / 5) + "." + std::to_string(g % 5);
+    for (int64_t g : seen_rm) text += " s" + std::to_string(g / 5) + "." + std::to_string(g % 5);
+    fail("RMARKER cycle.lane expected (e) and seen (s):%s", text.c_str());
+  }
+
+  // Enables, cycle by cycle
+  static const char* names[3] = {"tx_en", "pa_en", "lo_en"};
+  if (cycle_ > batch_start_) {
+    size_t length = static_cast<size_t>(cycle_ - batch_start_);
+    for (int e = 0; e < 3; e++) {
+      std::vector<uint8_t> want(length, 0);
+      std::vector<uint8_t> got(length, 0);
+      for (size_t k = 0; k < length; k++) got[k] = enable_at(e, batch_start_ + k);
+      auto clip = [&](int64_t c) {
+        return static_cast<size_t>(std::clamp<int64_t>(c - static_cast<int64_t>(batch_start_), 0, static_cast<int64_t>(length)));
+      };
+      for (const Window& w : windows[static_cast<size_t>(e)]) {
+        for (size_t k = clip(w.start); k < clip(w.end + 1); k++) want[k] = 1;
+      }
+      for (const Window& w : windows[static_cast<size_t>(e)]) {
+        for (size_t k = clip(w.start); k > clip(w.fuzzy_from) && got[k - 1]; k--) want[k - 1] = 1;
+      }
+      int reported = 0;
+      for (size_t k = 0; k < length; k++) {
+        if (want[k] == got[k]) continue;
+        size_t run = k;
+        while (run < length && want[run] != got[run]) run++;
+        if (reported++ < 4)
+          fail("%s cycles %llu to %llu: expected %d, seen %d", names[e],
+               static_cast<unsigned long long>(batch_start_ + k), static_cast<unsigned long long>(batch_start_ + run - 1),
+               want[k], got[k]);
+        k = run;
+      }
+    }
+  }
+
+  // Buffers free, and a host access succeeds
+  if (!cut_) {
+    uint32_t st = status();
+    if (st & (reg::kStatusBuf0 | reg::kStatusBuf1)) fail("buffer still owned after every record (STATUS 0x%08x)", st);
+    for (int buffer = 0; buffer < 2; buffer++) {
+      bool error = false;
+      uint32_t value = read((buffer ? reg::kTxBuf1 : reg::kTxBuf0), &error);
+      uint32_t want = 0;
+      for (int j = 0; j < 4; j++) want |= static_cast<uint32_t>(mirror_[1024 * static_cast<size_t>(buffer) + static_cast<size_t>(j)]) << (8 * j);
+      if (error || value != want)
+        fail("buffer %d word 0 reads 0x%08x%s, expected 0x%08x", buffer, value, error ? " with ERROR" : "", want);
+    }
+  }
+
+  // Start the next batch
+  size_t frames_count = frames_.size();
+  size_t records_count = records_.size();
+  size_t expected_count = expected.size();
+  size_t seen_count = seen_.size();
+  size_t rm_count = seen_rm.size();
+  seq_next_ = seq_reset_pending_ ? seq_after_reset_ : seq;
+  seq_reset_pending_ = false;
+  frames_.clear();
+  records_.clear();
+  seen_.clear();
+  rmarkers_.clear();
+  for (int e = 0; e < 3; e++) {
+    enable_base_[static_cast<size_t>(e)] = enable_now_[static_cast<size_t>(e)];
+    enables_[static_cast<size_t>(e)].clear();
+  }
+  batch_start_ = cycle_;
+  cut_ = false;
+  abort_in_batch_ = false;
+  dump_id_ = -1;
+  dump_path_.clear();
+  if (!quiet_)
+    std::printf("  checked %zu frames, %zu records, %zu nonzero samples expected, %zu seen, %zu RMARKERs: %s\n", frames_count,
+                records_count, expected_count, seen_count, rm_count, failures_ > before ? "FAILED" : "ok");
+}
+
+bool Bench::irq_out() const { return top_->o_irq != 0; }

@@ -1,0 +1,242 @@
+// Top-level testbench harness
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "al_model.h"
+
+class VerilatedContext;
+class Val_uwb_tx;
+
+namespace reg {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kVersion = 0x004;
+constexpr uint32_t kCtrl = 0x008;
+constexpr uint32_t kStatus = 0x00C;
+constexpr uint32_t kIrqStatus = 0x010;
+constexpr uint32_t kIrqEnable = 0x014;
+constexpr uint32_t kError = 0x018;
+constexpr uint32_t kSystimeLo = 0x020;
+constexpr uint32_t kSystimeHi = 0x024;
+constexpr uint32_t kTimeLoadLo = 0x028;
+constexpr uint32_t kTimeLoadHi = 0x02C;
+constexpr uint32_t kTimeLoad = 0x030;
+constexpr uint32_t kSeqNext = 0x034;
+constexpr uint32_t kDTiming = 0x100;
+constexpr uint32_t kDTimeLo = 0x104;
+constexpr uint32_t kDTimeHi = 0x108;
+constexpr uint32_t kDSlotOffset = 0x10C;
+constexpr uint32_t kDFrame = 0x110;
+constexpr uint32_t kDPhy = 0x114;
+constexpr uint32_t kDPreamble = 0x118;
+constexpr uint32_t kDSts = 0x11C;
+constexpr uint32_t kDStsKey0 = 0x120;
+constexpr uint32_t kDStsIv0 = 0x130;
+constexpr uint32_t kDShape = 0x140;
+constexpr uint32_t kDAntd = 0x144;
+constexpr uint32_t kDTag = 0x148;
+constexpr uint32_t kDScrambler = 0x14C;
+constexpr uint32_t kDTxEn = 0x150;
+constexpr uint32_t kDescPush = 0x160;
+constexpr uint32_t kQueueStatus = 0x164;
+constexpr uint32_t kRecStatus = 0x180;
+constexpr uint32_t kRecTsLo = 0x184;
+constexpr uint32_t kRecTsHi = 0x188;
+constexpr uint32_t kRecPop = 0x18C;
+constexpr uint32_t kTxBuf0 = 0x800;
+constexpr uint32_t kTxBuf1 = 0xC00;
+
+// STATUS fields
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusBuf0 = 1u << 11;
+constexpr uint32_t kStatusBuf1 = 1u << 12;
+
+// ERROR bits
+constexpr uint32_t kErrPushInvalid = 1u << 0;
+constexpr uint32_t kErrPushFull = 1u << 1;
+constexpr uint32_t kErrTimeLoadBusy = 1u << 2;
+constexpr uint32_t kErrBufOwned = 1u << 3;
+constexpr uint32_t kErrBadAccess = 1u << 4;
+constexpr uint32_t kErrRecordOvf = 1u << 5;
+constexpr uint32_t kErrUnderrun = 1u << 6;
+}  // namespace reg
+
+constexpr uint64_t kSampleMask = (uint64_t{1} << 36) - 1;
+constexpr int kPipe = 6;
+constexpr int kArmLatency = 1;
+constexpr int kDecideLatency = 4;
+constexpr int kAbortTail = 12;
+constexpr int kAbortHold = 16;
+constexpr int kRecordLatency = 4;
+
+enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
+
+struct Beat {
+  uint8_t trans = kNonSeq;
+  uint32_t addr = 0;
+  bool write = false;
+  uint8_t size = 2;
+  uint32_t wdata = 0;
+  bool sel = true;
+  // Results
+  uint32_t rdata = 0;
+  bool error = false;
+  int waits = 0;
+  uint64_t data_cycle = 0;
+};
+
+struct Record {
+  int status = 0;
+  int buffer = 0;
+  int seq = 0;
+  uint64_t ts = 0;
+  uint64_t read_cycle = 0;
+};
+
+enum class Expect { kSent, kLate, kEither, kAborted, kAny, kFlushed, kCut, kDropped };
+
+struct Frame {
+  al::Desc d;
+  std::vector<uint8_t> txbuf;
+  uint64_t push_cycle = 0;  // data phase of DESC_PUSH
+  bool idle_armed = false;  // arm and decision cycles are known exactly
+  uint64_t epoch_cycle = 0;
+  uint64_t epoch_time = 0;
+  Expect expect = Expect::kSent;
+  int seq = -1;
+  // Filled by the scoreboard
+  bool have_record = false;
+  Record record;
+};
+
+struct Window {
+  int64_t start;
+  int64_t end;
+  int64_t fuzzy_from;  // start may lie anywhere in [fuzzy_from, start]
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed, const std::string& name);
+  ~Bench();
+
+  // Clock, reset and time
+  void tick();
+  void idle(uint64_t cycles);
+  void run_until(uint64_t cycle);
+  void reset(int cycles);
+  void reset_with_transfers(int cycles, std::vector<Beat>& beats);
+  void assume_seq_next(int value);
+  uint64_t reset_end() const { return epoch_cycle_; }
+  uint64_t cycle() const { return cycle_; }
+  bool irq_out() const;
+  uint64_t time_at(uint64_t cycle) const;
+  uint64_t now_time() const { return time_at(cycle_); }
+  int64_t sample_g(uint64_t sample_index, uint64_t epoch_cycle, uint64_t epoch_time) const;
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
+
+  // Bus
+  void transfer(std::vector<Beat>& beats);
+  bool write(uint32_t addr, uint32_t data, uint8_t size = 2);
+  uint32_t read(uint32_t addr, bool* error = nullptr, uint8_t size = 2);
+  void expect_write(uint32_t addr, uint32_t data, bool error, const char* what);
+  uint32_t expect_read(uint32_t addr, bool error, const char* what);
+  void set_other_slave_waits(double probability) { other_wait_ = probability; }
+  Beat last_beat() const { return last_beat_; }
+
+  // Registers and descriptors
+  void stage(const al::Desc& d);
+  int push(const al::Desc& d, bool expect_error = false);
+  int push_staged(const al::Desc& d, bool expect_error = false);
+  int push_staged_with(const al::Desc& d, std::vector<Beat>& beats);
+  void note_abort(uint64_t cycle);
+  bool push_raw(uint64_t* data_cycle);
+  void load_time(uint64_t value, bool expect_taken);
+  void write_buffer(int buffer, const std::vector<uint8_t>& bytes);
+  void abort(bool flush = false);
+  void flush();
+  void drain_records();
+  uint32_t status();
+
+  // Scoreboard
+  void wait_quiet(uint64_t limit);
+  void check_batch();
+  Frame& frame(int id) { return frames_[static_cast<size_t>(id)]; }
+  int frames_in_batch() const { return static_cast<int>(frames_.size()); }
+  uint64_t abort_cycle() const { return abort_cycle_; }
+  bool bench_idle() const;
+  al::AfeState afe_state(uint64_t cycle) const;
+  bool enable_at(int e, uint64_t cycle) const;
+  uint64_t frame_c0(const Frame& f, uint64_t t_first) const;
+  uint64_t predicted_c_dec() const { return cycle_ + 1 + kArmLatency + kDecideLatency; }
+  void dump_frame(int id, const std::string& path);
+
+  // Results
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool failed() const { return failures_ > 0; }
+  int failures() const { return failures_; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t total_cycles() const { return cycle_; }
+  void set_quiet_fail(bool quiet) { quiet_ = quiet; }
+  std::array<uint8_t, 2048>& mirror() { return mirror_; }
+  int seq_next() const { return seq_next_; }
+  void set_seq_next(int value);
+  const std::vector<Record>& records() const { return records_; }
+
+ private:
+  void monitor();
+  void check_protocol();
+
+  std::unique_ptr<Val_uwb_tx> top_;
+  std::string name_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 0;
+  bool in_reset_ = false;
+  uint64_t reset_start_ = 0;
+  uint64_t epoch_cycle_ = 0;
+  uint64_t epoch_time_ = 0;
+  int failures_ = 0;
+  bool quiet_ = false;
+
+  // Bus state
+  double other_wait_ = 0.0;
+  bool dp_ours_ = false;      // the data phase in progress belongs to this slave
+  bool dp_active_ = false;    // a NONSEQ or SEQ data phase is in progress
+  bool error_first_ = false;  // previous cycle was the first ERROR cycle
+  bool other_ready_ = true;
+  bool hready_ = true;
+  int release_after_accepts_ = -1;
+  Beat last_beat_;
+
+  // Observations
+  std::vector<std::pair<int64_t, int8_t>> seen_;
+  std::vector<int64_t> rmarkers_;
+  std::array<std::vector<std::pair<uint64_t, bool>>, 3> enables_;
+  std::array<bool, 3> enable_now_{};
+  std::array<bool, 3> enable_base_{};
+  uint32_t sampled_rdata_ = 0;
+  bool sampled_resp_ = false;
+  uint64_t batch_start_ = 0;
+
+  // Frames and records
+  std::vector<Frame> frames_;
+  std::vector<Record> records_;
+  std::array<uint8_t, 2048> mirror_{};
+  int seq_next_ = 0;
+  int seq_after_reset_ = 0;
+  bool seq_reset_pending_ = false;
+  uint64_t abort_cycle_ = 0;
+  bool abort_seen_ = false;
+  bool abort_in_batch_ = false;
+  uint64_t cut_cycle_ = 0;
+  bool cut_ = false;
+  int dump_id_ = -1;
+  std::string dump_path_;
+};

@@ -1,0 +1,35 @@
+# Top-level tests
+
+TB_DIR := $(BUILD)/tb
+TB_BIN := $(TB_DIR)/Val_uwb_tx
+TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/random.cpp dv/tb/main.cpp
+TB_HDR := dv/tb/bench.h dv/tb/tests.h
+TB_RTL := $(shell cat rtl/al_uwb_tx.f dv/models/models.f 2>/dev/null)
+TB_ARGS := +verilator+rand+reset+2 --coef $(COEF_TABLE) --build $(TB_DIR)
+TB_RANDOM_SEEDS := $(shell seq 1001 1016)
+TB_RANDOM_FRAMES := 125
+
+$(TB_BIN): $(TB_RTL) rtl/al_uwb_tx.f dv/models/models.f $(TB_SRC) $(TB_HDR) $(MODEL_LIB) $(MODEL_HDR)
+	@mkdir -p $(TB_DIR)
+	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
+		--x-initial unique --x-assign unique \
+		-CFLAGS "$(CXXOPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/tb" \
+		-LDFLAGS "$(CURDIR)/$(MODEL_LIB)" \
+		--top-module al_uwb_tx --Mdir $(TB_DIR) -o Val_uwb_tx \
+		-f rtl/al_uwb_tx.f -f dv/models/models.f $(TB_SRC)
+
+# Both targets can start at once, so the build is serialised by a lock
+.PHONY: tb-build test-top test-top-random
+tb-build:
+	@mkdir -p $(TB_DIR)
+	flock $(TB_DIR).lock $(MAKE) --no-print-directory $(TB_BIN)
+
+# Directed tests run one process each, JOBS at a time
+test-top: tb-build
+	sh dv/tb/run_top.sh $(TB_BIN) $(TB_DIR) $(JOBS) "$(TB_ARGS) +verilator+seed+5"
+
+# Seeds run as separate processes, JOBS at a time
+test-top-random: tb-build
+	sh dv/tb/run_random.sh $(TB_BIN) $(TB_DIR) $(JOBS) $(TB_RANDOM_FRAMES) "$(TB_ARGS)" $(TB_RANDOM_SEEDS)
+
+TESTS += test-top test-top-random

@@ -1,0 +1,44 @@
+#!/bin/sh
+# Random schedules over several seeds in parallel
+
+bin=$1
+dir=$2
+jobs=$3
+frames=$4
+args=$5
+shift 5
+
+start=$(date +%s)
+echo "random schedules: seeds $*, $frames frames each, $jobs at a time"
+
+# Run every seed with a wall-clock limit
+for seed in "$@"; do
+  echo "$seed"
+done | xargs -P "$jobs" -I SEED sh -c "timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; echo \"seed SEED finished with exit code \$?\""
+
+# Add up the per-seed results; a log without its summary counts as failed
+passed=0
+failed=0
+for seed in "$@"; do
+  log=$dir/random-$seed.log
+  grep -E "FAIL|stopped|frames," "$log" | tail -n 12
+  line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
+  if [ -z "$line" ]; then
+    echo "seed $seed: no summary in $log"
+    failed=$((failed + frames))
+    continue
+  fi
+  p=${line%% passed*}
+  f=${line#*, }
+  f=${f%% failed*}
+  passed=$((passed + p))
+  failed=$((failed + f))
+done
+
+# Lane and phase cells over all seeds
+cells=$(for seed in "$@"; do grep "^cells:" "$dir/random-$seed.log" | cut -d: -f2; done | tr ' ' '\n' | grep -v '^$' | sort -u | wc -l)
+echo "lane and phase cells covered over all seeds: $cells of 80"
+
+echo "random schedules took $(($(date +%s) - start)) s"
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
