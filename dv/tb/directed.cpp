@@ -584,6 +584,32 @@ void test_code_index(Bench& b) {
   }
 }
 
+void test_long_payloads(Bench& b) {
+  fill_buffer(b, 0, 37);
+  fill_buffer(b, 1, 38);
+  struct Case {
+    const char* what;
+    int psdu;
+    int sym_len;
+    int burst;
+  };
+  std::vector<Case> cases = {{"PSDU 330, 128-chip symbols", 330, al::kSym128, al::kPrf124},
+                             {"PSDU 1023 with header, 512-chip symbols", 1023, al::kSym512, al::kPrf62}};
+  int buffer = 0;
+  for (const auto& c : cases) {
+    al::Desc d = base_desc();
+    d.psdu_len = c.psdu;
+    d.auto_hdr = c.psdu == 1023;
+    d.sym_len = c.sym_len;
+    d.burst_mode = c.burst;
+    d.buffer = buffer;
+    buffer ^= 1;
+    std::printf("  %s\n", c.what);
+    push_exact(b, d, distance_for(d, 40, 2, 9));
+    settle(b, 5000000);
+  }
+}
+
 void test_preamble_lengths(Bench& b) {
   fill_buffer(b, 0, 36);
   for (int r : {16, 1024}) {
@@ -963,6 +989,7 @@ std::vector<Test> directed_tests(const std::string& build) {
       {"psdu_shapes", test_psdu_shapes, ""},
       {"code_index", test_code_index, ""},
       {"preamble_lengths", test_preamble_lengths, ""},
+      {"long_payloads", test_long_payloads, ""},
       {"afe", test_afe, ""},
       {"reset", test_reset, "design review row 5"},
       {"sqnr_frame", [build](Bench& b) { test_sqnr_frame(b, build + "/sqnr_frame.txt"); }, ""},
