@@ -20,8 +20,13 @@ SCHED_FORMAL := $(abspath $(BUILD))/sched/formal
 formal-late:
 	rm -rf $(SCHED_FORMAL)
 	mkdir -p $(SCHED_FORMAL)
-	cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/bmc late_rule.sby bmc
-	cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/cover late_rule.sby cover
+	@pass=0; fail=0; \
+	for task in bmc cover; do \
+	  if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$$task late_rule.sby $$task); then \
+	    pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	done; \
+	echo "late rule: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
 
 TESTS += test-sched
 FORMAL += formal-late
