@@ -1,0 +1,17 @@
+# Mutant equivalence proofs
+
+EQUIV_BUILD := $(abspath $(BUILD))/eqy
+EQUIV_JOBS ?= $(JOBS)
+
+.PHONY: equiv equiv-M14 equiv-M15 equiv-M18
+
+equiv-M14:
+	dv/mutants/equiv/M14/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv-M15:
+	dv/mutants/equiv/M15/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv-M18:
+	dv/mutants/equiv/M18/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv: equiv-M14 equiv-M15 equiv-M18
