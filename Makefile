@@ -14,6 +14,7 @@ include tools/tools.mk
 TESTS :=
 FORMAL :=
 include $(sort $(wildcard dv/*/module.mk))
+include dv/mutants/equiv/module.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test test-all elab formal mutants coverage synth pnr clean
 all: lint elab test

@@ -61,7 +61,33 @@ def apply_fault(dest, row):
     return True
 
 
+def run_proof(root, work, row, timeout):
+    # Rerun the equivalence proof that the table names for a survivor
+    target = row["waiver"].split("proved by make ", 1)[1].split()[0]
+    log_path = os.path.join(work, row["id"] + "-proof.log")
+    try:
+        with open(log_path, "w") as log:
+            proc = subprocess.run(
+                ["make", "--no-print-directory", "EQUIV_JOBS=2", target],
+                cwd=root,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                timeout=timeout,
+            )
+    except subprocess.TimeoutExpired:
+        return "PROOF-TIMEOUT", log_path
+    return ("EQUIVALENT" if proc.returncode == 0 else "PROOF-FAILED"), log_path
+
+
 def run_row(root, work, row, timeout):
+    row, verdict, log_path = run_test_row(root, work, row, timeout)
+    if verdict == "SURVIVED" and row["waiver"].startswith("proved by make "):
+        verdict, log_path = run_proof(root, work, row, timeout)
+    return row, verdict, log_path
+
+
+def run_test_row(root, work, row, timeout):
     dest = os.path.join(work, row["id"])
     make_copy(root, dest)
     if not apply_fault(dest, row):
@@ -131,17 +157,18 @@ def main():
         futures = [pool.submit(run_row, root, work, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, log_path = future.result()
-            waived = verdict.startswith("SURVIVED") and row["waiver"]
+            waived = verdict.startswith("SURVIVED") and row["waiver"] and not row["waiver"].startswith("proved by make ")
             shown = verdict + (" (waived)" if waived else "")
             print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
             results.append((row, verdict, waived))
 
     # Count kills; a waived survivor passes, anything else fails
     killed = sum(1 for _, v, _ in results if v == "KILLED")
+    proved = sum(1 for _, v, _ in results if v == "EQUIVALENT")
     waived = sum(1 for _, v, w in results if w)
-    failed = len(results) - killed - waived
-    print(f"killed {killed}, waived {waived}, other {failed}")
-    print(f"{killed + waived} passed, {failed} failed")
+    failed = len(results) - killed - proved - waived
+    print(f"killed {killed}, proved equivalent {proved}, waived {waived}, other {failed}")
+    print(f"{killed + proved + waived} passed, {failed} failed")
     return 1 if failed else 0
 
 
