@@ -1,0 +1,103 @@
+# Alloa-UWB transmit baseband
+
+Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
+It takes a frame descriptor and a payload over AHB-Lite and places the frame's
+shaped pulses on a five-lane DAC bus (1996.8 MS/s, five 8-bit samples per
+clock) at the scheduled time plus the antenna delay, exact to 1/16 sample
+(31.3 ps). It runs on one 399.36 MHz clock and is written in SystemVerilog for
+ASAP7.
+
+```
+             +-------------------------------- al_uwb_tx --------------------------------+
+ AHB-Lite -->| host port: registers, 4-entry descriptor queue, 2 x 1 KiB TX buffers,    |--> o_irq
+             |            completion records                                            |
+             |     | desc                      | TX buffer                              |
+             |     v                           v                                        |
+             | frame control --arm--> scheduler (40-bit time, late rule, lane, phase)   |
+             |     |                     | go                                           |
+             |     | start               v                                              |
+             |     +--> preamble/SFD ---------+                                         |
+             |     +--> builder > RS(63,55) > conv K=7 > BPM-BPSK mapper --+--> chip    |
+             |                                                          FIFO > gearbox |
+             |                                   pulse shaper (2 shapes x 16 phases) <--+
+             |   AFE sequencer --> o_tx_en, o_pa_en, o_lo_en      |                     |
+             +----------------------------------------------------|---------------------+
+                                                                  v
+                                          o_dac_data[5][8], o_rmarker, o_rmarker_lane
+```
+
+## Features
+
+- AHB-Lite slave with a 4 KiB window, zero-wait registers, a four-entry
+  descriptor queue that snapshots the whole configuration at push, and two
+  1 KiB TX buffers owned by the hardware while a frame uses them.
+- 40-bit system time in 31.3 ps units, delayed and immediate transmit, late
+  starts refused with nothing emitted, antenna delay, TX timestamp in the
+  completion record.
+- Per-frame modes: symbol length 512, 128 or 32 chips, 62.4 or 124.8 MHz mean
+  PRF, preamble of 16 to 1,024 symbols on 18 code indices, SFD polarity, two
+  pulse shapes, 6-bit gain.
+- PHR and PSDU with automatic header and CRC-16 FCS, RS(63,55) over GF(64),
+  K=7 rate-1/2 convolutional code, BPM-BPSK mapping with the 1+x^14+x^15
+  scrambler.
+- Gearbox of 5 chips per 4 cycles, fractional placement on any lane and phase,
+  five-lane pulse shaper with gain, rounding and saturation.
+- tx_en, pa_en and lo_en with leads and lags exact to the cycle, merged across
+  back-to-back frames.
+- Abort, flush, completion records in arm order, interrupt.
+
+Not built in this release: the STS generator, the TDMA slot timer and the
+test modes (CW, PN, repeated frame). A push that asks for STS or slot timing
+is refused, and their registers respond as unmapped. See the known issues in
+`doc/known_issues.rst`.
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | ports, registers, timing and frame format: the specification |
+| `doc/microarchitecture.rst` | units, their interfaces and internal timing |
+| `doc/pulse_shapes.rst` | the two pulses and the coefficient ROM |
+| `doc/test_plan.rst` | test targets, cover points and measured targets |
+| `doc/design_review.rst` | faults found in review and the tests that cover them |
+| `doc/known_issues.rst` | open issues, misses and features not yet built |
+| `syn/README.rst` | synthesis and layout |
+| `tools/README.rst` | which tool runs each step, and their versions |
+| `sw/al_uwb_tx_regs.h` | register header for software |
+
+## Building and testing
+
+The test command is
+
+```
+make ci
+```
+
+which runs `make lint` (Verilator -Wall and slang), `make elab` (design read
+with no latch, loop, undriven or multiply driven net), `make test` (every unit
+and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
+dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
+coverage with Verilator) and `make mutants` (the planted faults of
+`dv/mutants/mutants.tsv`). It takes about 30 minutes on 8 cores. Outside CI,
+`make synth` synthesizes at the slow corner and `make pnr` runs layout,
+equivalence and the gate-level checks. The
+commands of the simulator, synthesis, the router and the equivalence checker
+are in `tools/`. The Python checks need NumPy, SciPy, galois, reedsolo and
+cryptography, which `.ci/run` installs.
+
+## Measured results
+
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| RMARKER and timestamp exact over random schedules | 2,000 of 2,000 exact | 2,000 schedules, every one exact | `test-top-random` |
+| SQNR at full gain, 1,002-symbol frame (shape 0) | 45.7 dB (preamble 43.2, SFD 43.2, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
+| Frame 2 us after the previous frame's last pulse, mode, shape and gain change queued | on time | on time | `test-top` (back_to_back) |
+| Slot starts over 10^6 slots at +/-200 ppm | not measured, slot timer not built | bit exact | none |
+| Line and branch coverage of the RTL (Verilator, 87 points excluded with reasons) | 100% lines, 100% branches | 90% each | `coverage` |
+| Planted faults (30 deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
+| Proofs | gearbox unbounded (abc pdr), late rule bounded to depth 28 at reduced sizes | | `formal` |
+| Cells, area (slow corner) | 21,157 cells, 3,915 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +54.7 ps | >= 0 | `synth` |
+| Routed nets, router DRC | 30,013 of 30,013, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +391 / +685 ps setup, +42.6 / +1.1 ps hold | >= 0 | `pnr` |
+| Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
