@@ -92,7 +92,8 @@ back_to_back_long_lead (lo_en lead longer than the gap), abort_in_lead (a
 frame 200 cycles away after an abort in a 4,000-cycle lead must be late),
 queue_full_invalid, owned_buffer, time_load_busy, abort_mid_frame,
 abort_overlap, flush, psdu_shapes (PHR-only blink, a final RS block of one
-symbol, header on and off), code_index, preamble_lengths, afe (leads and lags
+symbol, header on and off), long_payloads (330 bytes at 128-chip symbols and
+1,023 bytes with header at 512-chip symbols), code_index, preamble_lengths, afe (leads and lags
 of 0 and 4095, merged windows), reset (reset in mid-frame with a transfer in
 the last reset cycle and in the first cycle after it, while another slave
 drives ``i_hready``), sqnr_frame (a 1,000-symbol frame at full gain, dumped
