@@ -16,7 +16,7 @@ FORMAL :=
 include $(sort $(wildcard dv/*/module.mk))
 include dv/mutants/equiv/module.mk
 
-.PHONY: all ci lint lint-verilator lint-slang test test-all elab formal mutants coverage synth pnr clean
+.PHONY: all ci lint lint-verilator lint-slang test elab formal mutants coverage synth pnr clean
 all: lint elab test
 
 # Everything CI runs
