@@ -238,6 +238,7 @@ module al_frame_ctrl
     tag_push = decide || pend_abort;
     tag_push_aborted = i_abort;
 
+    tag_in.repetition = 1'b0;
     tag_in.late = decide && i_late;
     tag_in.parity = !parity_r;
     if (arm) begin
@@ -265,6 +266,7 @@ module al_frame_ctrl
     head_aborted = tag_aborted_r[tag_rd_ptr_r];
 
     o_rec_valid = (tag_count_r != '0) && (head.late || cmpl_valid_r || head_aborted);
+    o_rec.keep = 1'b0;
     o_rec.buffer = head.buffer;
     o_rec.seq = head.seq;
     o_rec.timestamp = head.t_r;

@@ -77,6 +77,38 @@ package al_pkg;
   localparam int TXBUF_AW = 8;
   localparam int REF_W = 4;
 
+  // STS, in chips and bits
+  localparam int STS_KEY_W = 128;
+  localparam int STS_IV_W = 96;
+  localparam int AES_BLOCK_W = 128;
+  localparam int STS_CTR_W = 32;
+  localparam int STS_GAP_CHIPS = 512;
+  localparam int STS_POSITIONS = 4096;
+  localparam int STS_PULSE_SPACING = 8;
+  localparam int STS_SEG_CODE_W = 2;
+
+  // TDMA slot timer
+  localparam int SLOT_PERIOD_W = 32;
+  localparam int SLOT_CORR_W = 32;
+  localparam int SLOT_FRAC_W = 32;
+  localparam int SLOT_OFFSET_W = 32;
+  localparam int JITTER_W = 16;
+  localparam int JITTER_WIDTH_W = 5;
+  localparam int JITTER_WIDTH_MAX = 16;
+  localparam int SLOT_COUNT_W = 24;
+  localparam int SLOT_PERIOD_MIN = 65536;
+  localparam int SLOT_ENABLE_LEAD = 64;
+  localparam int SLOT_READY_LATENCY = 40;
+  localparam int SLOT_STEP_LATENCY = 2;
+  localparam logic [JITTER_W-1:0] JITTER_TAPS = 16'hB400;
+
+  // Test modes
+  localparam int CW_LATENCY = 2;
+  localparam int PN_START_DELAY = 32;
+  localparam int PN_STOP_BOUND = 24;
+  localparam int REPEAT_PUSH_WAIT = 4;
+  localparam int REPEAT_INTERVAL_W = 32;
+
   // Ternary chip, two's complement of -1, 0 and +1
   typedef logic [1:0] chip_t;
   localparam chip_t CHIP_ZERO = 2'b00;
@@ -116,10 +148,33 @@ package al_pkg;
     STS_AFTER_PSDU = 2'd2
   } sts_mode_e;
 
+  typedef enum logic [1:0] {
+    TEST_OFF    = 2'd0,
+    TEST_CW     = 2'd1,
+    TEST_PN     = 2'd2,
+    TEST_REPEAT = 2'd3
+  } test_mode_e;
+
   typedef struct packed {
     logic [AFE_CNT_W-1:0] lead;
     logic [AFE_CNT_W-1:0] lag;
   } afe_timing_t;
+
+  // Slot timer configuration, taken at enable
+  typedef struct packed {
+    logic [TIME_W-1:0]         start;
+    logic [SLOT_PERIOD_W-1:0]  period;
+    logic [SLOT_CORR_W-1:0]    corr;
+    logic                      jitter_en;
+    logic [JITTER_WIDTH_W-1:0] jitter_width;
+    logic [JITTER_W-1:0]       jitter_seed;
+  } slot_cfg_t;
+
+  // Offered slot start with its jitter
+  typedef struct packed {
+    logic [TIME_W-1:0]   start;
+    logic [JITTER_W-1:0] jitter;
+  } slot_cand_t;
 
   typedef struct packed {
     timing_mode_e               timing;
@@ -154,7 +209,9 @@ package al_pkg;
     REC_UNDERRUN = 3'd4
   } rec_status_e;
 
+  // keep is set on a repetition's record, which does not release its buffer
   typedef struct packed {
+    logic              keep;
     rec_status_e       status;
     logic              buffer;
     logic [SEQ_W-1:0]  seq;
@@ -163,6 +220,7 @@ package al_pkg;
 
   // In-flight tag
   typedef struct packed {
+    logic              repetition;
     logic              late;
     logic              parity;
     logic              buffer;
@@ -191,6 +249,15 @@ package al_pkg;
       SYM_512: sym_chips = 10'd512;
       SYM_128: sym_chips = 10'd128;
       default: sym_chips = 10'd32;
+    endcase
+  endfunction
+
+  // Segment count from the descriptor code
+  function automatic logic [2:0] sts_segment_count(logic [STS_SEG_CODE_W-1:0] code);
+    case (code)
+      2'd0: sts_segment_count = 3'd1;
+      2'd1: sts_segment_count = 3'd2;
+      default: sts_segment_count = 3'd4;
     endcase
   endfunction
 
