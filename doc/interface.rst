@@ -88,6 +88,30 @@ Constants
    * - ``RECORD_LATENCY``
      - 4 cycles
      - a frame's completion record is readable at most this many cycles after the lane-bus cycle that carries its last sample
+   * - ``SLOT_PERIOD_MIN``
+     - 65,536 units
+     - smallest slot period accepted (2.05 us)
+   * - ``SLOT_ENABLE_LEAD``
+     - 64 cycles
+     - smallest distance from the enabling write to the first slot start
+   * - ``SLOT_READY_LATENCY``
+     - 40 cycles
+     - from the data phase of the enabling write to the first cycle in which slot frames can be armed
+   * - ``SLOT_STEP_LATENCY``
+     - 2 cycles
+     - from the cycle in which the system time reaches a slot start to the cycle in which the next pair of starts is offered
+   * - ``CW_LATENCY``
+     - 2 cycles
+     - from the data phase of a ``TEST_CTRL`` write to the lane-bus cycle in which CW starts or stops
+   * - ``PN_START_DELAY``
+     - 32 cycles
+     - from the data phase of the write that enters PN mode to the lane-bus cycle of tap 0 of the first PN chip
+   * - ``PN_STOP_BOUND``
+     - 24 cycles
+     - latest lane-bus cycle, after the data phase of the write that leaves PN mode, of tap 0 of the last PN word's first chip
+   * - ``REPEAT_PUSH_WAIT``
+     - 4 cycles
+     - wait states of the first ``DESC_PUSH`` after repeated-frame mode is entered
 
 Time and the lane bus
 ---------------------
@@ -104,10 +128,11 @@ a time load.
 
 You load the system time by writing ``TIME_LOAD_LO`` and ``TIME_LOAD_HI`` and
 then any value to ``TIME_LOAD``. The load is taken only while the transmitter
-is idle, which means that the descriptor queue is empty, no frame is armed
-or in flight, and no abort was applied in the last ``ABORT_HOLD`` cycles
-(``STATUS.BUSY`` is 0). Otherwise the load is ignored and
-``ERROR.TIME_LOAD_BUSY`` is set. A taken load makes the system time read
+is idle (``STATUS.BUSY`` is 0) and the slot timer is off. Otherwise the load
+is ignored and ``ERROR.TIME_LOAD_BUSY`` is set. The transmitter is busy while
+the descriptor queue is not empty, a frame is armed, in flight or waiting for
+its record, an abort was applied in the last ``ABORT_HOLD`` cycles, or a
+test mode is on or still winding down (``TEST_CTRL.ACTIVE``). A taken load makes the system time read
 ``{TIME_LOAD_HI[7:0], TIME_LOAD_LO[31:4], 4'b0}`` in the cycle after the
 data phase of the ``TIME_LOAD`` write.
 
@@ -127,6 +152,13 @@ For a frame with ``R`` preamble symbols:
   ``T_first = T_r - (R + 8) * 32512``.
 * Immediate (``D_TIMING.MODE`` = 0): ``T_first = T_dec + (LEAD_FIXED + N) * 80``
   and ``T_r = T_first + (R + 8) * 32512``. The antenna delay is not applied.
+* At slot (``D_TIMING.MODE`` = 2): the slot timer offers two slot starts
+  ``S_a`` and ``S_b`` with their jitters ``J_a`` and ``J_b`` in the arm
+  cycle (section TDMA slot timer). Each gives a candidate
+  ``T_r = S + D_SLOT_OFFSET + J + T_antd`` (modulo 2^40), and ``T_first``
+  follows as for an at-time frame. The frame takes the first candidate that
+  is not late. When both are late the frame is LATE, with the second
+  candidate's ``T_r`` as its timestamp.
 
 ``T_dec`` is the system time in the frame's decision cycle and ``N`` is the
 lead need, both defined below. The timestamp reported in the frame's completion record
@@ -139,7 +171,11 @@ Arm and the late rule
 
 A frame is armed when the transmitter is idle and the queue holds a
 descriptor, or when the previous frame's last chip has been produced by the
-frame sources. In the arm cycle ``c_arm`` the descriptor leaves the queue and
+frame sources. Nothing is armed while CW or PN mode is on or winding down. A
+slot frame at the head of the queue is not armed before the slot timer
+offers its starts, which is from ``SLOT_READY_LATENCY`` cycles after the
+enabling write. Repetitions in repeated-frame mode follow their own rule
+(section Test modes). In the arm cycle ``c_arm`` the descriptor leaves the queue and
 its sequence number is taken from ``SEQ_NEXT``, which then increments by one
 modulo 256. With the transmitter idle, ``c_arm`` is exactly ``ARM_LATENCY``
 cycles after the data phase of the ``DESC_PUSH`` write. The late rule is
@@ -155,7 +191,8 @@ which the enable output was high (0 if it is low in ``c_dec``, saturating at
 
 With ``d = (T_first - T_dec) mod 2^40``, an at-time frame is late when
 ``d >= 2^39`` (the start is in the past) or ``d < (LEAD_FIXED + N) * 80``.
-An immediate frame is never late. A late frame emits nothing, does not move
+An immediate frame is never late, and a slot frame is late only when both of
+its candidates are. A late frame emits nothing, does not move
 the AFE enables, releases its buffer reference, and gets a LATE record in arm
 order. The next descriptor is then armed.
 
@@ -184,7 +221,12 @@ Frame format
 ------------
 
 Without STS a frame is the preamble, the SFD, the PHR and, unless the PSDU
-length is zero, the payload. Every section is a whole number of 4-chip words.
+length is zero, the payload. With ``D_STS.MODE`` = 1 the STS comes between
+the SFD and the PHR, and with ``D_STS.MODE`` = 2 it comes last, after the
+payload or, for a PHR-only blink, after the PHR. The RMARKER stays the first
+chip after the SFD in every mode, so with the STS before the PHR it is the
+first (zero) chip of the STS. Every section is a whole number of 4-chip
+words.
 
 .. list-table::
    :header-rows: 1
@@ -204,6 +246,10 @@ length is zero, the payload. Every section is a whole number of 4-chip words.
    * - payload
      - ``6 S + 6`` data symbols at ``L`` chips, ``S`` the coded payload symbols
      - (6 S + 6) L
+   * - STS
+     - ``n`` segments (``n`` = 1, 2 or 4 for ``D_STS.SEGMENTS`` = 0, 1, 2), each
+       after a 512-chip gap, and a 512-chip gap after the last
+     - 32768 n + 512 (n + 1)
 
 Preamble symbol
 ~~~~~~~~~~~~~~~
@@ -280,6 +326,27 @@ loaded with ``D_SCRAMBLER`` at the first PHR symbol, output
 ``s = x[13] XOR x[14]`` and next state ``{x[13:0], s}``. It advances once per
 drawn output only and runs on from the PHR into the payload.
 
+Scrambled timestamp sequence
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each STS segment is 4096 pulse positions of 8 chips. Chip 0 of a position
+carries a pulse and chips 1 to 7 are zero, and every gap is 512 zero chips.
+Pulse ``m`` (0 to ``4096 n - 1``, counted across the segments) is +1 where
+bit ``m`` of the keystream is 1 and -1 where it is 0.
+
+The keystream is AES-128 (FIPS-197) in counter mode under the frame's key.
+Block ``j`` is ``AES_K(IV || j)``, with the 96-bit IV in bytes 0 to 11 of the
+counter block and ``j`` a 32-bit big-endian count in bytes 12 to 15, starting
+at 0 in every frame. The stream is the blocks in order, read byte 0 first and
+each byte most significant bit first. Key byte 0 is ``D_STS_KEY3`` bits 31:24
+and key byte 15 is ``D_STS_KEY0`` bits 7:0. IV byte 0 is ``D_STS_IV2`` bits
+31:24 and IV byte 11 is ``D_STS_IV0`` bits 7:0. This is the stream of the
+usual AES-CTR with the 16-byte initial counter block ``IV || 00000000``.
+Four segments use 128 blocks.
+
+Key and IV are latched at push with the rest of the descriptor, so a key
+written while an earlier frame is in its STS reaches only later pushes.
+
 Pulse shaper
 ~~~~~~~~~~~~
 
@@ -321,7 +388,7 @@ bus lanes. Register writes must be 32 bits wide.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010000
+     - 0x00010001
      - 15:0 minor, 31:16 major
    * - 0x008
      - ``CTRL``
@@ -333,7 +400,9 @@ bus lanes. Register writes must be 32 bits wide.
      - RO
      - 0
      - 0 ``BUSY``, 3:1 queue count, 7:4 record count, 8 ``TX_EN``,
-       9 ``PA_EN``, 10 ``LO_EN``, 11 buffer 0 owned, 12 buffer 1 owned
+       9 ``PA_EN``, 10 ``LO_EN``, 11 buffer 0 owned, 12 buffer 1 owned,
+       13 ``SLOT_ON`` (slot timer enabled), 14 ``TEST_ACTIVE`` (as
+       ``TEST_CTRL.ACTIVE``)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -350,7 +419,8 @@ bus lanes. Register writes must be 32 bits wide.
      - W1C
      - 0
      - 0 ``PUSH_INVALID``, 1 ``PUSH_FULL``, 2 ``TIME_LOAD_BUSY``,
-       3 ``BUF_OWNED``, 4 ``BAD_ACCESS``, 5 ``RECORD_OVF``, 6 ``UNDERRUN``
+       3 ``BUF_OWNED``, 4 ``BAD_ACCESS``, 5 ``RECORD_OVF``, 6 ``UNDERRUN``,
+       7 ``SLOT_REFUSED``, 8 ``MODE_REFUSED``
    * - 0x020
      - ``SYSTIME_LO``
      - RO
@@ -381,16 +451,68 @@ bus lanes. Register writes must be 32 bits wide.
      - RW
      - 0
      - 7:0 sequence number of the next armed frame
-   * - 0x040 to 0x05C
-     - slot timer
-     - 
-     - 
-     - not built in this release
-   * - 0x060 to 0x06C
-     - test modes
-     - 
-     - 
-     - not built in this release
+   * - 0x040
+     - ``SLOT_CTRL``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 1 ``JITTER``, 12:8 ``JITTER_WIDTH`` (0 to 16)
+   * - 0x044
+     - ``SLOT_START_LO``
+     - RW
+     - 0
+     - first slot start ``S_0`` 31:0
+   * - 0x048
+     - ``SLOT_START_HI``
+     - RW
+     - 0
+     - 7:0 ``S_0`` 39:32
+   * - 0x04C
+     - ``SLOT_PERIOD``
+     - RW
+     - 0
+     - slot period ``P`` in time units
+   * - 0x050
+     - ``SLOT_CORR``
+     - RW
+     - 0
+     - frequency correction ``c``, signed, in units of 2^-32
+   * - 0x054
+     - ``SLOT_JITTER_SEED``
+     - RW
+     - 0
+     - 15:0 jitter LFSR seed
+   * - 0x058
+     - ``SLOT_NEXT_LO``
+     - RO
+     - 0
+     - next slot start ``S_k`` 31:0; a read copies bits 39:32 and ``k`` into
+       ``SLOT_NEXT_HI``
+   * - 0x05C
+     - ``SLOT_NEXT_HI``
+     - RO
+     - 0
+     - 7:0 ``S_k`` 39:32, 31:8 slot index ``k`` modulo 2^24, as copied by the
+       last ``SLOT_NEXT_LO`` read
+   * - 0x060
+     - ``TEST_CTRL``
+     - RW
+     - 0
+     - 1:0 ``MODE`` (0 off, 1 CW, 2 PN, 3 repeated frame), 4 ``ACTIVE`` (RO)
+   * - 0x064
+     - ``TEST_CW``
+     - RW
+     - 0
+     - 7:0 CW sample, signed
+   * - 0x068
+     - ``TEST_PN``
+     - RW
+     - 0
+     - 14:0 ``SEED``, 16 ``SHAPE``, 29:24 ``GAIN``
+   * - 0x06C
+     - ``TEST_REPEAT``
+     - RW
+     - 0
+     - repetition interval in time units
    * - 0x100
      - ``D_TIMING``
      - RW
@@ -435,9 +557,9 @@ bus lanes. Register writes must be 32 bits wide.
        (0: 1, 1: 2, 2: 4)
    * - 0x120 to 0x12C
      - ``D_STS_KEY0`` to ``D_STS_KEY3``
-     - RW
+     - WO
      - 0
-     - STS key, ``KEY0`` holds bits 31:0
+     - STS key, ``KEY0`` holds bits 31:0; reads return 0
    * - 0x130 to 0x138
      - ``D_STS_IV0`` to ``D_STS_IV2``
      - RW
@@ -509,8 +631,7 @@ bus lanes. Register writes must be 32 bits wide.
      - 
      - 1 KiB payload buffer
 
-Any other address in 0x000 to 0x7FF, including the slot timer and test-mode
-ranges in this release, is unmapped.
+Any other address in 0x000 to 0x7FF is unmapped.
 
 Descriptor push
 ~~~~~~~~~~~~~~~
@@ -518,19 +639,22 @@ Descriptor push
 The staging registers ``D_*`` keep their values after a push, so you write
 only what changes. A write to ``DESC_PUSH`` checks the staged values and, if
 they pass, copies all of them into the next queue entry and takes a reference
-on the named TX buffer. It completes OKAY with no wait state. A push to a full
+on the named TX buffer. It completes OKAY with no wait state, except for
+the first push after repeated-frame mode is entered, which has
+``REPEAT_PUSH_WAIT`` wait states (section Test modes). A push to a full
 queue gets an ERROR response, sets ``PUSH_FULL`` and changes nothing. Otherwise
 a push with an invalid field gets an ERROR response, sets ``PUSH_INVALID`` and
 changes nothing. A field is invalid when:
 
-* ``D_TIMING.MODE`` is 2 or 3 (slot mode is not built in this release),
+* ``D_TIMING.MODE`` is 3, or 2 while the slot timer is off,
 * ``PSDU_LEN`` is 1, or 1 to 4 with ``AUTOHDR`` set (a PSDU must have room
   for the FCS and, when enabled, the header),
 * ``SYMLEN`` is 3, ``CODE`` is above 17, or ``SFD`` is 0,
 * ``R`` is below 16 or above 1024,
-* ``D_STS.MODE`` is not 0 (STS is not built in this release),
-* ``D_STS.SEGMENTS`` is 3,
-* ``D_SCRAMBLER`` is 0.
+* ``D_STS.MODE`` is 3, or ``D_STS.SEGMENTS`` is 3,
+* ``D_SCRAMBLER`` is 0,
+* it is the first push after repeated-frame mode is entered and the
+  repetition interval is shorter than the frame's airtime.
 
 A frame uses only the values it latched at push. A staging register write
 never reaches a descriptor already pushed.
@@ -538,7 +662,8 @@ never reaches a descriptor already pushed.
 Completion records
 ~~~~~~~~~~~~~~~~~~
 
-Every pushed descriptor ends in exactly one record.
+Every pushed descriptor ends in exactly one record, except the descriptor
+of repeated-frame mode, which ends in one record per repetition.
 
 .. list-table::
    :header-rows: 1
@@ -565,10 +690,11 @@ Every pushed descriptor ends in exactly one record.
 The timestamp of a ``SENT``, ``LATE``, ``ABORTED`` or ``UNDERRUN`` record is the
 frame's ``T_r``, and its sequence number is the one taken at arm. A frame
 aborted before its decision cycle has ``T_s + T_antd`` as its timestamp when
-it is an at-time frame, and 0 when it is immediate. A
+it is an at-time frame, and 0 when it is immediate or a slot frame. A
 ``FLUSHED`` record has sequence number 0 and timestamp 0. Records of armed
 frames are written in arm order. The buffer reference of a frame is released
-in the cycle its record is written, and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
+in the cycle its record is written (repetitions keep theirs, see section
+Test modes), and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
 LATE record) is set in that cycle. The record FIFO holds 8 records. A record
 that finds it full is dropped and sets ``ERROR.RECORD_OVF``; the buffer is
 still released.
@@ -627,19 +753,168 @@ Where requests meet
      - the read waits one cycle
    * - byte or halfword write to a TX buffer
      - one wait state (read-modify-write)
+   * - ``D_STS_KEY0`` to ``D_STS_KEY3`` read
+     - OKAY, reads 0
+   * - ``TIME_LOAD`` while the slot timer is on
+     - ignored, ``TIME_LOAD_BUSY``
+   * - write to ``SLOT_START_LO``, ``SLOT_START_HI``, ``SLOT_PERIOD``,
+       ``SLOT_CORR`` or ``SLOT_JITTER_SEED`` while the slot timer is on
+     - ERROR, ``SLOT_REFUSED``, no change
+   * - ``SLOT_CTRL`` write while the timer is on that keeps ``ENABLE`` at 1
+     - OKAY with no effect when ``JITTER`` and ``JITTER_WIDTH`` are unchanged,
+       otherwise ERROR, ``SLOT_REFUSED``, no change
+   * - ``SLOT_CTRL`` write of ``ENABLE`` = 0 while a slot frame is queued or
+       armed and not yet decided
+     - ERROR, ``SLOT_REFUSED``, the timer stays on
+   * - slot start reached between a slot frame's arm and its decision
+     - the frame uses the two starts offered in its arm cycle
+   * - ``TEST_CTRL`` write of a nonzero ``MODE`` while ``STATUS.BUSY`` is 1,
+       or while another nonzero mode is set
+     - ERROR, ``MODE_REFUSED``, no change
+   * - ``TEST_CTRL`` write of the mode already set
+     - OKAY, no effect
+   * - ``DESC_PUSH`` while CW or PN runs, or behind the repeated descriptor
+     - taken and queued; armed after the mode has been left
+   * - ``CTRL.FLUSH`` in repeated-frame mode
+     - the queued descriptors are flushed, the repeated descriptor is not
+   * - ``CTRL.ABORT`` in repeated-frame mode
+     - the armed repetitions end ABORTED, and the abort is also a stop request
+   * - ``CTRL.ABORT`` in CW or PN mode
+     - no effect on the test mode, which has no armed frame
+   * - stop request in the cycle a repetition is armed
+     - that repetition is sent, and no later one is armed
+   * - host access to the repeated descriptor's TX buffer before the mode has been left
+     - ERROR, ``BUF_OWNED``, no effect
+
+TDMA slot timer
+---------------
+
+The slot timer keeps a sequence of slot starts on the system-time grid, so
+that a tag can blink in its TDMA slot with the crystal drift corrected.
+Slot ``k`` (``k = 0, 1, ...``) starts at
+
+``S_k = S_0 + k P + floor(k P c / 2^32)`` (modulo 2^40)
+
+where ``S_0`` is ``SLOT_START``, ``P`` is ``SLOT_PERIOD`` (unsigned) and
+``c`` is ``SLOT_CORR`` (signed). The timer keeps this exactly, with a 32-bit
+fraction, so no error builds up over any number of slots. A correction of
++/-200 ppm is about +/-859,000.
+
+With ``SLOT_CTRL.JITTER`` set, slot ``k`` also has a jitter ``J_k``, drawn
+from a 16-bit LFSR. Its state ``x_0`` is ``SLOT_JITTER_SEED`` and
+``x_{k+1} = {x_k[14:0], XOR of (x_k AND 0xB400)}`` (the polynomial
+x^16+x^14+x^13+x^11+1, period 65,535). ``J_k`` is ``x_k`` with all but its
+``JITTER_WIDTH`` low bits cleared. Without ``JITTER``, ``J_k`` is 0. The
+jitter is added to a frame's start and never to the slot sequence.
+
+The timer always offers the next two slot starts. When the system time in
+cycle ``c`` first reads at or past ``S_k`` (``(T - S_k) mod 2^40 < 2^39``),
+the timer offers ``S_{k+1}`` and ``S_{k+2}`` from cycle
+``c + SLOT_STEP_LATENCY`` on, and ``S_k`` is still offered before that. A
+slot frame takes the pair offered in its arm cycle (section Frame timing).
+``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI`` read the first start of the offered
+pair and its index ``k``, and read 0 while the timer is off.
+
+You set ``SLOT_START``, ``SLOT_PERIOD``, ``SLOT_CORR`` and
+``SLOT_JITTER_SEED`` while the timer is off, then write ``SLOT_CTRL`` with
+``ENABLE`` set. The enabling write is refused with ERROR and
+``ERROR.SLOT_REFUSED``, and changes nothing, when:
+
+* ``SLOT_PERIOD`` is below ``SLOT_PERIOD_MIN``,
+* ``(S_0 - T) mod 2^40`` is below ``SLOT_ENABLE_LEAD * 80`` or at least
+  2^39, where ``T`` is the system time in the write's data phase (``S_0``
+  must lie ahead),
+* ``JITTER`` is set and ``SLOT_JITTER_SEED`` is 0 or ``JITTER_WIDTH`` is
+  above 16.
+
+Otherwise the timer starts with slot 0, and slot frames can be armed from
+``SLOT_READY_LATENCY`` cycles after the write. While the timer is on, the
+slot registers are read-only, a system-time load is refused, and the timer
+can be turned off (``SLOT_CTRL`` with ``ENABLE`` clear) only while no slot
+frame is queued or armed and undecided. A write that turns it off takes
+effect at once. A push in slot mode while the timer is off is refused.
 
 Test modes
 ----------
 
-The test modes (CW, PN and repeated frame) and their registers are not built
-in this release. When they are, these rules hold. A test mode is entered by
-register only while the transmitter is idle. Repeated-frame mode sends the
-head descriptor again every programmed interval, each time as a full frame
-with its own record and timestamp, and the descriptor holds its one buffer
-reference until the mode is left. A write that leaves the mode is accepted at
-any time as a stop request: no further repetition is armed, the frames already
-armed finish (or are aborted by ``CTRL.ABORT``), and the mode is left and the
-buffer released after the last of their records.
+``TEST_CTRL.MODE`` selects CW, PN or repeated-frame mode. A mode is entered by
+writing it while the transmitter is idle (``STATUS.BUSY`` is 0) and no mode
+is set. Any other write of a nonzero mode that differs from the one set gets
+ERROR, sets ``ERROR.MODE_REFUSED`` and changes nothing. Writing 0 leaves the
+mode at any time. ``MODE`` reads the mode last written, and ``ACTIVE`` is 1
+from the cycle after the entering write until the mode has been left, which
+can be later than the leaving write, as given below. ``TEST_CW``,
+``TEST_PN`` and ``TEST_REPEAT`` are taken when a mode is entered. ``CTRL.ABORT``
+does not end CW or PN. No CW or PN output writes a completion record. Pushes
+during CW and PN are queued, and are armed once the mode has been left.
+
+CW
+~~
+
+Let ``c_w`` be the data-phase cycle of the entering write and ``c_l`` that of
+the leaving write. In lane-bus cycles ``c_w + CW_LATENCY`` to
+``c_l + CW_LATENCY - 1``, every lane carries ``TEST_CW`` and tx_en, pa_en and
+lo_en are high. From ``c_l + CW_LATENCY`` the lanes carry 0 and the enables
+are low, and ``ACTIVE`` falls in that cycle.
+
+PN
+~~
+
+PN mode sends a pulse on every chip, through the chip path and the pulse
+shaper, with phase 0 and the shape and gain of ``TEST_PN``. Chip ``i`` has
+tap 0 on lane 0 of lane-bus cycle ``c_s = c_w + PN_START_DELAY`` when ``i``
+is 0 and four samples after chip ``i - 1`` otherwise, so the samples follow
+the frame formula of section Pulse shaper from sample ``(T(c_s) >> 4)`` on.
+Its polarity comes from the scrambler LFSR of section Data symbols, loaded
+with ``TEST_PN.SEED`` at entry: chip ``i`` is +1 when the ``i``-th output is 0
+and -1 when it is 1. The enables are high from lane-bus cycle
+``c_w + CW_LATENCY``.
+
+After the leaving write in cycle ``c_l``, the stream ends with a whole 4-chip
+word (chips ``4K - 4`` to ``4K - 1``, ``K`` at least 1). The first chip of
+that last word has tap 0 on the lane bus no later than cycle
+``max(c_s, c_l + PN_STOP_BOUND)``. The shaper's tail then drains, the enables
+fall in the cycle after the one that carries tap 31 of chip ``4K - 1``, and
+``ACTIVE`` falls with them. Entering PN with ``TEST_PN.SEED`` = 0 is refused
+with ``MODE_REFUSED``.
+
+Repeated frame
+~~~~~~~~~~~~~~
+
+Repeated-frame mode sends one descriptor again and again, each time as a full
+frame with its own sequence number, record and timestamp. The first
+descriptor pushed after entry is the repeated descriptor. Its push has
+``REPEAT_PUSH_WAIT`` wait states, in which its airtime
+
+``A = 64 * (508 (R + 8) + C_STS + 78 L_PHR + C_PAY)``
+
+is compared with ``TEST_REPEAT``, where ``C_STS`` is the STS's chip count (0
+without STS) and ``C_PAY`` is ``(6 S + 6) L`` (0 for a blink). A push whose
+interval is below ``A`` is refused with ``PUSH_INVALID``. At its arm, the
+repeated descriptor leaves the queue as usual but keeps its buffer reference
+until the mode has been left.
+
+Repetition 0 is timed by its descriptor like any frame. Repetition ``k``
+then has ``T_r(k) = T_r(0) + k * TEST_REPEAT`` (modulo 2^40), where
+``T_r(0)`` is repetition 0's timestamp, and is judged by the late rule as an
+at-time frame with ``T_s = T_r(k)`` and no antenna delay. A repetition is
+armed only after the previous one has been decided, once that one's last
+chip has been produced if it is not late, and while no LATE record waits
+behind a frame on the air. Each repetition takes its sequence number from
+``SEQ_NEXT`` at its arm and gets its own SENT, LATE or ABORTED record. A late
+repetition sends nothing, and the next one is tried. Every record of a
+repetition leaves the buffer owned.
+
+Writing ``MODE`` = 0, or ``CTRL.ABORT``, is a stop request. No repetition is
+armed after the cycle of the stop request's data phase (for ``CTRL.ABORT``,
+after ``c_a``). The repetitions already armed finish (or end ABORTED after
+``CTRL.ABORT``), and the buffer reference is released with the last of
+their records. When no repetition is armed or waiting for its record, the
+reference is released in the cycle after the stop request. ``ACTIVE`` falls
+in the cycle after the release, and the queued descriptors are then armed
+as usual. A stop request before the repeated descriptor has been armed leaves
+the mode at once, and that descriptor is then sent once, as an ordinary
+frame. ``CTRL.FLUSH`` drops only the queued descriptors.
 
 AHB-Lite port
 -------------
@@ -650,7 +925,8 @@ An access is answered ERROR, with no effect and ``ERROR.BAD_ACCESS`` set, when
 it is unaligned, when ``HSIZE`` is above 2, when it addresses an unmapped
 register, or when it writes a register with fewer than 32 bits. An ERROR is
 the usual two-cycle response: ``o_hreadyout`` low with ``o_hresp`` high, then
-both high. Register accesses have no wait state.
+both high. Register accesses have no wait state, except the first push in
+repeated-frame mode.
 
 Reset
 -----
@@ -664,4 +940,4 @@ Such a transfer's data phase is held with ``o_hreadyout`` low until reset
 ends, and the transfer is then performed on the reset state. A transfer whose
 address phase is in the first cycle after reset is taken normally. Reset
 clears the queue, the records, the buffer references and every armed frame
-without writing records. TX buffer contents are not cleared.
+without writing records, turns the slot timer off and leaves any test mode. TX buffer contents are not cleared.

@@ -47,6 +47,12 @@ Units and modules
      - ``al_gearbox``, ``al_pulse_shaper``, ``al_coef_rom``
    * - AFE
      - ``al_afe_seq``
+   * - STS generator
+     - ``al_sts_gen`` over ``al_aes128``
+   * - TDMA slot timer
+     - ``al_slot_timer`` over ``al_slot_seq``
+   * - test modes
+     - ``al_test_modes``
    * - top
      - ``al_uwb_tx``
 
@@ -94,8 +100,28 @@ Host port (``al_host_port``)
      - enable outputs, for ``STATUS``
    * - ``i_buf_rd_en``, ``i_buf_rd_sel``, ``i_buf_rd_addr[7:0]``, ``o_buf_rd_data[31:0]``
      - frame builder read port; data in the cycle after ``i_buf_rd_en``
+   * - ``o_slot_enable``, ``o_slot_disable``, ``o_slot_cfg`` (``slot_cfg_t``)
+     - pulses in the data-phase cycle of a taken ``SLOT_CTRL`` write, with the slot registers
+   * - ``i_slot_next[39:0]``, ``i_slot_count[23:0]``
+     - first offered slot start and its index, for ``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI``
+   * - ``i_slot_pending``
+     - frame control holds a slot frame that is armed and not yet decided
+   * - ``o_test_mode`` (``test_mode_e``)
+     - ``TEST_CTRL.MODE``, registered, changed in the cycle after the data phase
+   * - ``o_test_cw[7:0]``, ``o_test_pn_seed[14:0]``, ``o_test_pn_shape``, ``o_test_pn_gain[5:0]``, ``o_repeat_interval[31:0]``
+     - test registers as taken at entry
+   * - ``i_test_active``, ``i_repeat_active``
+     - CW or PN still running, and the repeat context still held; with ``o_test_mode`` they make ``TEST_CTRL.ACTIVE``
+   * - ``i_release``, ``i_release_buffer``
+     - drops one reference on a buffer without a record (the end of repeated-frame mode)
 
-The transmitter is busy when the queue is not empty or ``i_tx_busy`` is high.
+The transmitter is busy when the queue is not empty, ``i_tx_busy`` is high
+or ``TEST_CTRL.ACTIVE`` is 1. A record with ``keep`` set leaves its buffer
+reference in place. The first push after repeated-frame mode is entered is
+held for ``REPEAT_PUSH_WAIT`` cycles, in which the register file computes the
+staged descriptor's airtime in a short pipeline, because the division of the
+symbol count into RS blocks does not fit one cycle. ``CTRL.ABORT`` in
+repeated-frame mode also clears ``o_test_mode``.
 Flush is handled inside the host port: it drops the queue entries, writes
 their FLUSHED records and releases their references. Records from frame
 control and from a flush share the record FIFO; frame control waits on
@@ -121,12 +147,15 @@ Scheduler (``al_scheduler``)
      - system time
    * - ``i_arm``, ``i_arm_desc`` (``desc_t``)
      - pulse in ``c_arm`` with the descriptor that is armed
+   * - ``i_slot_cand`` (``slot_cand_t [1:0]``)
+     - the two offered slot starts, taken in ``c_arm`` for a slot frame
    * - ``i_afe_high[2:0]``, ``i_afe_high_cycles[2:0][11:0]``
      - each enable's output in this cycle and ``h_e``
    * - ``i_abort``
      - abort
    * - ``o_decide``, ``o_late``, ``o_t_r[39:0]``, ``o_phase[3:0]``
-     - pulse in ``c_dec`` with the late decision, ``T_r`` and ``T_first mod 16``
+     - pulse in ``c_dec`` with the late decision, ``T_r`` and ``T_first mod 16``;
+       for a slot frame the chosen candidate's, or the second one's when late
    * - ``o_busy``
      - from ``c_arm`` until the cycle of the frame's ``c0``, or ``c_dec`` for a late frame
    * - ``o_go``, ``o_go_lane[2:0]``
@@ -157,6 +186,8 @@ AFE sequencer (``al_afe_seq``)
      - in the cycle ``c31`` of a frame, from the shaper
    * - ``i_abort``
      - abort
+   * - ``i_force``
+     - test modes: every enable is high in the cycle after ``i_force``
    * - ``o_tx_en``, ``o_pa_en``, ``o_lo_en``
      - enable outputs, from flops
    * - ``o_high[2:0]``, ``o_high_cycles[2:0][11:0]``
@@ -194,6 +225,16 @@ Frame control (``al_frame_ctrl``)
      - preamble and SFD words
    * - ``i_map_chips``, ``i_map_valid``, ``i_map_last``, ``o_map_ready``
      - PHR and payload words from the mapper
+   * - ``i_sts_chips``, ``i_sts_valid``, ``i_sts_last``, ``o_sts_ready``
+     - STS words
+   * - ``i_test_hold``
+     - CW or PN is running: nothing is armed
+   * - ``i_slot_ready``, ``o_slot_pending``
+     - the slot timer offers its starts; a slot frame is armed and undecided
+   * - ``i_repeat_mode``, ``i_repeat_interval[31:0]``
+     - ``TEST_CTRL.MODE`` is 3, and the interval taken at entry
+   * - ``o_repeat_active``, ``o_release``, ``o_release_buffer``
+     - the repeat context is held; its buffer reference is dropped without a record
    * - ``o_cw`` (``chip_word_t``), ``o_cw_valid``, ``i_cw_ready``
      - chip FIFO head to the gearbox
    * - ``i_frame_done``, ``i_frame_done_parity``
@@ -201,7 +242,7 @@ Frame control (``al_frame_ctrl``)
    * - ``i_underrun``, ``i_underrun_parity``
      - from the gearbox
    * - ``o_rec_valid``, ``o_rec``, ``i_rec_ready``
-     - completion records
+     - completion records, with ``keep`` on a repetition's record that does not release its buffer
 
 The chip FIFO is 8 words deep. Frame control sets ``first`` on the first
 preamble word, ``rmarker`` on the first mapper word, ``last`` on the mapper's
@@ -214,6 +255,19 @@ decision; records are written from the tag FIFO head in arm order. A LATE tag
 is written as soon as it reaches the head. An abort writes every tag as
 ABORTED (LATE tags stay LATE), ignores ``i_frame_done`` and blocks arming for
 ``ABORT_HOLD`` cycles.
+
+The section sequence is preamble and SFD, then the STS when it comes before
+the PHR, then the mapper's PHR and payload, then the STS when it comes last.
+``rmarker`` goes on the first word after the SFD and ``last`` on the last
+word of the last section, whichever source sends it.
+
+In repeated-frame mode the first descriptor armed from the queue stays in the
+frame context as the repeat context. Each later repetition is armed from it
+by frame control itself, as an at-time frame with ``T_s`` set to its
+``T_r(k)`` and no antenna delay, and takes a new sequence number. Tags of
+repetitions carry ``repetition``, so their records carry ``keep``, except the
+last one after a stop request, which releases the buffer. When nothing is left
+to record at the stop, ``o_release`` drops the reference instead.
 
 Preamble generator (``al_preamble_gen``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -312,10 +366,54 @@ time and are asserted: ``i_frame_start`` comes at least 10 cycles after
 ``i_load``, and at a frame start in cycle ``c`` the previous frame's last
 chip lies at sample ``5c - 32`` or earlier.
 
+In test modes the shaper output register takes ``i_cw_en`` and
+``i_cw_sample[7:0]``: in the cycle after ``i_cw_en`` every lane carries the
+sample instead of the shaped output.
+
 ``al_coef_rom`` reads four taps per address: ``i_shape``, ``i_phase[3:0]``
 and ``i_group[2:0]`` give ``o_coef[3:0][9:0]``, taps ``4 i_group`` to
 ``4 i_group + 3``. The shaper copies a phase row in eight reads during the
 lead.
+
+STS generator (``al_sts_gen``, ``al_aes128``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``al_sts_gen`` takes ``i_start`` (the source start of a frame with an STS),
+``i_abort``, ``i_key[127:0]``, ``i_iv[95:0]`` and ``i_segments[1:0]`` from the
+frame context, and offers the STS as chip words on ``o_chips``, ``o_valid``,
+``o_last`` and ``i_ready``. It runs ``al_aes128`` on ``{IV, j}``, keeps the
+block in use and the next one, and can offer a word every cycle. AES byte 0
+is bit 127:120 of every 128-bit vector. ``al_aes128`` (``i_start``, ``i_key``,
+``i_block``, ``o_busy``, ``o_done``, ``o_block``, ``i_abort``) is iterative,
+with one round a cycle and the key schedule computed alongside the rounds.
+
+TDMA slot timer (``al_slot_timer``, ``al_slot_seq``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``al_slot_seq`` holds ``(S, F)``, the jitter LFSR and a short look-ahead of
+slot starts. ``i_enable`` with ``i_cfg`` starts it at slot 0 and forms the
+step in a serial multiply, ``o_ready`` rises exactly ``SLOT_READY_LATENCY``
+cycles later, and ``i_step`` moves it on one slot, at most once a cycle.
+``o_cand[0]`` and ``o_cand[1]`` are ``(S_k, J_k)`` and ``(S_{k+1}, J_{k+1})``,
+and ``o_count`` is ``k``. ``al_slot_timer`` compares the system time with
+``o_cand[0]`` and steps the sequence, so that the next pair is offered
+``SLOT_STEP_LATENCY`` cycles after the time reaches the slot start. Its unit
+testbench drives ``i_step`` of the sequence directly, once a cycle.
+
+Test modes (``al_test_modes``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``al_test_modes`` sits between frame control and the gearbox and between the
+scheduler and the shaper's load. Outside CW and PN it passes the chip FIFO
+head, ``go`` and the shaper load through. In PN it offers its own chip words
+(``first`` on the first, ``last`` on the last), issues the shaper load with
+phase 0 and the test shape and gain, and a ``go`` on lane 0 so that the first
+chip reaches the lane bus ``PN_START_DELAY`` cycles after the entering write.
+It holds the frame's abort away from the gearbox while PN runs, swallows the
+PN frame's last tap so that frame control sees no frame end, and drives
+``i_force`` of the AFE sequencer and the shaper's CW override. ``o_hold``
+stops frame control from arming while CW or PN runs, and ``o_active`` feeds
+``TEST_CTRL.ACTIVE``.
 
 RAM wrapper (``al_ram_sp``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

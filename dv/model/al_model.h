@@ -14,6 +14,8 @@ enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2 };
 enum SymLen : int { kSym512 = 0, kSym128 = 1, kSym32 = 2 };
 enum Burst : int { kPrf62 = 0, kPrf124 = 1 };
 enum RecStatus : int { kSent = 0, kLate = 1, kAborted = 2, kFlushed = 3, kUnderrun = 4 };
+enum StsMode : int { kStsOff = 0, kStsBeforePhr = 1, kStsAfterPayload = 2 };
+enum TestMode : int { kTestOff = 0, kTestCw = 1, kTestPn = 2, kTestRepeat = 3 };
 
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 constexpr int kLeadFixed = 128;
@@ -45,8 +47,8 @@ struct Desc {
   std::array<uint16_t, 3> lag{};
 };
 
-// Push check: true when the specification accepts the staged fields
-bool desc_valid(const Desc& d);
+// Push check: true when the specification accepts the staged fields; slot_on is the slot timer's state
+bool desc_valid(const Desc& d, bool slot_on = false);
 
 // Building blocks, each exactly as the interface specification defines it
 std::vector<int8_t> preamble_symbol(int code_index);  // 508 chips
@@ -89,5 +91,33 @@ bool is_late(const Desc& d, uint64_t t_dec, const AfeState& s);
 // Immediate frame, placed from the decision cycle
 uint64_t t_first_immediate(const Desc& d, uint64_t t_dec, const AfeState& s);
 uint64_t t_r_immediate(const Desc& d, uint64_t t_dec, const AfeState& s);
+
+// STS: key and IV as AES byte strings, byte 0 first
+int sts_segment_count(const Desc& d);  // 1, 2 or 4, or 0 with the STS off
+std::array<uint8_t, 16> sts_key_bytes(const Desc& d);
+std::array<uint8_t, 12> sts_iv_bytes(const Desc& d);
+std::array<uint8_t, 16> aes128_encrypt(const std::array<uint8_t, 16>& key, const std::array<uint8_t, 16>& block);
+std::vector<uint8_t> sts_keystream(const Desc& d, size_t bytes);  // counter blocks from 0
+std::vector<int8_t> sts_chips(const Desc& d);                      // gaps and segments, empty with the STS off
+size_t sts_chip_count(const Desc& d);
+
+// Slot timer
+struct SlotConfig {
+  uint64_t start = 0;
+  uint32_t period = 0;
+  int32_t corr = 0;
+  bool jitter = false;
+  int jitter_width = 0;
+  uint16_t jitter_seed = 0;
+};
+uint64_t slot_start(const SlotConfig& c, uint64_t k);  // S_k from the closed form, modulo 2^40
+uint32_t slot_jitter(const SlotConfig& c, uint64_t k); // J_k
+bool slot_enable_valid(const SlotConfig& c, uint64_t t_write);
+uint64_t t_r_slot(const Desc& d, uint64_t start, uint32_t jitter);  // S + offset + J + T_antd
+
+// Test modes
+std::vector<int8_t> pn_chips(uint16_t seed, size_t count);
+uint64_t airtime_units(const Desc& d);  // 64 x the frame's chip count
+uint64_t t_r_repetition(uint64_t t_r0, uint32_t interval, uint64_t k);
 
 }  // namespace al
