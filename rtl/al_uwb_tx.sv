@@ -101,10 +101,54 @@ module al_uwb_tx
   logic map_last;
   logic map_ready;
 
-  // Chip FIFO to gearbox
+  // STS words
+  logic sts_start;
+  chip_t [3:0] sts_chips;
+  logic sts_valid;
+  logic sts_last;
+  logic sts_ready;
+
+  // Chip FIFO head, then the gearbox input after the test-mode mux
+  chip_word_t fc_cw;
+  logic fc_cw_valid;
+  logic fc_cw_ready;
   chip_word_t cw;
   logic cw_valid;
   logic cw_ready;
+  logic gear_go;
+  logic [LANE_W-1:0] gear_go_lane;
+  logic gear_abort;
+
+  // Slot timer
+  logic slot_enable;
+  logic slot_disable;
+  slot_cfg_t slot_cfg;
+  logic slot_ready;
+  slot_cand_t [1:0] slot_cand;
+  logic [SLOT_COUNT_W-1:0] slot_count;
+  logic slot_pending;
+
+  // Test modes
+  test_mode_e test_mode;
+  logic [SAMPLE_W-1:0] test_cw;
+  logic [SCR_W-1:0] test_pn_seed;
+  logic test_pn_shape;
+  logic [GAIN_W-1:0] test_pn_gain;
+  logic [REPEAT_INTERVAL_W-1:0] repeat_interval;
+  logic test_active;
+  logic test_hold;
+  logic repeat_active;
+  logic release_ref;
+  logic release_buffer;
+  logic shaper_load;
+  logic [PHASE_W-1:0] shaper_phase;
+  logic shaper_shape;
+  logic [GAIN_W-1:0] shaper_gain;
+  logic cw_en;
+  logic [SAMPLE_W-1:0] cw_sample;
+  logic afe_force;
+  logic frame_done;
+  logic frame_done_parity;
 
   // Gearbox to shaper
   chip_t [LANES-1:0] slots;
@@ -127,6 +171,7 @@ module al_uwb_tx
   // Combine busy sources and enables
   always_comb begin
     tx_busy = frame_busy || sched_busy;
+    sts_start = src_start && (ctx.sts_mode != STS_OFF);
     afe_en = '0;
     afe_en[AFE_TX] = tx_en;
     afe_en[AFE_PA] = pa_en;
@@ -166,7 +211,23 @@ module al_uwb_tx
       .i_buf_rd_en      (buf_rd_en),
       .i_buf_rd_sel     (buf_rd_sel),
       .i_buf_rd_addr    (buf_rd_addr),
-      .o_buf_rd_data    (buf_rd_data)
+      .o_buf_rd_data    (buf_rd_data),
+      .o_slot_enable    (slot_enable),
+      .o_slot_disable   (slot_disable),
+      .o_slot_cfg       (slot_cfg),
+      .i_slot_next      (slot_cand[0].start),
+      .i_slot_count     (slot_count),
+      .i_slot_pending   (slot_pending),
+      .o_test_mode      (test_mode),
+      .o_test_cw        (test_cw),
+      .o_test_pn_seed   (test_pn_seed),
+      .o_test_pn_shape  (test_pn_shape),
+      .o_test_pn_gain   (test_pn_gain),
+      .o_repeat_interval(repeat_interval),
+      .i_test_active    (test_active),
+      .i_repeat_active  (repeat_active),
+      .i_release        (release_ref),
+      .i_release_buffer (release_buffer)
   );
 
   al_timebase u_timebase (
@@ -177,12 +238,25 @@ module al_uwb_tx
       .o_time      (time_now)
   );
 
+  al_slot_timer u_slot_timer (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_time   (time_now),
+      .i_enable (slot_enable),
+      .i_disable(slot_disable),
+      .i_cfg    (slot_cfg),
+      .o_ready  (slot_ready),
+      .o_cand   (slot_cand),
+      .o_count  (slot_count)
+  );
+
   al_scheduler u_scheduler (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_time           (time_now),
       .i_arm            (arm),
       .i_arm_desc       (arm_desc),
+      .i_slot_cand      (slot_cand),
       .i_afe_high       (afe_high),
       .i_afe_high_cycles(afe_high_cycles),
       .i_abort          (abort),
@@ -203,6 +277,7 @@ module al_uwb_tx
       .i_afe        (ctx.afe),
       .i_last_tap   (last_tap),
       .i_abort      (abort),
+      .i_force      (afe_force),
       .o_tx_en      (tx_en),
       .o_pa_en      (pa_en),
       .o_lo_en      (lo_en),
@@ -235,11 +310,23 @@ module al_uwb_tx
       .i_map_valid        (map_valid),
       .i_map_last         (map_last),
       .o_map_ready        (map_ready),
-      .o_cw               (cw),
-      .o_cw_valid         (cw_valid),
-      .i_cw_ready         (cw_ready),
-      .i_frame_done       (last_tap),
-      .i_frame_done_parity(last_tap_parity),
+      .i_sts_chips        (sts_chips),
+      .i_sts_valid        (sts_valid),
+      .i_sts_last         (sts_last),
+      .o_sts_ready        (sts_ready),
+      .i_test_hold        (test_hold),
+      .i_slot_ready       (slot_ready),
+      .o_slot_pending     (slot_pending),
+      .i_repeat_mode      (test_mode == TEST_REPEAT),
+      .i_repeat_interval  (repeat_interval),
+      .o_repeat_active    (repeat_active),
+      .o_release          (release_ref),
+      .o_release_buffer   (release_buffer),
+      .o_cw               (fc_cw),
+      .o_cw_valid         (fc_cw_valid),
+      .i_cw_ready         (fc_cw_ready),
+      .i_frame_done       (frame_done),
+      .i_frame_done_parity(frame_done_parity),
       .i_underrun         (underrun),
       .i_underrun_parity  (underrun_parity),
       .o_rec_valid        (rec_valid),
@@ -319,15 +406,68 @@ module al_uwb_tx
       .i_ready     (map_ready)
   );
 
+  al_sts_gen u_sts_gen (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_start   (sts_start),
+      .i_abort   (abort),
+      .i_key     (ctx.sts_key),
+      .i_iv      (ctx.sts_iv),
+      .i_segments(ctx.sts_segments),
+      .o_chips   (sts_chips),
+      .o_valid   (sts_valid),
+      .o_last    (sts_last),
+      .i_ready   (sts_ready)
+  );
+
+  al_test_modes u_test_modes (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_mode             (test_mode),
+      .i_cw_sample        (test_cw),
+      .i_pn_seed          (test_pn_seed),
+      .i_pn_shape         (test_pn_shape),
+      .i_pn_gain          (test_pn_gain),
+      .i_abort            (abort),
+      .i_fc_cw            (fc_cw),
+      .i_fc_cw_valid      (fc_cw_valid),
+      .o_fc_cw_ready      (fc_cw_ready),
+      .o_cw               (cw),
+      .o_cw_valid         (cw_valid),
+      .i_cw_ready         (cw_ready),
+      .i_sched_go         (go),
+      .i_sched_go_lane    (go_lane),
+      .o_go               (gear_go),
+      .o_go_lane          (gear_go_lane),
+      .o_gear_abort       (gear_abort),
+      .i_sched_load       (decide && !late),
+      .i_sched_phase      (phase),
+      .i_sched_shape      (ctx.shape),
+      .i_sched_gain       (ctx.gain),
+      .o_load             (shaper_load),
+      .o_phase            (shaper_phase),
+      .o_shape            (shaper_shape),
+      .o_gain             (shaper_gain),
+      .i_last_tap         (last_tap),
+      .i_last_tap_parity  (last_tap_parity),
+      .o_frame_done       (frame_done),
+      .o_frame_done_parity(frame_done_parity),
+      .o_cw_en            (cw_en),
+      .o_cw_sample        (cw_sample),
+      .o_afe_force        (afe_force),
+      .o_hold             (test_hold),
+      .o_active           (test_active)
+  );
+
   al_gearbox u_gearbox (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_cw             (cw),
       .i_cw_valid       (cw_valid),
       .o_cw_ready       (cw_ready),
-      .i_go             (go),
-      .i_go_lane        (go_lane),
-      .i_abort          (abort),
+      .i_go             (gear_go),
+      .i_go_lane        (gear_go_lane),
+      .i_abort          (gear_abort),
       .o_slots          (slots),
       .o_frame_start    (frame_start),
       .o_rmarker        (gear_rmarker),
@@ -342,10 +482,12 @@ module al_uwb_tx
   al_pulse_shaper u_pulse_shaper (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_load           (decide && !late),
-      .i_phase          (phase),
-      .i_shape          (ctx.shape),
-      .i_gain           (ctx.gain),
+      .i_load           (shaper_load),
+      .i_phase          (shaper_phase),
+      .i_shape          (shaper_shape),
+      .i_gain           (shaper_gain),
+      .i_cw_en          (cw_en),
+      .i_cw_sample      (cw_sample),
       .i_slots          (slots),
       .i_frame_start    (frame_start),
       .i_rmarker        (gear_rmarker),
@@ -375,11 +517,16 @@ module al_uwb_tx
   a_rec_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_valid && !rec_ready |=> rec_valid);
   a_one_source :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(pre_ready && map_ready));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $onehot0({pre_ready, map_ready, sts_ready}));
   a_arm_when_idle_front :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) arm |-> desc_valid);
   a_load_on_decide :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) src_start |-> $past(decide && !late));
+
+  // No frame is armed while CW or PN runs
+  a_no_arm_in_test :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) test_hold |-> !arm);
 `endif
 
 endmodule
