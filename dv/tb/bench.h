@@ -189,6 +189,14 @@ class Bench {
   void set_seq_next(int value);
   const std::vector<Record>& records() const { return records_; }
 
+  // Raw observations: nonzero lane samples by absolute slot (cycle x 5 + lane), RMARKER slots,
+  // and enable edges (cycle, new level) of tx, pa and lo
+  const std::vector<std::pair<int64_t, int8_t>>& seen() const { return seen_; }
+  const std::vector<int64_t>& rmarkers() const { return rmarkers_; }
+  const std::vector<std::pair<uint64_t, bool>>& enable_edges(int e) const {
+    return enables_[static_cast<size_t>(e)];
+  }
+
  private:
   void monitor();
   void check_protocol();

@@ -63,7 +63,7 @@ int main(int argc, char** argv) {
     }
   }
   if (list) {
-    for (const auto& t : directed_tests(build)) std::printf("%s\n", t.name.c_str());
+    for (const auto& t : all_tests(build)) std::printf("%s\n", t.name.c_str());
     return 0;
   }
   if (coef_path.empty() || !al::load_coef_table(coef_path.c_str())) {
@@ -100,7 +100,7 @@ int main(int argc, char** argv) {
   }
 
   // Directed tests, each on a fresh instance
-  std::vector<Test> tests = directed_tests(build);
+  std::vector<Test> tests = all_tests(build);
   for (const auto& t : tests) {
     if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), t.name) == wanted.end()) continue;
     auto t0 = std::chrono::steady_clock::now();
