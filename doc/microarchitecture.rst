@@ -114,6 +114,8 @@ Host port (``al_host_port``)
      - CW or PN still running, and the repeat context still held; with ``o_test_mode`` they make ``TEST_CTRL.ACTIVE``
    * - ``i_release``, ``i_release_buffer``
      - drops one reference on a buffer without a record (the end of repeated-frame mode)
+   * - ``i_seq_take``
+     - a frame or repetition is armed: ``SEQ_NEXT`` advances
 
 The transmitter is busy when the queue is not empty, ``i_tx_busy`` is high
 or ``TEST_CTRL.ACTIVE`` is 1. A record with ``keep`` set leaves its buffer
@@ -235,6 +237,8 @@ Frame control (``al_frame_ctrl``)
      - ``TEST_CTRL.MODE`` is 3, and the interval taken at entry
    * - ``o_repeat_active``, ``o_release``, ``o_release_buffer``
      - the repeat context is held; its buffer reference is dropped without a record
+   * - ``o_seq_take``
+     - pulse in every arm cycle, repetitions included
    * - ``o_cw`` (``chip_word_t``), ``o_cw_valid``, ``i_cw_ready``
      - chip FIFO head to the gearbox
    * - ``i_frame_done``, ``i_frame_done_parity``

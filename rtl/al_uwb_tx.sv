@@ -140,6 +140,7 @@ module al_uwb_tx
   logic repeat_active;
   logic release_ref;
   logic release_buffer;
+  logic seq_take;
   logic shaper_load;
   logic [PHASE_W-1:0] shaper_phase;
   logic shaper_shape;
@@ -227,7 +228,8 @@ module al_uwb_tx
       .i_test_active    (test_active),
       .i_repeat_active  (repeat_active),
       .i_release        (release_ref),
-      .i_release_buffer (release_buffer)
+      .i_release_buffer (release_buffer),
+      .i_seq_take       (seq_take)
   );
 
   al_timebase u_timebase (
@@ -322,6 +324,7 @@ module al_uwb_tx
       .o_repeat_active    (repeat_active),
       .o_release          (release_ref),
       .o_release_buffer   (release_buffer),
+      .o_seq_take         (seq_take),
       .o_cw               (fc_cw),
       .o_cw_valid         (fc_cw_valid),
       .i_cw_ready         (fc_cw_ready),
