@@ -2,9 +2,9 @@
 
 COV_DIR := $(BUILD)/cov
 COV_VERILATE := verilator --coverage-line
-COV_TESTS := test-host test-fctrl test-gearbox test-preamble test-rs test-coding test-shaper test-sched \
+COV_TESTS := test-host test-fctrl test-gearbox test-preamble test-rs test-coding test-shaper test-sched test-sts test-slot \
 	test-top test-top-random
-COV_BENCHES := host fctrl gearbox preamble rs coding shaper sched top
+COV_BENCHES := host fctrl gearbox preamble rs coding shaper sched sts slot top
 COV_SEEDS := 1001 1002
 
 # Each area's own rules build and run its tests again, with coverage counters, under $(COV_DIR).

@@ -32,6 +32,11 @@ UNITS = {
     "al_frame_builder.sv": ("coding", "test-coding"),
     "al_conv_enc.sv": ("coding", "test-coding"),
     "al_bpm_mapper.sv": ("coding", "test-coding"),
+    "al_aes128.sv": ("sts", "test-sts"),
+    "al_sts_gen.sv": ("sts", "test-sts"),
+    "al_slot_seq.sv": ("slot", "test-slot"),
+    "al_slot_timer.sv": ("slot", "test-slot"),
+    "al_test_modes.sv": ("tmodes", "test-top-modes"),
 }
 
 # Fault operators, tried in this order of preference per line
