@@ -389,7 +389,13 @@ frame context, and offers the STS as chip words on ``o_chips``, ``o_valid``,
 block in use and the next one, and can offer a word every cycle. AES byte 0
 is bit 127:120 of every 128-bit vector. ``al_aes128`` (``i_start``, ``i_key``,
 ``i_block``, ``o_busy``, ``o_done``, ``o_block``, ``i_abort``) is iterative,
-with one round a cycle and the key schedule computed alongside the rounds.
+with one round a cycle and the key schedule computed alongside the rounds, so
+a block takes 11 cycles and a new start is taken in the done cycle. The next
+block waits in the encryptor's output register, which holds it until the
+next start, so no separate reserve register is needed. The first STS word is
+offered two cycles after ``i_start``, and the generator reads the key and IV
+at every block start, which relies on the frame context holding them until
+the last word.
 
 TDMA slot timer (``al_slot_timer``, ``al_slot_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -399,7 +405,11 @@ slot starts. ``i_enable`` with ``i_cfg`` starts it at slot 0 and forms the
 step in a serial multiply, ``o_ready`` rises exactly ``SLOT_READY_LATENCY``
 cycles later, and ``i_step`` moves it on one slot, at most once a cycle.
 ``o_cand[0]`` and ``o_cand[1]`` are ``(S_k, J_k)`` and ``(S_{k+1}, J_{k+1})``,
-and ``o_count`` is ``k``. ``al_slot_timer`` compares the system time with
+and ``o_count`` is ``k``. All three read 0 while ``o_ready`` is low, and an
+enable while the sequence runs restarts it at slot 0. The step is formed by a
+one-bit-a-cycle multiply of ``P`` by ``2^32 + c`` (33 cycles), and each
+advance of the look-ahead is a 32-bit fraction add and a 40-bit add with the
+fraction's registered carry. ``al_slot_timer`` compares the system time with
 ``o_cand[0]`` and steps the sequence, so that the next pair is offered
 ``SLOT_STEP_LATENCY`` cycles after the time reaches the slot start. Its unit
 testbench drives ``i_step`` of the sequence directly, once a cycle.
