@@ -3,7 +3,7 @@
 EQUIV_BUILD := $(abspath $(BUILD))/eqy
 EQUIV_JOBS ?= $(JOBS)
 
-.PHONY: equiv equiv-M14 equiv-M15 equiv-M18
+.PHONY: equiv equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41
 
 equiv-M14:
 	dv/mutants/equiv/M14/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
@@ -14,4 +14,10 @@ equiv-M15:
 equiv-M18:
 	dv/mutants/equiv/M18/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
 
-equiv: equiv-M14 equiv-M15 equiv-M18
+equiv-M38:
+	dv/mutants/equiv/M38/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv-M41:
+	dv/mutants/equiv/M41/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv: equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41
