@@ -12,6 +12,10 @@ module al_pulse_shaper
     input logic               i_shape,
     input logic [ GAIN_W-1:0] i_gain,
 
+    // Test-mode override of every lane
+    input logic                i_cw_en,
+    input logic [SAMPLE_W-1:0] i_cw_sample,
+
     // Gearbox
     input chip_t [ LANES-1:0] i_slots,
     input logic               i_frame_start,
@@ -320,6 +324,8 @@ module al_pulse_shaper
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dac_r <= '0;
+    end else if (i_cw_en) begin
+      dac_r <= {LANES{i_cw_sample}};
     end else begin
       dac_r <= dac_nxt;
     end

@@ -83,6 +83,8 @@ struct CycleIn {
   bool last = false;
   int last_lane = 0;
   bool last_parity = false;
+  bool cw_en = false;
+  int cw_sample = 0;
 };
 
 // Expected outputs of one cycle
@@ -108,6 +110,7 @@ class Reference {
       flags_.clear();
       pending_valid_ = false;
       frame_valid_ = false;
+      cw_prev_ = false;
       return out;
     }
     in_reset_ = false;
@@ -137,6 +140,8 @@ class Reference {
     }
 
     out = outputs(cycle);
+    cw_prev_ = in.cw_en;
+    cw_value_ = in.cw_sample;
 
     // Drop chips that no longer reach the lane bus
     if (cycle > kLatency + 16) {
@@ -164,6 +169,12 @@ class Reference {
         }
       }
       flags_.erase(found);
+    }
+
+    // The CW sample of the cycle before replaces every lane, flags stay
+    if (cw_prev_) {
+      out.dac.fill(cw_value_);
+      cw_cycles_++;
     }
     return out;
   }
@@ -195,6 +206,7 @@ class Reference {
   int64_t max_acc() const { return max_acc_; }
   int64_t max_sample() const { return max_sample_; }
   int64_t clamped() const { return clamped_; }
+  int64_t cw_cycles() const { return cw_cycles_; }
   void clear_stats() {
     max_acc_ = 0;
     max_sample_ = 0;
@@ -219,6 +231,9 @@ class Reference {
   bool pending_valid_ = false;
   bool frame_valid_ = false;
   bool in_reset_ = false;
+  bool cw_prev_ = false;
+  int cw_value_ = 0;
+  int64_t cw_cycles_ = 0;
   int frame_id_ = 0;
   bool error_ = false;
   int64_t max_acc_ = 0;
@@ -271,6 +286,15 @@ class Schedule {
 
   void reset(uint64_t from, uint64_t cycles) {
     for (uint64_t c = from; c < from + cycles; c++) at(c).reset = true;
+  }
+
+  // Override cycles from to from+cycles-1, one sample per cycle
+  void cw(uint64_t from, uint64_t cycles, const std::vector<int>& samples) {
+    for (uint64_t c = 0; c < cycles; c++) {
+      CycleIn& in = at(from + c);
+      in.cw_en = true;
+      in.cw_sample = samples[c % samples.size()];
+    }
   }
 
  private:
@@ -367,6 +391,8 @@ class Harness {
     dut_->i_phase = in.load ? in.cfg.phase : noise & 15;
     dut_->i_shape = in.load ? in.cfg.shape : (noise >> 4) & 1;
     dut_->i_gain = in.load ? in.cfg.gain : (noise >> 5) & 63;
+    dut_->i_cw_en = in.cw_en;
+    dut_->i_cw_sample = in.cw_en ? (in.cw_sample & 0xff) : (noise >> 18) & 0xff;
     uint32_t slots = 0;
     for (int l = 0; l < kLanes; l++) slots |= (static_cast<uint32_t>(in.slots[l]) & 3u) << (2 * l);
     dut_->i_slots = slots;
@@ -660,6 +686,73 @@ int main(int argc, char** argv) {
       start = std::max(s.earliest_start() + rng() % 30, load + kLoadCycles + rng() % 20);
     }
     run_test(h, s, "300 random frames");
+  }
+
+  // CW override, alone, over frames and through a reset
+  {
+    std::printf("-- CW override\n");
+    const std::vector<int> edges = {-128, 127, 0, -1, 1, 85, -86};
+    auto cw_samples = [&](uint64_t n) {
+      std::vector<int> v(n);
+      if (rng() & 1) {
+        v.assign(n, edges[rng() % edges.size()]);
+      } else {
+        for (int& x : v) x = static_cast<int>(rng() % 256) - 128;
+      }
+      return v;
+    };
+
+    // Runs of one to 24 cycles, back to back or with short gaps, on an idle bus
+    {
+      Reference ref;
+      Schedule s;
+      s.reset(0, kResetCycles);
+      uint64_t at = kResetCycles + 1;
+      for (int n = 0; n < 60; n++) {
+        const uint64_t length = 1 + rng() % 24;
+        s.cw(at, length, cw_samples(length));
+        at += length + rng() % 4;
+      }
+      const bool ok = run_test(h, s, "CW runs on an idle bus", &ref);
+      std::printf("  %lld override cycles checked\n", static_cast<long long>(ref.cw_cycles()));
+      report(ok && ref.cw_cycles() > 0, "CW runs exercised the override");
+    }
+
+    // Runs that land on frame starts, RMARKERs and last taps
+    {
+      Reference ref;
+      Schedule s;
+      s.reset(0, kResetCycles);
+      uint64_t load = kResetCycles + 2;
+      uint64_t start = load + kLoadCycles + rng() % 10;
+      for (int n = 0; n < 40; n++) {
+        const Config cfg{static_cast<int>(rng() % kShapes), static_cast<int>(rng() % kPhases),
+                         static_cast<int>(rng() % 64)};
+        const auto chips = mixed(rng, 24 + rng() % 120);
+        const uint64_t last = s.frame(cfg, load, start, static_cast<int>(rng() % kLanes), chips,
+                                      rng() % chips.size(), n & 1);
+        const uint64_t span = last + 10 - start;
+        const uint64_t length = 1 + rng() % 16;
+        s.cw(start - 3 + rng() % span, length, cw_samples(length));
+        load = last - rng() % 6;
+        start = std::max(s.earliest_start() + rng() % 12, load + kLoadCycles);
+      }
+      const bool ok = run_test(h, s, "CW runs over frames, flags unaffected", &ref);
+      report(ok && ref.cw_cycles() > 0, "CW over frames exercised the override");
+    }
+
+    // Reset wins over the override, which resumes the cycle after it is seen again
+    {
+      Schedule s;
+      s.reset(0, kResetCycles);
+      const uint64_t from = kResetCycles + 2;
+      s.cw(from, 40, cw_samples(40));
+      s.reset(from + 10, 3);
+      s.reset(from + 20, 1);
+      s.cw(from + 30, 1, {-128});
+      s.reset(from + 31, 2);
+      run_test(h, s, "reset during the override");
+    }
   }
 
   al_coverage_dump(ctx.get(), "shaper");

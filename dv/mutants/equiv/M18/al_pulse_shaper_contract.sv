@@ -17,6 +17,8 @@ module al_pulse_shaper_contract
     input logic [PHASE_W-1:0] i_phase,
     input logic               i_shape,
     input logic [ GAIN_W-1:0] i_gain,
+    input logic               i_cw_en,
+    input logic [SAMPLE_W-1:0] i_cw_sample,
 
     input chip_t [ LANES-1:0] i_slots,
     input logic               i_frame_start,
@@ -62,6 +64,8 @@ module al_pulse_shaper_contract
       .i_phase          (i_phase),
       .i_shape          (i_shape),
       .i_gain           (i_gain),
+      .i_cw_en          (i_cw_en),
+      .i_cw_sample      (i_cw_sample),
       .i_slots          (i_slots),
       .i_frame_start    (contract_start),
       .i_rmarker        (i_rmarker),
