@@ -866,8 +866,8 @@ tap 0 on lane 0 of lane-bus cycle ``c_s = c_w + PN_START_DELAY`` when ``i``
 is 0 and four samples after chip ``i - 1`` otherwise, so the samples follow
 the frame formula of section Pulse shaper from sample ``(T(c_s) >> 4)`` on.
 Its polarity comes from the scrambler LFSR of section Data symbols, loaded
-with ``TEST_PN.SEED`` at entry: chip ``i`` is +1 when the ``i``-th output is 0
-and -1 when it is 1. The enables are high from lane-bus cycle
+with ``TEST_PN.SEED`` at entry: chip ``i`` is +1 when output ``i`` is 0 and
+-1 when it is 1, output 0 being the first one drawn after the load. The enables are high from lane-bus cycle
 ``c_w + CW_LATENCY``.
 
 After the leaving write in cycle ``c_l``, the stream ends with a whole 4-chip

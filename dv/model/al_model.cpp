@@ -119,7 +119,7 @@ bool g_coef_loaded = false;
 
 }  // namespace
 
-bool desc_valid(const Desc& d) {
+bool desc_valid(const Desc& d, bool slot_on) {
   // Representable field values
   if (d.timing < 0 || d.timing > 3) return false;
   if (d.psdu_len < 0 || d.psdu_len > kPsduMax) return false;
@@ -135,13 +135,12 @@ bool desc_valid(const Desc& d) {
   }
 
   // Push checks
-  if (d.timing == kAtSlot || d.timing == 3) return false;
+  if (d.timing == 3 || (d.timing == kAtSlot && !slot_on)) return false;
   if (d.psdu_len == 1) return false;
   if (d.auto_hdr && d.psdu_len >= 1 && d.psdu_len <= 4) return false;
   if (d.sym_len == 3 || d.code_index >= kCodeCount || d.sfd == 0) return false;
   if (d.preamble_len < 16 || d.preamble_len > 1024) return false;
-  if (d.sts_mode != 0) return false;
-  if (d.sts_segments == 3) return false;
+  if (d.sts_mode == 3 || d.sts_segments == 3) return false;
   if (d.scr_seed == 0) return false;
   return true;
 }
@@ -280,7 +279,8 @@ std::vector<std::array<uint8_t, 2>> conv_encode(const std::vector<uint8_t>& symb
 
 std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq) {
   std::vector<int8_t> chips;
-  if (!desc_valid(d)) return chips;
+  // Count slot mode as valid, because a slot frame can only have been pushed with the timer on
+  if (!desc_valid(d, true)) return chips;
 
   // Preamble and SFD
   std::vector<int8_t> symbol = preamble_symbol(d.code_index);
@@ -290,6 +290,10 @@ std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq
     for (int8_t c : symbol) chips.push_back(negate ? static_cast<int8_t>(-c) : c);
   }
 
+  // STS before the PHR
+  std::vector<int8_t> sts = sts_chips(d);
+  if (d.sts_mode == kStsBeforePhr) chips.insert(chips.end(), sts.begin(), sts.end());
+
   // PHR, then the payload with the scrambler running on
   Scrambler scr{static_cast<uint32_t>(d.scr_seed) & 0x7FFF};
   append_data_symbols(chips, conv_encode(phr_symbols(d)), phr_sym_chips(d.sym_len), d.burst_mode, scr);
@@ -297,6 +301,9 @@ std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq
     std::vector<uint8_t> coded = payload_symbols(psdu_bytes(d, txbuf, seq));
     append_data_symbols(chips, conv_encode(coded), sym_chips(d.sym_len), d.burst_mode, scr);
   }
+
+  // STS last
+  if (d.sts_mode == kStsAfterPayload) chips.insert(chips.end(), sts.begin(), sts.end());
   return chips;
 }
 
@@ -311,6 +318,32 @@ std::array<size_t, 4> section_chips(const Desc& d) {
   size_t payload = d.psdu_len > 0 ? (6 * coded + 6) * static_cast<size_t>(sym_chips(d.sym_len)) : 0;
   return {static_cast<size_t>(d.preamble_len) * 508, 8 * 508, 78 * static_cast<size_t>(phr_sym_chips(d.sym_len)),
           payload};
+}
+
+std::vector<SectionSpan> frame_layout(const Desc& d) {
+  std::array<size_t, 4> counts = section_chips(d);
+  size_t sts = sts_chip_count(d);
+  std::vector<SectionSpan> order = {{kPreamble, 0, counts[0]}, {kSfd, 0, counts[1]}};
+  if (d.sts_mode == kStsBeforePhr) order.push_back({kSts, 0, sts});
+  order.push_back({kPhr, 0, counts[2]});
+  order.push_back({kPayload, 0, counts[3]});
+  if (d.sts_mode == kStsAfterPayload) order.push_back({kSts, 0, sts});
+
+  // Drop empty sections and number the rest
+  std::vector<SectionSpan> layout;
+  size_t first = 0;
+  for (SectionSpan span : order) {
+    if (span.count == 0) continue;
+    span.first = first;
+    first += span.count;
+    layout.push_back(span);
+  }
+  return layout;
+}
+
+const char* section_name(int section) {
+  static const char* const kNames[] = {"preamble", "SFD", "STS", "PHR", "payload"};
+  return section >= kPreamble && section <= kPayload ? kNames[section] : "?";
 }
 
 bool load_coef_table(const char* path) {
@@ -401,7 +434,11 @@ int lead_need(const Desc& d, const AfeState& s) {
 
 bool is_late(const Desc& d, uint64_t t_dec, const AfeState& s) {
   if (d.timing == kImmediate) return false;
-  uint64_t t_first = t_first_from_t_r(d, t_r_at_time(d));
+  return is_late_for(d, t_r_at_time(d), t_dec, s);
+}
+
+bool is_late_for(const Desc& d, uint64_t t_r, uint64_t t_dec, const AfeState& s) {
+  uint64_t t_first = t_first_from_t_r(d, t_r);
   uint64_t dist = (t_first - t_dec) & kTimeMask;
   uint64_t min_dist = static_cast<uint64_t>(kLeadFixed + lead_need(d, s)) * kUnitsPerCycle;
   return dist >= (uint64_t{1} << 39) || dist < min_dist;
@@ -414,5 +451,270 @@ uint64_t t_first_immediate(const Desc& d, uint64_t t_dec, const AfeState& s) {
 uint64_t t_r_immediate(const Desc& d, uint64_t t_dec, const AfeState& s) {
   return (t_first_immediate(d, t_dec, s) + frame_span_units(d)) & kTimeMask;
 }
+
+namespace {
+
+// AES-128 of FIPS-197, state byte r + 4c is row r of column c
+constexpr int kAesRounds = 10;
+using AesBlock = std::array<uint8_t, 16>;
+using AesSchedule = std::array<AesBlock, kAesRounds + 1>;
+
+uint8_t xtime(uint8_t a) { return static_cast<uint8_t>((a << 1) ^ ((a & 0x80) ? 0x1B : 0)); }
+
+uint8_t gf256_mul(uint8_t a, uint8_t b) {
+  uint8_t product = 0;
+  while (b) {
+    if (b & 1) product ^= a;
+    a = xtime(a);
+    b >>= 1;
+  }
+  return product;
+}
+
+uint8_t rotl8(uint8_t b, int n) { return static_cast<uint8_t>((b << n) | (b >> (8 - n))); }
+
+// S-box from the inverse in GF(2^8) and the affine map
+struct AesSbox {
+  uint8_t table[256];
+
+  AesSbox() {
+    for (int x = 0; x < 256; x++) {
+      uint8_t inverse = 0;
+      for (int y = 1; y < 256 && x != 0; y++) {
+        if (gf256_mul(static_cast<uint8_t>(x), static_cast<uint8_t>(y)) == 1) {
+          inverse = static_cast<uint8_t>(y);
+          break;
+        }
+      }
+      table[x] = static_cast<uint8_t>(inverse ^ rotl8(inverse, 1) ^ rotl8(inverse, 2) ^ rotl8(inverse, 3) ^
+                                      rotl8(inverse, 4) ^ 0x63);
+    }
+  }
+};
+
+uint8_t sbox(uint8_t x) {
+  static const AesSbox box;
+  return box.table[x];
+}
+
+AesSchedule aes_expand_key(const AesBlock& key) {
+  AesSchedule rk{};
+  rk[0] = key;
+  uint8_t rcon = 1;
+  for (int round = 1; round <= kAesRounds; round++) {
+    const AesBlock& prev = rk[round - 1];
+    AesBlock& next = rk[round];
+
+    // RotWord, SubWord and Rcon on the last word of the previous key
+    uint8_t temp[4] = {sbox(prev[13]), sbox(prev[14]), sbox(prev[15]), sbox(prev[12])};
+    temp[0] ^= rcon;
+    rcon = xtime(rcon);
+    for (int i = 0; i < 4; i++) next[i] = static_cast<uint8_t>(prev[i] ^ temp[i]);
+    for (int i = 4; i < 16; i++) next[i] = static_cast<uint8_t>(prev[i] ^ next[i - 4]);
+  }
+  return rk;
+}
+
+AesBlock aes_encrypt_block(const AesSchedule& rk, const AesBlock& in) {
+  AesBlock state;
+  for (int i = 0; i < 16; i++) state[i] = static_cast<uint8_t>(in[i] ^ rk[0][i]);
+  for (int round = 1; round <= kAesRounds; round++) {
+    // SubBytes and ShiftRows
+    AesBlock shifted;
+    for (int r = 0; r < 4; r++) {
+      for (int c = 0; c < 4; c++) shifted[r + 4 * c] = sbox(state[r + 4 * ((c + r) % 4)]);
+    }
+
+    // MixColumns, skipped in the last round
+    if (round < kAesRounds) {
+      for (int c = 0; c < 4; c++) {
+        uint8_t a0 = shifted[4 * c], a1 = shifted[4 * c + 1], a2 = shifted[4 * c + 2], a3 = shifted[4 * c + 3];
+        shifted[4 * c] = static_cast<uint8_t>(xtime(a0) ^ xtime(a1) ^ a1 ^ a2 ^ a3);
+        shifted[4 * c + 1] = static_cast<uint8_t>(a0 ^ xtime(a1) ^ xtime(a2) ^ a2 ^ a3);
+        shifted[4 * c + 2] = static_cast<uint8_t>(a0 ^ a1 ^ xtime(a2) ^ xtime(a3) ^ a3);
+        shifted[4 * c + 3] = static_cast<uint8_t>(xtime(a0) ^ a0 ^ a1 ^ a2 ^ xtime(a3));
+      }
+    }
+
+    // AddRoundKey
+    for (int i = 0; i < 16; i++) state[i] = static_cast<uint8_t>(shifted[i] ^ rk[round][i]);
+  }
+  return state;
+}
+
+// Jitter LFSR x^16+x^14+x^13+x^11+1, shifted towards bit 15
+constexpr uint16_t kJitterTaps = 0xB400;
+constexpr int kJitterWidthMax = 16;
+constexpr uint32_t kSlotPeriodMin = 65536;
+constexpr int kSlotEnableLead = 64;
+
+uint16_t jitter_step(uint16_t x) {
+  return static_cast<uint16_t>((x << 1) | static_cast<uint16_t>(__builtin_parity(x & kJitterTaps)));
+}
+
+// One cycle of states from the seed, kept for the last seed asked for
+const std::vector<uint16_t>& jitter_cycle(uint16_t seed) {
+  static uint16_t cached_seed = 0;
+  static std::vector<uint16_t> states;
+  if (states.empty() || cached_seed != seed) {
+    states.clear();
+    uint16_t x = seed;
+    do {
+      states.push_back(x);
+      x = jitter_step(x);
+    } while (x != seed && states.size() <= 65536);
+    cached_seed = seed;
+  }
+  return states;
+}
+
+}  // namespace
+
+// STS
+
+int sts_segment_count(const Desc& d) {
+  if (d.sts_mode != kStsBeforePhr && d.sts_mode != kStsAfterPayload) return 0;
+  switch (d.sts_segments) {
+    case 0:
+      return 1;
+    case 1:
+      return 2;
+    case 2:
+      return 4;
+    default:
+      return 0;
+  }
+}
+
+std::array<uint8_t, 16> sts_key_bytes(const Desc& d) {
+  std::array<uint8_t, 16> key{};
+  for (int i = 0; i < 16; i++) key[i] = static_cast<uint8_t>(d.sts_key[3 - i / 4] >> (24 - 8 * (i % 4)));
+  return key;
+}
+
+std::array<uint8_t, 12> sts_iv_bytes(const Desc& d) {
+  std::array<uint8_t, 12> iv{};
+  for (int i = 0; i < 12; i++) iv[i] = static_cast<uint8_t>(d.sts_iv[2 - i / 4] >> (24 - 8 * (i % 4)));
+  return iv;
+}
+
+std::array<uint8_t, 16> aes128_encrypt(const std::array<uint8_t, 16>& key, const std::array<uint8_t, 16>& block) {
+  return aes_encrypt_block(aes_expand_key(key), block);
+}
+
+std::vector<uint8_t> sts_keystream(const Desc& d, size_t bytes) {
+  AesSchedule rk = aes_expand_key(sts_key_bytes(d));
+  std::array<uint8_t, 12> iv = sts_iv_bytes(d);
+  std::vector<uint8_t> stream;
+  stream.reserve(bytes + 16);
+
+  // Counter block IV || j, j big-endian from 0
+  for (uint32_t j = 0; stream.size() < bytes; j++) {
+    AesBlock counter{};
+    std::copy(iv.begin(), iv.end(), counter.begin());
+    for (int i = 0; i < 4; i++) counter[12 + i] = static_cast<uint8_t>(j >> (24 - 8 * i));
+    AesBlock out = aes_encrypt_block(rk, counter);
+    stream.insert(stream.end(), out.begin(), out.end());
+  }
+  stream.resize(bytes);
+  return stream;
+}
+
+std::vector<int8_t> sts_chips(const Desc& d) {
+  std::vector<int8_t> chips;
+  int segments = sts_segment_count(d);
+  if (segments == 0) return chips;
+  const size_t positions = 4096;
+  std::vector<uint8_t> stream = sts_keystream(d, positions / 8 * static_cast<size_t>(segments));
+  chips.assign(sts_chip_count(d), 0);
+
+  // Gap, then one pulse per 8 chips, keystream bits MSB first
+  size_t pos = 0;
+  for (int seg = 0; seg < segments; seg++) {
+    pos += 512;
+    for (size_t p = 0; p < positions; p++) {
+      size_t m = static_cast<size_t>(seg) * positions + p;
+      int bit = (stream[m / 8] >> (7 - m % 8)) & 1;
+      chips[pos] = bit ? 1 : -1;
+      pos += 8;
+    }
+  }
+  return chips;
+}
+
+size_t sts_chip_count(const Desc& d) {
+  size_t n = static_cast<size_t>(sts_segment_count(d));
+  return n ? 32768 * n + 512 * (n + 1) : 0;
+}
+
+// Slot timer
+
+uint64_t slot_start(const SlotConfig& c, uint64_t k) {
+  using U128 = unsigned __int128;
+  using S128 = __int128;
+  const S128 two32 = S128{1} << 32;
+
+  // k P below 2^96, so k P c stays inside a signed 128-bit value
+  U128 kp = static_cast<U128>(k) * c.period;
+  S128 scaled = static_cast<S128>(kp) * c.corr;
+  S128 whole = scaled / two32;
+  if (scaled % two32 != 0 && scaled < 0) whole -= 1;
+  U128 sum = static_cast<U128>(c.start) + kp + static_cast<U128>(whole);
+  return static_cast<uint64_t>(sum) & kTimeMask;
+}
+
+uint32_t slot_jitter(const SlotConfig& c, uint64_t k) {
+  if (!c.jitter) return 0;
+  int width = std::clamp(c.jitter_width, 0, kJitterWidthMax);
+  uint32_t mask = (uint32_t{1} << width) - 1;
+  const std::vector<uint16_t>& states = jitter_cycle(c.jitter_seed);
+  return states[static_cast<size_t>(k % states.size())] & mask;
+}
+
+bool slot_enable_valid(const SlotConfig& c, uint64_t t_write) {
+  if (c.period < kSlotPeriodMin) return false;
+  uint64_t ahead = (c.start - t_write) & kTimeMask;
+  if (ahead < static_cast<uint64_t>(kSlotEnableLead) * kUnitsPerCycle || ahead >= (uint64_t{1} << 39)) return false;
+  if (c.jitter && (c.jitter_seed == 0 || c.jitter_width < 0 || c.jitter_width > kJitterWidthMax)) return false;
+  return true;
+}
+
+uint64_t t_r_slot(const Desc& d, uint64_t start, uint32_t jitter) {
+  return (start + d.slot_offset + jitter + d.antd) & kTimeMask;
+}
+
+SlotChoice choose_slot(const Desc& d, uint64_t start_a, uint32_t jitter_a, uint64_t start_b, uint32_t jitter_b,
+                       uint64_t t_dec, const AfeState& s) {
+  SlotChoice choice;
+  choice.t_r = t_r_slot(d, start_a, jitter_a);
+  if (!is_late_for(d, choice.t_r, t_dec, s)) return choice;
+  choice.t_r = t_r_slot(d, start_b, jitter_b);
+  choice.late = is_late_for(d, choice.t_r, t_dec, s);
+  return choice;
+}
+
+// Test modes
+
+std::vector<int8_t> pn_chips(uint16_t seed, size_t count) {
+  std::vector<int8_t> chips(count);
+  Scrambler scr{static_cast<uint32_t>(seed) & 0x7FFF};
+  for (auto& c : chips) c = scr.next() ? -1 : 1;
+  return chips;
+}
+
+uint64_t airtime_units(const Desc& d) {
+  uint64_t l = static_cast<uint64_t>(sym_chips(d.sym_len));
+  uint64_t l_phr = std::min<uint64_t>(4 * l, 512);
+  uint64_t c_pay = 0;
+  if (d.psdu_len > 0) {
+    uint64_t data = (8 * static_cast<uint64_t>(d.psdu_len) + 5) / 6;
+    uint64_t s = data + 8 * ((data + 54) / 55);
+    c_pay = (6 * s + 6) * l;
+  }
+  uint64_t chips = 508 * static_cast<uint64_t>(d.preamble_len + 8) + sts_chip_count(d) + 78 * l_phr + c_pay;
+  return 64 * chips;
+}
+
+uint64_t t_r_repetition(uint64_t t_r0, uint32_t interval, uint64_t k) { return (t_r0 + k * interval) & kTimeMask; }
 
 }  // namespace al

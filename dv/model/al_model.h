@@ -60,13 +60,23 @@ std::vector<uint8_t> payload_symbols(const std::vector<uint8_t>& psdu);  // code
 std::vector<uint8_t> phr_symbols(const Desc& d);  // 12 coded symbols
 std::vector<std::array<uint8_t, 2>> conv_encode(const std::vector<uint8_t>& symbols);  // {g0, g1} per bit, tail included
 
-// Chips of a whole frame (+1, 0 or -1), first chip first, or none when desc_valid refuses d.
+// Chips of a whole frame (+1, 0 or -1), first chip first, or none when desc_valid(d, true) refuses d.
 // Byte k of the frame's TX buffer is txbuf[k].
 std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq);
-size_t rmarker_chip_index(const Desc& d);  // first PHR chip
+size_t rmarker_chip_index(const Desc& d);  // first chip after the SFD
 
 // Chips of the preamble, SFD, PHR and payload, from the frame format table
 std::array<size_t, 4> section_chips(const Desc& d);
+
+// Sections in frame order with their first chip, the STS included where the frame has one
+enum Section : int { kPreamble = 0, kSfd = 1, kSts = 2, kPhr = 3, kPayload = 4 };
+struct SectionSpan {
+  int section = kPreamble;
+  size_t first = 0;
+  size_t count = 0;
+};
+std::vector<SectionSpan> frame_layout(const Desc& d);
+const char* section_name(int section);
 
 // Coefficient ROM, read from the generated table file
 bool load_coef_table(const char* path);
@@ -114,6 +124,15 @@ uint64_t slot_start(const SlotConfig& c, uint64_t k);  // S_k from the closed fo
 uint32_t slot_jitter(const SlotConfig& c, uint64_t k); // J_k
 bool slot_enable_valid(const SlotConfig& c, uint64_t t_write);
 uint64_t t_r_slot(const Desc& d, uint64_t start, uint32_t jitter);  // S + offset + J + T_antd
+
+// Late rule for a given T_r (slot candidates, repetitions), and the choice between the two offered slots
+bool is_late_for(const Desc& d, uint64_t t_r, uint64_t t_dec, const AfeState& s);
+struct SlotChoice {
+  bool late = false;
+  uint64_t t_r = 0;  // the taken candidate, or the second one when both are late
+};
+SlotChoice choose_slot(const Desc& d, uint64_t start_a, uint32_t jitter_a, uint64_t start_b, uint32_t jitter_b,
+                       uint64_t t_dec, const AfeState& s);
 
 // Test modes
 std::vector<int8_t> pn_chips(uint16_t seed, size_t count);

@@ -1,5 +1,7 @@
 // Reference model command line
 
+#include <array>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <iostream>
@@ -65,6 +67,8 @@ struct Frame {
   uint64_t t_dec = 0;
   int phase = -1;
   al::AfeState afe;
+  bool slot_on = false;
+  long bytes = -1;
 };
 
 void parse_triple(const std::string& key, const std::string& text, uint64_t out[3]) {
@@ -120,6 +124,12 @@ Frame parse_frame(const Args& args, size_t from) {
       else if (key == "gain") d.gain = iv;
       else if (key == "antd") d.antd = static_cast<uint16_t>(v);
       else if (key == "scr_seed") d.scr_seed = static_cast<uint16_t>(v);
+      else if (key.size() == 8 && key.compare(0, 7, "sts_key") == 0 && key[7] >= '0' && key[7] <= '3')
+        d.sts_key[static_cast<size_t>(key[7] - '0')] = static_cast<uint32_t>(v);
+      else if (key.size() == 7 && key.compare(0, 6, "sts_iv") == 0 && key[6] >= '0' && key[6] <= '2')
+        d.sts_iv[static_cast<size_t>(key[6] - '0')] = static_cast<uint32_t>(v);
+      else if (key == "slot_on") f.slot_on = v != 0;
+      else if (key == "bytes") f.bytes = static_cast<long>(v);
       else if (key == "seq") f.seq = static_cast<uint8_t>(v);
       else if (key == "t_dec") f.t_dec = v;
       else if (key == "phase") f.phase = iv & 15;
@@ -136,13 +146,44 @@ std::string chip_string(const std::vector<int8_t>& chips) {
 }
 
 std::vector<int8_t> checked_chips(const Frame& f) {
-  if (!al::desc_valid(f.desc)) fail("descriptor refused by the push check");
+  if (!al::desc_valid(f.desc, true)) fail("descriptor refused by the push check");
   return al::frame_chips(f.desc, f.txbuf.data(), f.seq);
 }
 
 void load_table(const Frame& f) {
   if (f.table.empty()) fail("table=PATH is required");
   if (!al::load_coef_table(f.table.c_str())) fail("cannot load " + f.table);
+}
+
+// Slot timer settings, slot index and write time from key=value words
+std::string run_slot(const Args& args) {
+  al::SlotConfig c;
+  uint64_t k = 0;
+  uint64_t t_write = 0;
+  for (size_t i = 1; i < args.size(); i++) {
+    size_t eq = args[i].find('=');
+    if (eq == std::string::npos) fail("expected key=value: " + args[i]);
+    std::string key = args[i].substr(0, eq);
+    std::string text = args[i].substr(eq + 1);
+    if (key == "corr") {
+      char* end = nullptr;
+      long long value = std::strtoll(text.c_str(), &end, 0);
+      if (text.empty() || *end != '\0' || value < INT32_MIN || value > INT32_MAX) fail("bad corr: " + text);
+      c.corr = static_cast<int32_t>(value);
+      continue;
+    }
+    uint64_t v = parse_number(key, text);
+    if (key == "start") c.start = v;
+    else if (key == "period") c.period = static_cast<uint32_t>(v);
+    else if (key == "jitter") c.jitter = v != 0;
+    else if (key == "width") c.jitter_width = static_cast<int>(v);
+    else if (key == "seed") c.jitter_seed = static_cast<uint16_t>(v);
+    else if (key == "k") k = v;
+    else if (key == "t") t_write = v;
+    else fail("unknown key: " + key);
+  }
+  if (args[0] == "slot-valid") return al::slot_enable_valid(c, t_write) ? "1" : "0";
+  return std::to_string(al::slot_start(c, k)) + " " + std::to_string(al::slot_jitter(c, k));
 }
 
 // Run one command, one line of output
@@ -173,13 +214,28 @@ std::string run(const Args& args) {
     }
     return text;
   }
+  if (cmd == "aes") {
+    std::vector<uint8_t> bytes = parse_hex(args, 1);
+    if (bytes.size() != 32) fail("aes takes a 16-byte key and a 16-byte block");
+    std::array<uint8_t, 16> key, block;
+    std::copy(bytes.begin(), bytes.begin() + 16, key.begin());
+    std::copy(bytes.begin() + 16, bytes.end(), block.begin());
+    std::array<uint8_t, 16> out = al::aes128_encrypt(key, block);
+    return to_hex(std::vector<uint8_t>(out.begin(), out.end()));
+  }
+  if (cmd == "pn") {
+    if (args.size() != 3) fail("pn takes a seed and a chip count");
+    return chip_string(al::pn_chips(static_cast<uint16_t>(parse_number("seed", args[1])),
+                                    static_cast<size_t>(parse_number("count", args[2]))));
+  }
+  if (cmd == "slot" || cmd == "slot-valid") return run_slot(args);
   if (cmd == "preamble") {
     if (args.size() != 2) fail("preamble takes a code index");
     return chip_string(al::preamble_symbol(static_cast<int>(parse_number("code", args[1]))));
   }
 
   Frame f = parse_frame(args, 1);
-  if (cmd == "valid") return al::desc_valid(f.desc) ? "1" : "0";
+  if (cmd == "valid") return al::desc_valid(f.desc, f.slot_on) ? "1" : "0";
   if (cmd == "phr") {
     char buf[16];
     std::snprintf(buf, sizeof buf, "%06x ", al::phr_bits(f.desc));
@@ -191,8 +247,23 @@ std::string run(const Args& args) {
     auto sections = al::section_chips(f.desc);
     std::ostringstream out;
     out << "rmarker=" << al::rmarker_chip_index(f.desc) << " sections=" << sections[0] << ',' << sections[1] << ','
-        << sections[2] << ',' << sections[3] << " chips=" << chip_string(chips);
+        << sections[2] << ',' << sections[3] << " layout=";
+    const char* separator = "";
+    for (const al::SectionSpan& span : al::frame_layout(f.desc)) {
+      out << separator << al::section_name(span.section) << ':' << span.count;
+      separator = ",";
+    }
+    out << " chips=" << chip_string(chips);
     return out.str();
+  }
+  if (cmd == "sts-keystream") {
+    size_t bytes = f.bytes >= 0 ? static_cast<size_t>(f.bytes) : 512 * static_cast<size_t>(al::sts_segment_count(f.desc));
+    return to_hex(al::sts_keystream(f.desc, bytes));
+  }
+  if (cmd == "sts-chips") return chip_string(al::sts_chips(f.desc));
+  if (cmd == "airtime") {
+    if (!al::desc_valid(f.desc, true)) fail("descriptor refused by the push check");
+    return std::to_string(al::airtime_units(f.desc));
   }
   if (cmd == "shape") {
     load_table(f);
@@ -245,7 +316,10 @@ int main(int argc, char** argv) {
     std::fprintf(stderr,
                  "usage: al_model_cli COMMAND ...\n"
                  "  crc16 HEX | rs-parity HEX | payload HEX | conv HEX | preamble CODE\n"
-                 "  valid|phr|psdu|frame-chips|late|timing KEY=VALUE ...\n"
+                 "  aes KEY_HEX BLOCK_HEX | pn SEED COUNT\n"
+                 "  valid|phr|psdu|frame-chips|late|timing|airtime KEY=VALUE ...\n"
+                 "  sts-keystream|sts-chips KEY=VALUE ... (sts_key0..3, sts_iv0..2, bytes)\n"
+                 "  slot|slot-valid start= period= corr= jitter= width= seed= k= t=\n"
                  "  shape|coef table=PATH KEY=VALUE ...\n"
                  "  batch (one command a line on standard input)\n");
     return 2;

@@ -1,5 +1,8 @@
 // Reference model self-test
 
+#include <algorithm>
+#include <array>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -319,7 +322,7 @@ void test_frame() {
   }
   check(count_ok, "chip count equals the section table");
   check(table_ok, "section_chips agrees with the table");
-  check(rmarker_ok, "RMARKER is the first PHR chip");
+  check(rmarker_ok, "RMARKER is the first chip after the SFD");
   check(sfd_ok, "SFD symbols follow the polarity register");
   check(burst_ok, "one burst per data symbol in a legal slot");
 
@@ -386,7 +389,11 @@ void test_validity() {
       {"R 16", [](al::Desc& d) { d.preamble_len = 16; }, true},
       {"R 1024", [](al::Desc& d) { d.preamble_len = 1024; }, true},
       {"R 1025", [](al::Desc& d) { d.preamble_len = 1025; }, false},
-      {"STS before PHR", [](al::Desc& d) { d.sts_mode = 1; }, false},
+      {"STS before PHR", [](al::Desc& d) { d.sts_mode = 1; }, true},
+      {"STS after payload", [](al::Desc& d) { d.sts_mode = 2; d.sts_segments = 2; }, true},
+      {"STS mode 3", [](al::Desc& d) { d.sts_mode = 3; }, false},
+      {"STS segments 3", [](al::Desc& d) { d.sts_mode = 1; d.sts_segments = 3; }, false},
+      {"STS segments 3 with the STS off", [](al::Desc& d) { d.sts_segments = 3; }, false},
       {"STS segments only", [](al::Desc& d) { d.sts_segments = 2; }, true},
       {"scrambler 0", [](al::Desc& d) { d.scr_seed = 0; }, false},
       {"scrambler 0x7FFF", [](al::Desc& d) { d.scr_seed = 0x7FFF; }, true},
@@ -397,6 +404,17 @@ void test_validity() {
     check(al::desc_valid(d) == c.valid, std::string("push check: ") + c.name);
   }
   check(al::frame_chips(frame_desc(1, 1, 0, 16, false), nullptr, 0).empty(), "refused descriptor has no chips");
+
+  // Slot mode depends on the timer, timing 3 never passes
+  al::Desc slot = good;
+  slot.timing = al::kAtSlot;
+  check(!al::desc_valid(slot, false), "push check: slot mode with the timer off");
+  check(al::desc_valid(slot, true), "push check: slot mode with the timer on");
+  slot.timing = 3;
+  check(!al::desc_valid(slot, true), "push check: timing 3 with the timer on");
+  slot = good;
+  slot.sts_mode = 3;
+  check(!al::desc_valid(slot, true), "push check: STS mode 3 with the timer on");
 }
 
 void test_timing() {
@@ -538,6 +556,428 @@ void test_shaper(const std::string& build_dir, const std::string& rom_path) {
   check(al::load_coef_table(rom_path.c_str()), "load " + rom_path);
 }
 
+
+// Hex string to bytes
+std::vector<uint8_t> from_hex(const char* text) {
+  std::vector<uint8_t> bytes;
+  for (size_t i = 0; text[i] && text[i + 1]; i += 2) {
+    bytes.push_back(static_cast<uint8_t>(std::stoi(std::string(text + i, 2), nullptr, 16)));
+  }
+  return bytes;
+}
+
+std::array<uint8_t, 16> block_of(const char* text) {
+  std::vector<uint8_t> bytes = from_hex(text);
+  std::array<uint8_t, 16> block{};
+  std::copy(bytes.begin(), bytes.end(), block.begin());
+  return block;
+}
+
+void test_aes() {
+  std::printf("AES-128 and STS keystream\n");
+  check(al::aes128_encrypt(block_of("000102030405060708090a0b0c0d0e0f"), block_of("00112233445566778899aabbccddeeff")) ==
+            block_of("69c4e0d86a7b0430d8cdb78070b4c55a"),
+        "FIPS-197 C.1 vector");
+  check(al::aes128_encrypt(block_of("2b7e151628aed2a6abf7158809cf4f3c"), block_of("3243f6a8885a308d313198a2e0370734")) ==
+            block_of("3925841d02dc09fbdc118597196a0b32"),
+        "FIPS-197 appendix B vector");
+
+  // Register words to AES byte order
+  al::Desc d;
+  d.sts_mode = al::kStsBeforePhr;
+  d.sts_key = {0x0c0d0e0f, 0x08090a0b, 0x04050607, 0x00010203};
+  d.sts_iv = {0x8899aabb, 0x44556677, 0x00112233};
+  std::array<uint8_t, 16> key = al::sts_key_bytes(d);
+  std::array<uint8_t, 12> iv = al::sts_iv_bytes(d);
+  bool key_ok = true, iv_ok = true;
+  for (int i = 0; i < 16; i++) key_ok = key_ok && key[i] == i;
+  for (int i = 0; i < 12; i++) iv_ok = iv_ok && iv[i] == 0x11 * i;
+  check(key_ok, "key byte 0 is KEY3 bits 31:24, byte 15 is KEY0 bits 7:0");
+  check(iv_ok, "IV byte 0 is IV2 bits 31:24, byte 11 is IV0 bits 7:0");
+
+  // Block j of the stream is AES of IV || j, j big-endian
+  std::vector<uint8_t> stream = al::sts_keystream(d, 2048);
+  bool blocks_ok = stream.size() == 2048;
+  for (uint32_t j : {0u, 1u, 2u, 31u, 32u, 127u}) {
+    std::array<uint8_t, 16> counter{};
+    for (int i = 0; i < 12; i++) counter[i] = iv[i];
+    counter[15] = static_cast<uint8_t>(j);
+    std::array<uint8_t, 16> expected = al::aes128_encrypt(key, counter);
+    for (int i = 0; i < 16 && blocks_ok; i++) blocks_ok = stream[16 * j + i] == expected[i];
+  }
+  check(blocks_ok, "keystream blocks are AES of IV || j");
+  std::vector<uint8_t> partial = al::sts_keystream(d, 21);
+  check(partial.size() == 21 && std::equal(partial.begin(), partial.end(), stream.begin()), "keystream cut mid-block");
+
+  // The key changes the stream
+  al::Desc other = d;
+  other.sts_key[0] ^= 1;
+  check(al::sts_keystream(other, 16) != al::sts_keystream(d, 16), "key bit 0 changes the stream");
+}
+
+// Frame with an STS, fields drawn from the seed
+al::Desc sts_desc(int mode, int segments, int p, int sym_len, int burst, int preamble) {
+  al::Desc d = frame_desc(p, sym_len, burst, preamble, p >= 5);
+  d.sts_mode = mode;
+  d.sts_segments = segments;
+  d.sts_key = {0x01234567u + static_cast<uint32_t>(p), 0x89abcdefu, 0xfedcba98u ^ static_cast<uint32_t>(segments),
+               0x76543210u};
+  d.sts_iv = {0x00000001u + static_cast<uint32_t>(mode), 0xdeadbeefu, 0x0badf00du};
+  return d;
+}
+
+void test_sts_frames() {
+  std::printf("STS sections\n");
+  std::vector<uint8_t> txbuf(1024);
+  for (size_t i = 0; i < txbuf.size(); i++) txbuf[i] = static_cast<uint8_t>(i * 13 + 1);
+
+  bool count_ok = true, layout_ok = true, place_ok = true, pulses_ok = true, rmarker_ok = true, payload_ok = true;
+  bool phr_ok = true;
+  for (int segments = 0; segments < 3; segments++) {
+    int n = 1 << segments;
+    size_t sts_expected = 32768 * static_cast<size_t>(n) + 512 * static_cast<size_t>(n + 1);
+    for (int p : {0, 42}) {
+      for (int sym = 0; sym < 3; sym++) {
+        int burst = (p + sym) & 1;
+        int preamble = 16 + sym;
+        al::Desc off = sts_desc(0, segments, p, sym, burst, preamble);
+        std::vector<int8_t> base = al::frame_chips(off, txbuf.data(), 3);
+        for (int mode = 1; mode <= 2; mode++) {
+          al::Desc d = sts_desc(mode, segments, p, sym, burst, preamble);
+          d.sts_iv = off.sts_iv;
+          std::vector<int8_t> chips = al::frame_chips(d, txbuf.data(), 3);
+          std::vector<int8_t> sts = al::sts_chips(d);
+          count_ok = count_ok && al::sts_segment_count(d) == n && al::sts_chip_count(d) == sts_expected &&
+                     sts.size() == sts_expected && chips.size() == base.size() + sts_expected;
+          if (chips.size() != base.size() + sts_expected || sts.size() != sts_expected) continue;
+
+          // Layout order of the frame format
+          auto sections = al::section_chips(d);
+          size_t head = sections[0] + sections[1];
+          size_t sts_first = mode == 1 ? head : base.size();
+          std::vector<al::SectionSpan> layout = al::frame_layout(d);
+          std::vector<int> order;
+          size_t next = 0;
+          for (const auto& span : layout) {
+            order.push_back(span.section);
+            layout_ok = layout_ok && span.first == next;
+            if (span.section == al::kSts) layout_ok = layout_ok && span.first == sts_first && span.count == sts_expected;
+            next += span.count;
+          }
+          std::vector<int> expected_order = {al::kPreamble, al::kSfd};
+          if (mode == 1) expected_order.push_back(al::kSts);
+          expected_order.push_back(al::kPhr);
+          if (p) expected_order.push_back(al::kPayload);
+          if (mode == 2) expected_order.push_back(al::kSts);
+          layout_ok = layout_ok && order == expected_order && next == chips.size();
+
+          // STS placed whole, preamble and SFD untouched
+          place_ok = place_ok && std::equal(sts.begin(), sts.end(), chips.begin() + static_cast<long>(sts_first));
+          place_ok = place_ok && std::equal(base.begin(), base.begin() + static_cast<long>(head), chips.begin());
+
+          // Payload chips do not depend on the STS
+          if (p) {
+            size_t pay_first = head + sections[2] + (mode == 1 ? sts_expected : 0);
+            payload_ok = payload_ok && std::equal(base.begin() + static_cast<long>(head + sections[2]), base.end(),
+                                                  chips.begin() + static_cast<long>(pay_first));
+          }
+
+          // PHR carries the STS mode and segment code
+          uint32_t bits = al::phr_bits(d);
+          phr_ok = phr_ok && ((bits >> 13) & 3) == static_cast<uint32_t>(mode) &&
+                   ((bits >> 15) & 3) == static_cast<uint32_t>(segments) && (bits >> 17) == 0;
+
+          // RMARKER on the first STS gap chip when the STS comes first
+          size_t rm = al::rmarker_chip_index(d);
+          rmarker_ok = rmarker_ok && rm == 508 * static_cast<size_t>(preamble + 8);
+          if (mode == 1) {
+            for (size_t c = 0; c < 512; c++) rmarker_ok = rmarker_ok && chips[rm + c] == 0;
+            rmarker_ok = rmarker_ok && chips[rm + 512] != 0;
+          }
+
+          // Pulses on chip 0 of each position, polarity from the keystream MSB first
+          std::vector<uint8_t> stream = al::sts_keystream(d, 512 * static_cast<size_t>(n));
+          size_t pulses = 0;
+          for (size_t c = 0; c < sts.size(); c++) {
+            size_t seg = c / (32768 + 512);
+            size_t within = c % (32768 + 512);
+            bool gap = seg >= static_cast<size_t>(n) || within < 512;
+            size_t pos = within - 512;
+            if (gap || pos % 8 != 0) {
+              pulses_ok = pulses_ok && sts[c] == 0;
+              continue;
+            }
+            size_t m = seg * 4096 + pos / 8;
+            int bit = (stream[m / 8] >> (7 - m % 8)) & 1;
+            pulses_ok = pulses_ok && sts[c] == (bit ? 1 : -1);
+            pulses++;
+          }
+          pulses_ok = pulses_ok && pulses == 4096 * static_cast<size_t>(n);
+        }
+      }
+    }
+  }
+  check(count_ok, "STS chip count 32768 n + 512 (n + 1) for n = 1, 2, 4");
+  check(layout_ok, "section order and spans follow D_STS.MODE");
+  check(place_ok, "STS placed whole, preamble and SFD unchanged");
+  check(payload_ok, "payload chips unchanged by the STS");
+  check(phr_ok, "PHR bits 14:13 and 16:15 carry the STS fields");
+  check(rmarker_ok, "RMARKER is the first chip after the SFD, the first gap chip of an STS before the PHR");
+  check(pulses_ok, "one pulse per 8 chips after each 512-chip gap, polarity from the keystream");
+
+  // Modes without an STS
+  al::Desc d = sts_desc(0, 2, 0, 1, 0, 16);
+  check(al::sts_chips(d).empty() && al::sts_chip_count(d) == 0 && al::sts_segment_count(d) == 0, "STS off has no chips");
+  d.sts_mode = 3;
+  check(al::sts_segment_count(d) == 0 && al::frame_chips(d, txbuf.data(), 0).empty(), "STS mode 3 gives no frame");
+}
+
+void test_airtime() {
+  std::printf("airtime formula\n");
+  std::mt19937 rng(31);
+  std::vector<uint8_t> txbuf(1024);
+  for (auto& b : txbuf) b = static_cast<uint8_t>(rng());
+
+  // Every PSDU length, other fields drawn at random
+  int compared = 0, mismatched = 0;
+  for (int p = 0; p <= 1023; p++) {
+    al::Desc d;
+    d.psdu_len = p;
+    d.auto_hdr = p >= 5 && (rng() & 1);
+    d.sym_len = static_cast<int>(rng() % 3);
+    d.burst_mode = static_cast<int>(rng() % 2);
+    d.preamble_len = 16 + static_cast<int>(rng() % (p % 64 == 0 ? 1009 : 48));
+    d.code_index = static_cast<int>(rng() % 18);
+    d.sfd = static_cast<uint8_t>(rng() % 255 + 1);
+    d.scr_seed = static_cast<uint16_t>(rng() % 0x7FFF + 1);
+    d.sts_mode = static_cast<int>(rng() % 3);
+    d.sts_segments = static_cast<int>(rng() % 3);
+    d.sts_key = {static_cast<uint32_t>(rng()), static_cast<uint32_t>(rng()), static_cast<uint32_t>(rng()),
+                 static_cast<uint32_t>(rng())};
+    if (p == 1) {
+      check(al::frame_chips(d, txbuf.data(), 0).empty(), "PSDU length 1 is refused and has no chips");
+      continue;
+    }
+    std::vector<int8_t> chips = al::frame_chips(d, txbuf.data(), static_cast<uint8_t>(p));
+    compared++;
+    if (chips.empty() || al::airtime_units(d) != 64 * chips.size()) {
+      if (mismatched < 4) std::printf("  PSDU %d: airtime %llu, 64 x %zu chips\n", p,
+                                      static_cast<unsigned long long>(al::airtime_units(d)), chips.size());
+      mismatched++;
+    }
+  }
+  check(mismatched == 0, "airtime equals 64 x frame chips for " + std::to_string(compared) + " PSDU lengths");
+
+  // Longest frame
+  al::Desc d;
+  d.psdu_len = 1023;
+  d.sym_len = al::kSym512;
+  d.preamble_len = 1024;
+  d.sts_mode = al::kStsAfterPayload;
+  d.sts_segments = 2;
+  std::vector<int8_t> chips = al::frame_chips(d, txbuf.data(), 0);
+  check(!chips.empty() && al::airtime_units(d) == 64 * chips.size(), "airtime of the longest frame");
+}
+
+// Next slot start by a 32-bit fraction accumulator, as a register-level sequence would step it
+struct SlotStepper {
+  uint64_t start;
+  uint64_t frac = 0;
+  int64_t whole;
+  uint64_t frac_step;
+  uint32_t period;
+
+  explicit SlotStepper(const al::SlotConfig& c) : start(c.start), period(c.period) {
+    const __int128 two32 = __int128{1} << 32;
+    __int128 delta = static_cast<__int128>(c.period) * c.corr;
+    __int128 floor = delta >= 0 ? delta / two32 : -((-delta + two32 - 1) / two32);
+    whole = static_cast<int64_t>(floor);
+    frac_step = static_cast<uint64_t>(delta - floor * two32);
+  }
+
+  void step() {
+    frac += frac_step;
+    uint64_t carry = frac >> 32;
+    frac &= 0xFFFFFFFFu;
+    start = (start + period + static_cast<uint64_t>(whole) + carry) & al::kTimeMask;
+  }
+};
+
+uint16_t jitter_step_ref(uint16_t x) {
+  int feedback = ((x >> 15) ^ (x >> 13) ^ (x >> 12) ^ (x >> 10)) & 1;
+  return static_cast<uint16_t>((x << 1) | feedback);
+}
+
+void test_slot() {
+  std::printf("slot timer\n");
+  const uint32_t period_100us = 3194880;
+  const int32_t ppm200 = 858993;
+
+  // A million slots at +/-200 ppm, starting just before the time wraps
+  for (int32_t corr : {ppm200, -ppm200}) {
+    al::SlotConfig c;
+    c.start = al::kTimeMask - 12345 * 16;
+    c.period = period_100us;
+    c.corr = corr;
+    SlotStepper stepper(c);
+    int bad = 0;
+    for (uint64_t k = 0; k < 1000000; k++) {
+      if (al::slot_start(c, k) != stepper.start && bad++ < 4)
+        std::printf("  corr %d slot %llu: %llu, accumulator %llu\n", corr, static_cast<unsigned long long>(k),
+                    static_cast<unsigned long long>(al::slot_start(c, k)),
+                    static_cast<unsigned long long>(stepper.start));
+      stepper.step();
+    }
+    check(bad == 0, "10^6 slots at corr " + std::to_string(corr) + " equal the fraction accumulator");
+  }
+
+  // Random and extreme settings over shorter runs
+  std::mt19937_64 rng(37);
+  bool random_ok = true;
+  std::vector<int32_t> corrs = {0, 1, -1, INT32_MIN, 858993, -858993, INT32_MAX};
+  for (int trial = 0; trial < 60; trial++) {
+    al::SlotConfig c;
+    c.start = rng() & al::kTimeMask;
+    c.period = trial % 3 == 0 ? 0xFFFFFFFFu : static_cast<uint32_t>(65536 + rng() % 0xFFFF0000u);
+    c.corr = trial < static_cast<int>(corrs.size()) ? corrs[static_cast<size_t>(trial)] : static_cast<int32_t>(rng());
+    SlotStepper stepper(c);
+    for (uint64_t k = 0; k < 20000 && random_ok; k++) {
+      random_ok = al::slot_start(c, k) == stepper.start;
+      stepper.step();
+    }
+  }
+  check(random_ok, "60 random and extreme settings equal the accumulator over 20,000 slots");
+
+  // Exact values by hand
+  al::SlotConfig c;
+  c.start = 1000;
+  c.period = 65536;
+  c.corr = -1;
+  check(al::slot_start(c, 1) == 1000 + 65536 - 1, "floor of a small negative fraction");
+  c.corr = 65536;
+  check(al::slot_start(c, 1) == 1000 + 65536 + 1 && al::slot_start(c, 2) == 1000 + 2 * 65536 + 2,
+        "correction of exactly one unit per slot");
+  c.corr = INT32_MIN;
+  check(al::slot_start(c, 3) == 1000 + 3 * 65536 - 3 * 32768, "correction of -1/2");
+
+  // Jitter LFSR period
+  uint16_t x = 1;
+  std::vector<bool> seen(65536, false);
+  size_t period = 0;
+  do {
+    seen[x] = true;
+    x = jitter_step_ref(x);
+    period++;
+  } while (x != 1 && period < 70000);
+  check(period == 65535 && !seen[0], "jitter LFSR period 65535 over every nonzero state");
+
+  // J_k against own stepping, masked, and periodic
+  bool jitter_ok = true;
+  for (uint16_t seed : {uint16_t{1}, uint16_t{0xACE1}, uint16_t{0xFFFF}}) {
+    for (int width : {0, 1, 5, 16}) {
+      al::SlotConfig j;
+      j.jitter = true;
+      j.jitter_seed = seed;
+      j.jitter_width = width;
+      uint16_t state = seed;
+      uint32_t mask = (uint32_t{1} << width) - 1;
+      for (uint64_t k = 0; k < 70000 && jitter_ok; k++) {
+        jitter_ok = al::slot_jitter(j, k) == (state & mask);
+        state = jitter_step_ref(state);
+      }
+      uint64_t far = 1000000000000ull;
+      uint16_t at_far = seed;
+      for (uint64_t k = 0; k < far % 65535; k++) at_far = jitter_step_ref(at_far);
+      jitter_ok = jitter_ok && al::slot_jitter(j, far) == (at_far & mask) &&
+                  al::slot_jitter(j, far + 65535) == al::slot_jitter(j, far);
+      j.jitter = false;
+      jitter_ok = jitter_ok && al::slot_jitter(j, 5) == 0;
+    }
+  }
+  check(jitter_ok, "J_k follows the LFSR, masked to JITTER_WIDTH, 0 without jitter");
+
+  // Enable checks
+  const uint64_t half = uint64_t{1} << 39;
+  al::SlotConfig e;
+  e.period = 65536;
+  uint64_t t = al::kTimeMask - 1000 * 80 + 16;
+  e.start = (t + 64 * 80) & al::kTimeMask;
+  check(al::slot_enable_valid(e, t), "enable: start exactly 64 cycles ahead across the wrap");
+  e.start = (t + 64 * 80 - 1) & al::kTimeMask;
+  check(!al::slot_enable_valid(e, t), "enable: start one unit short of 64 cycles");
+  e.start = (t + half - 1) & al::kTimeMask;
+  check(al::slot_enable_valid(e, t), "enable: start 2^39 - 1 ahead");
+  e.start = (t + half) & al::kTimeMask;
+  check(!al::slot_enable_valid(e, t), "enable: start 2^39 ahead is in the past");
+  e.start = (t + 10000) & al::kTimeMask;
+  e.period = 65535;
+  check(!al::slot_enable_valid(e, t), "enable: period 65535 refused");
+  e.period = 65536;
+  e.jitter = true;
+  e.jitter_seed = 0;
+  e.jitter_width = 4;
+  check(!al::slot_enable_valid(e, t), "enable: jitter with seed 0 refused");
+  e.jitter_seed = 7;
+  e.jitter_width = 16;
+  check(al::slot_enable_valid(e, t), "enable: jitter width 16 accepted");
+  e.jitter_width = 17;
+  check(!al::slot_enable_valid(e, t), "enable: jitter width 17 refused");
+  e.jitter = false;
+  e.jitter_seed = 0;
+  check(al::slot_enable_valid(e, t), "enable: seed 0 and width 17 ignored without jitter");
+
+  // Frame time from a slot start
+  al::Desc d;
+  d.slot_offset = 0xFFFFFFFFu;
+  d.antd = 0xFFFF;
+  check(al::t_r_slot(d, al::kTimeMask - 5, 0xFFFF) ==
+            ((al::kTimeMask - 5 + 0xFFFFFFFFull + 0xFFFF + 0xFFFF) & al::kTimeMask),
+        "slot T_r adds offset, jitter and antenna delay modulo 2^40");
+
+  // First candidate that is not late, else LATE with the second T_r
+  al::Desc slot_frame;
+  slot_frame.timing = al::kAtSlot;
+  slot_frame.preamble_len = 16;
+  slot_frame.slot_offset = 1000;
+  slot_frame.antd = 16;
+  slot_frame.lead = {0, 0, 50};
+  al::AfeState afe;
+  uint64_t t_dec = al::kTimeMask - 40 * 80 + 16;
+  uint64_t span = al::frame_span_units(slot_frame);
+  uint64_t edge = (t_dec + (al::kLeadFixed + 50) * 80 + span - 1000 - 16) & al::kTimeMask;
+  uint64_t t_r_edge = (edge + 1000 + 16) & al::kTimeMask;
+  al::SlotChoice choice = al::choose_slot(slot_frame, edge, 0, edge + 500000, 3, t_dec, afe);
+  check(!choice.late && choice.t_r == t_r_edge, "slot: first candidate exactly at the lead limit is taken");
+  choice = al::choose_slot(slot_frame, edge - 1, 0, edge + 500000, 3, t_dec, afe);
+  check(!choice.late && choice.t_r == ((edge + 500000 + 3 + 1016) & al::kTimeMask), "slot: second candidate taken");
+  choice = al::choose_slot(slot_frame, edge - 1, 0, edge - 80, 0, t_dec, afe);
+  check(choice.late && choice.t_r == ((edge - 80 + 1016) & al::kTimeMask), "slot: both late, second T_r reported");
+  check(!al::choose_slot(slot_frame, edge - 1, 1, edge - 80, 0, t_dec, afe).late, "slot: jitter moves a candidate");
+}
+
+void test_test_modes() {
+  std::printf("test modes\n");
+  // Seed 1 by hand: 13 outputs 0, two 1s from bit 0 reaching bits 13 and 14, then the pair 11 reaching them
+  std::vector<int8_t> chips = al::pn_chips(1, 30);
+  std::string text;
+  for (int8_t c : chips) text.push_back(c > 0 ? '+' : '-');
+  check(text == "+++++++++++++--++++++++++++-+-", "PN chips of seed 1: " + text);
+
+  // Outputs obey s[n] = s[n-14] XOR s[n-15]
+  chips = al::pn_chips(0x5A5A, 100000);
+  bool recurrence_ok = chips.size() == 100000;
+  for (size_t n = 15; n < chips.size() && recurrence_ok; n++) {
+    recurrence_ok = (chips[n] < 0) == ((chips[n - 14] < 0) != (chips[n - 15] < 0));
+  }
+  check(recurrence_ok, "PN chips follow 1+x^14+x^15");
+  check(al::pn_chips(0x5A5A, 7) == std::vector<int8_t>(chips.begin(), chips.begin() + 7), "PN prefix is stable");
+
+  // Repetition times
+  check(al::t_r_repetition(al::kTimeMask - 10, 100, 1) == 89, "repetition time wraps");
+  check(al::t_r_repetition(12345, 0xFFFFFFFFu, uint64_t{1} << 40) == 12345, "2^40 repetitions return to T_r(0)");
+  check(al::t_r_repetition(7, 1000, 3) == 3007, "repetition 3");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -554,6 +994,11 @@ int main(int argc, char** argv) {
   test_scrambler_period();
   test_validity();
   test_timing();
+  test_aes();
+  test_sts_frames();
+  test_airtime();
+  test_slot();
+  test_test_modes();
   test_shaper(argv[1], argv[2]);
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;

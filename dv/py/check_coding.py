@@ -44,8 +44,8 @@ def conv_reference(symbols):
     return "".join(str(b) for b in out)
 
 
-def python_frame(fields, txbuf, rs, field):
-    """Frame chips built from the frame format alone, RS parity by galois."""
+def python_frame(fields, txbuf, rs, field, sts=()):
+    """Frame chips built from the frame format alone, RS parity by galois, STS chips given."""
     primitive = [int(p) for p in galois.primitive_polys(2, 7)]
     poly = primitive[fields["code_index"]]
     a = [1] * 7
@@ -57,6 +57,9 @@ def python_frame(fields, txbuf, rs, field):
     for i in range(8):
         sign = -1 if (fields["sfd"] >> i) & 1 else 1
         chips += [sign * c for c in symbol]
+    sts_mode = fields.get("sts_mode", 0)
+    if sts_mode == 1:
+        chips += list(sts)
 
     # PSDU, packing and blocks
     length = fields["psdu_len"]
@@ -73,6 +76,7 @@ def python_frame(fields, txbuf, rs, field):
         block = data[first:first + 55]
         payload += block + [int(x) for x in rs.encode(field(block), output="parity")]
     phr_bits = length | fields["sym_len"] << 10 | fields["burst_mode"] << 12
+    phr_bits |= sts_mode << 13 | fields.get("sts_segments", 0) << 15
     phr = [(phr_bits >> (6 * i)) & 63 for i in range(4)]
     phr += [int(x) for x in rs.encode(field(phr), output="parity")]
 
@@ -101,6 +105,8 @@ def python_frame(fields, txbuf, rs, field):
             for c in range(width):
                 word[start + c] = -1 if g1 ^ scramble() else 1
             chips += word
+    if sts_mode == 2:
+        chips += list(sts)
     return chips
 
 
@@ -111,7 +117,10 @@ def main():
     blocks = [[rng.randrange(64) for _ in range(k)] for k in range(1, 56)]
     blocks += [[rng.randrange(64) for _ in range(rng.randint(1, 55))] for _ in range(400)]
     blocks += [[0] * 55, [63] * 55, [1], [0, 0, 0, 0]]
-    phr_descs = [dict(psdu_len=p, sym_len=s, burst_mode=b) for p in (0, 2, 42, 1023) for s in range(3) for b in range(2)]
+    phr_descs = [dict(psdu_len=p, sym_len=s, burst_mode=b, sts_mode=0, sts_segments=0)
+                 for p in (0, 2, 42, 1023) for s in range(3) for b in range(2)]
+    phr_descs += [dict(psdu_len=p, sym_len=1, burst_mode=1, sts_mode=m, sts_segments=n)
+                  for p in (0, 1023) for m in (1, 2) for n in range(3)]
     print(f"RS parity of {len(blocks)} blocks and {len(phr_descs)} PHRs")
     model = [model_cli.from_hex(t) for t in model_cli.run_batch(["rs-parity " + model_cli.hex_of(b) for b in blocks])]
     phr_lines = model_cli.run_batch(["phr " + model_cli.desc_words(d) for d in phr_descs])
@@ -135,6 +144,7 @@ def main():
         bits = int(bits_text, 16)
         symbols = model_cli.from_hex(symbols_text)
         expected_bits = fields["psdu_len"] | fields["sym_len"] << 10 | fields["burst_mode"] << 12
+        expected_bits |= fields["sts_mode"] << 13 | fields["sts_segments"] << 15
         data = [(expected_bits >> (6 * i)) & 63 for i in range(4)]
         codeword = data + [int(x) for x in rs_galois.encode(field(data), output="parity")]
         phr_ok &= bits == expected_bits and symbols == codeword

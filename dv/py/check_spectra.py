@@ -91,9 +91,10 @@ def main():
         # Welch estimate of a shaped payload from the model
         fields = dict(timing=1, preamble_len=16, psdu_len=400, sym_len=2, burst_mode=1, scr_seed=0x2AB5, sfd=1,
                       shape=shape, gain=63, phase=5, table=pulse_ref.table_path())
-        _, rmarker, sections = model_cli.frame_chips({k: v for k, v in fields.items() if k != "table"})
+        _, _, layout = model_cli.frame_chips({k: v for k, v in fields.items() if k != "table"})
         samples = np.array([int(v) for v in model_cli.run("shape", model_cli.desc_words(fields)).split()], dtype=float)
-        payload = samples[4 * (rmarker + sections[2]):4 * sum(sections)]
+        first, end = model_cli.section_span(layout, "payload")
+        payload = samples[4 * first:4 * end]
         welch_f, welch_p = signal.welch(payload, fs=FS, nperseg=1024)
         cont_db = db(continuous_response(shape, 5, welch_f))
         bw_welch = bandwidth_10db(welch_f, 10.0 * np.log10(np.maximum(welch_p, 1e-300)))

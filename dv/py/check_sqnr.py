@@ -61,19 +61,78 @@ def run_sqnr(path):
     return done.returncode, figures, done.stdout + done.stderr
 
 
-def direct_sqnr(chips, samples, shape, phase, gain):
-    """Sum every pulse sample by sample, from the generator's own ideal table."""
+def direct_sqnr(chips, samples, shape, phase, gain, span=None):
+    """Sum every pulse sample by sample, from the generator's own ideal table, over the frame or one chip span."""
     taps = pulse_ref.generator().ideal_table()[shape, phase]
     ideal = np.zeros(len(samples))
     for i, chip in enumerate(chips):
         if chip:
             ideal[4 * i:4 * i + 32] += chip * taps * gain / 256.0
     error = np.array(samples, dtype=float) - ideal
-    return 10.0 * math.log10(np.sum(ideal**2) / np.sum(error**2))
+    if span:
+        owner = np.minimum(np.arange(len(samples)) // 4, len(chips) - 1)
+        keep = (owner >= span[0]) & (owner < span[1])
+        ideal, error = ideal[keep], error[keep]
+    return sqnr_of(ideal, error)
+
+
+def sts_words(mode, segments, seed):
+    rng = np.random.default_rng(seed)
+    words = dict(sts_mode=mode, sts_segments=segments)
+    words.update({f"sts_key{i}": hex(int(w)) for i, w in enumerate(rng.integers(0, 1 << 32, 4))})
+    words.update({f"sts_iv{i}": hex(int(w)) for i, w in enumerate(rng.integers(0, 1 << 32, 3))})
+    return words
+
+
+def byte_header(fields):
+    """Key and IV as the testbench writes them, byte strings with byte 0 first."""
+    plain = {k: v for k, v in fields.items() if not k.startswith(("sts_key", "sts_iv"))}
+    key = b"".join(int(fields[f"sts_key{i}"], 0).to_bytes(4, "big") for i in (3, 2, 1, 0))
+    iv = b"".join(int(fields[f"sts_iv{i}"], 0).to_bytes(4, "big") for i in (2, 1, 0))
+    return dict(plain, sts_key=key.hex(), sts_iv=iv.hex())
+
+
+def table_sqnr(chips, table, shape, phase, gain):
+    """SQNR of the ROM and output rounding for a chip pattern, from the shaper formula in NumPy."""
+    grid = np.zeros(4 * (len(chips) - 1) + 1)
+    grid[::4] = chips
+    row = table[shape, phase].astype(float)
+    output = np.clip(np.floor((np.convolve(grid, row) * gain + 128) / 256), -128, 127)
+    ideal = np.convolve(grid, pulse_ref.ideal_taps(shape, phase)) * (gain / 256.0)
+    return sqnr_of(ideal, output - ideal)
+
+
+def sqnr_of(signal, error):
+    return 10.0 * math.log10(np.sum(signal**2) / np.sum(error**2))
+
+
+def section_types():
+    """Worst SQNR over every shape and phase, per section pattern, at full gain."""
+    rng = np.random.default_rng(77)
+
+    def pattern(pulses, on, period):
+        signs = rng.choice([-1, 1], size=(pulses, on))
+        return np.concatenate([np.concatenate([row, np.zeros(period - on)]) for row in signs])
+
+    types = {
+        "preamble (pulse every 4 chips)": pattern(2048, 1, 4),
+        "STS (pulse every 8 chips)": pattern(1024, 1, 8),
+        "burst of 4 chips per 32": pattern(256, 4, 32),
+        "burst of 128 chips per 512": pattern(16, 128, 512),
+    }
+    table = pulse_ref.rom_table()
+    print("table SQNR per section type at gain 63, worst phase")
+    for name, chips in types.items():
+        for shape in range(pulse_ref.SHAPES):
+            figures = [table_sqnr(chips, table, shape, phase, 63) for phase in range(pulse_ref.PHASES)]
+            worst = int(np.argmin(figures))
+            print(f"  {name:30s} shape {shape}: {figures[worst]:.2f} dB at phase {worst}, best {max(figures):.2f} dB")
+            check(figures[worst] >= 40.0, f"{name}, shape {shape}: worst phase reaches 40 dB")
 
 
 def main():
     os.makedirs(BUILD, exist_ok=True)
+    section_types()
 
     # A frame of over 1,000 data symbols, starting at lane 4 phase 11 just before the time wraps
     cases = [
@@ -84,14 +143,21 @@ def main():
                        scr_seed=0x0001, shape=1, gain=63, txbuf="a5" * 28), 123456789 * 16 + 15, 15),
         ("low gain", dict(timing=1, preamble_len=16, psdu_len=0, sym_len=0, burst_mode=0, code_index=3, sfd=0x81,
                           scr_seed=0x7FFF, shape=0, gain=21), 80 * 1000, 0),
+        ("STS before PHR", dict(timing=1, preamble_len=16, psdu_len=24, sym_len=2, burst_mode=0, code_index=5,
+                                sfd=0x33, scr_seed=0x1111, shape=0, gain=63, txbuf="5a" * 22,
+                                **sts_words(1, 0, 1)), 80 * 5000 + 3 * 16 + 6, 6),
+        ("STS after PHR", dict(timing=1, preamble_len=16, psdu_len=0, sym_len=1, burst_mode=1, code_index=12,
+                               sfd=0xC0, scr_seed=0x2222, shape=1, gain=63, **sts_words(2, 1, 2)),
+         80 * 7000 + 1 * 16 + 9, 9),
     ]
 
     for name, fields, t_first, phase in cases:
         print(f"case {name}: shape {fields['shape']}, gain {fields['gain']}, phase {phase}")
         samples = model_samples(fields, phase)
-        chips, _, _ = model_cli.frame_chips(fields)
+        chips, _, layout = model_cli.frame_chips(fields)
         path = os.path.join(BUILD, f"sqnr_self_{name.replace(' ', '_')}.txt")
-        write_dump(path, fields, t_first, phase, samples)
+        header = byte_header(fields) if fields.get("sts_mode") == 2 else fields
+        write_dump(path, header, t_first, phase, samples)
         code, figures, text = run_sqnr(path)
         print("  " + "\n  ".join(line for line in text.splitlines() if line.startswith("SQNR")))
 
@@ -103,6 +169,16 @@ def main():
         check("frame" in figures and abs(figures["frame"] - expected) < 0.01,
               f"{name}: frame SQNR {figures.get('frame')} equals the direct sum {expected:.2f} dB")
         check(figures.get("max_error", math.inf) <= bound, f"{name}: error within {bound:.2f} LSB")
+
+        # Sparse STS pulses through the table, at full gain
+        span = model_cli.section_span(layout, "STS")
+        if fields.get("sts_mode"):
+            sts_expected = direct_sqnr(chips, samples, fields["shape"], phase, fields["gain"], span)
+            check(span is not None and "STS" in figures and abs(figures["STS"] - sts_expected) < 0.01,
+                  f"{name}: STS SQNR {figures.get('STS')} equals the direct sum {sts_expected:.2f} dB")
+            check(figures.get("STS", 0.0) >= 40.0, f"{name}: STS SQNR {figures.get('STS')} dB reaches 40 dB")
+        else:
+            check(span is None and "STS" not in figures, f"{name}: no STS section reported")
 
     # Faults the script must catch, on the long frame
     name, fields, t_first, phase = cases[0]
@@ -128,6 +204,22 @@ def main():
     check(code != 0, "phase that is not t_first mod 16: script fails")
     code, _, _ = run_sqnr(os.path.join(BUILD, "no_such_dump.txt"))
     check(code != 0, "missing dump: script fails")
+
+    # A wrong keystream must show in the STS section alone
+    name, fields, t_first, phase = cases[3]
+    samples = model_samples(fields, phase)
+    path = os.path.join(BUILD, "sqnr_self_fault.txt")
+    write_dump(path, dict(fields, sts_key0=hex(int(fields["sts_key0"], 0) ^ 1)), t_first, phase, samples)
+    code, figures, _ = run_sqnr(path)
+    print(f"fault STS key bit flipped: exit {code}, STS {figures.get('STS')}, PHR {figures.get('PHR')}")
+    check(figures.get("STS", math.inf) < 10.0 and figures.get("PHR", 0.0) >= 40.0,
+          "STS key bit flipped: STS SQNR falls, PHR unchanged")
+    write_dump(path, {k: v for k, v in fields.items() if k != "sts_iv1"}, t_first, phase, samples)
+    code, _, _ = run_sqnr(path)
+    check(code != 0, "dump of an STS frame without its IV: script fails")
+    write_dump(path, dict(byte_header(fields), sts_iv="00" * 11), t_first, phase, samples)
+    code, _, _ = run_sqnr(path)
+    check(code != 0, "dump with an 11-byte IV: script fails")
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0

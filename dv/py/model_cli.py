@@ -43,9 +43,22 @@ def desc_words(fields):
 
 
 def frame_chips(fields):
-    """Chips, RMARKER index and section lengths of a frame."""
+    """Chips, RMARKER index and the sections in frame order as (name, first chip, chip count)."""
     words = dict(w.split("=", 1) for w in run("frame-chips", desc_words(fields)).split())
     lookup = {"+": 1, "-": -1, "0": 0}
     chips = [lookup[c] for c in words["chips"]]
-    sections = [int(n) for n in words["sections"].split(",")]
-    return chips, int(words["rmarker"]), sections
+    layout = []
+    first = 0
+    for item in words["layout"].split(","):
+        name, count = item.split(":")
+        layout.append((name, first, int(count)))
+        first += int(count)
+    return chips, int(words["rmarker"]), layout
+
+
+def section_span(layout, name):
+    """First and end chip of a named section, or None when the frame lacks it."""
+    for section, first, count in layout:
+        if section == name:
+            return first, first + count
+    return None

@@ -11,7 +11,7 @@ SQNR_DUMP := $(BUILD)/tb/sqnr_frame.txt
 test-py: $(MODEL_CLI)
 	@mkdir -p $(PY_BUILD)
 	@good=0; bad=0; \
-	for check in check_coding check_spectra check_sqnr; do \
+	for check in check_coding check_spectra check_sqnr check_sts check_slot; do \
 	  echo "== $$check"; \
 	  if $(PY_ENV) PY_BUILD=$(PY_BUILD) $(PY) dv/py/$$check.py; then good=$$((good + 1)); else bad=$$((bad + 1)); fi; \
 	done; \

@@ -11,14 +11,15 @@ import model_cli
 import pulse_ref
 
 INDEX_MASK = (1 << 36) - 1
-SECTIONS = ("preamble", "SFD", "PHR", "payload")
+STS_KEYS = ("sts_key0", "sts_key1", "sts_key2", "sts_key3", "sts_iv0", "sts_iv1", "sts_iv2")
+STS_BYTES = {"sts_key": ("sts_key", 4), "sts_iv": ("sts_iv", 3)}
 
 # Keys the dump header may carry, besides t_first
 FRAME_KEYS = {
     "timing", "sched_time", "slot_offset", "buffer", "psdu_len", "auto_hdr", "tag_id", "sym_len", "burst_mode",
     "preamble_len", "code_index", "sfd", "sts_mode", "sts_segments", "shape", "gain", "antd", "scr_seed", "lead",
     "lag", "seq", "txbuf", "phase",
-}
+} | set(STS_KEYS) | set(STS_BYTES)
 
 
 def read_dump(path):
@@ -58,6 +59,26 @@ def read_dump(path):
     unknown = set(header) - FRAME_KEYS - {"t_first"}
     if unknown:
         sys.exit(f"error: dump header has unknown keys: {', '.join(sorted(unknown))}")
+
+    # Key and IV as byte strings, byte 0 first, become register words (byte 0 is bits 31:24 of the top word)
+    for key, (prefix, words) in STS_BYTES.items():
+        if key not in header:
+            continue
+        text = header.pop(key)
+        try:
+            data = bytes.fromhex(text)
+        except ValueError:
+            data = b""
+        if len(data) != 4 * words:
+            sys.exit(f"error: dump header {key} must be {8 * words} hex digits: {text}")
+        for i in range(words):
+            header[f"{prefix}{words - 1 - i}"] = hex(int.from_bytes(data[4 * i:4 * i + 4], "big"))
+
+    # Without its key and IV an STS would be rebuilt from zeros and only look like a bad frame
+    if int(header.get("sts_mode", "0"), 0) != 0:
+        missing = [key for key in STS_KEYS if key not in header]
+        if missing:
+            sys.exit(f"error: dump of a frame with an STS lacks {', '.join(missing)}")
     return header, samples
 
 
@@ -81,8 +102,10 @@ def sqnr_db(signal, error):
 def measure(header, samples):
     """Whole-frame and per-section SQNR, with error statistics."""
     fields = {k: v for k, v in header.items() if k != "t_first"}
-    chips, rmarker, sections = model_cli.frame_chips(fields)
-    if sum(sections) != len(chips) or rmarker != sections[0] + sections[1]:
+    chips, rmarker, layout = model_cli.frame_chips(fields)
+    names = [name for name, _, _ in layout]
+    covered = sum(count for _, _, count in layout)
+    if covered != len(chips) or names[:2] != ["preamble", "SFD"] or rmarker != layout[1][1] + layout[1][2]:
         sys.exit("error: model sections do not cover the frame")
     shape, phase, gain = int(header["shape"], 0), int(header["phase"], 0), int(header["gain"], 0)
     t_first = int(header["t_first"], 0)
@@ -118,9 +141,9 @@ def measure(header, samples):
 
     # Each sample belongs to the section of the last chip started at or before it
     owner = np.minimum(np.arange(len(ideal)) // 4, len(chips) - 1)
-    bounds = np.cumsum([0] + sections)
-    for name, start, end in zip(SECTIONS, bounds[:-1], bounds[1:]):
-        mask = (owner >= start) & (owner < end)
+    result["sections"] = names
+    for name, first, count in layout:
+        mask = (owner >= first) & (owner < first + count)
         result[name] = sqnr_db(ideal[mask], error[mask]) if np.any(mask) else None
     return result
 
@@ -144,7 +167,8 @@ def main():
 
     print(f"frame samples {result['samples']}, missing {result['missing']}, stray nonzero {result['stray']}, "
           f"saturated {result['saturated']}, max error {result['max_error']:.3f} LSB")
-    for name in ("frame",) + SECTIONS:
+    # Sections in frame order, the STS only where the frame has one
+    for name in ["frame"] + result["sections"]:
         print(f"SQNR {name:8s} {show(result[name])}")
 
     failures = []
