@@ -28,6 +28,7 @@ module al_ahb_slave
     output logic                   o_reg_req,
     output logic                   o_reg_write,
     output logic [REG_INDEX_W-1:0] o_reg_index,
+    input  logic                   i_reg_wait,
     input  logic                   i_reg_error,
     input  logic [           31:0] i_reg_rdata,
     output logic                   o_err_bad_access,
@@ -89,6 +90,7 @@ module al_ahb_slave
   logic                 buf_rmw_read;
   logic                 buf_late_read;
   logic                 first_error;
+  logic                 reg_waiting;
   logic                 ram_write_now;
   logic   [  BYTES-1:0] strobe;
   logic   [       31:0] merged;
@@ -152,9 +154,12 @@ module al_ahb_slave
   assign buf_rmw_read = buf_ok && dp_write_r && dp_size_r != SIZE_WORD;
   assign buf_late_read = buf_ok && !dp_write_r && !dp_issued_r;
 
+  // A register request stays in PHASE_FIRST while the register file asks for waits, so the
+  // access is offered again every cycle and performed in the first cycle without a wait.
   assign o_reg_req = dp_first && !dp_is_buf && !dp_bad_r;
   assign o_reg_write = dp_write_r;
   assign o_reg_index = dp_addr_r[REG_ADDR_W-1:2];
+  assign reg_waiting = o_reg_req && i_reg_wait;
 
   assign o_err_bad_access = dp_first && dp_bad_r;
   assign o_err_buf_owned = dp_first && dp_is_buf && !dp_bad_r && dp_owned;
@@ -208,13 +213,13 @@ module al_ahb_slave
     o_hreadyout = i_rst_n;
     o_hresp = 1'b0;
     o_hrdata = '0;
-    if (first_error || buf_rmw_read || buf_late_read) begin
+    if (first_error || buf_rmw_read || buf_late_read || reg_waiting) begin
       o_hreadyout = 1'b0;
     end
     if (i_rst_n && (first_error || (dp_valid_r && phase_r == PHASE_ERROR))) begin
       o_hresp = 1'b1;
     end
-    if (o_reg_req && !o_reg_write && !i_reg_error) begin
+    if (o_reg_req && !o_reg_write && !i_reg_error && !i_reg_wait) begin
       o_hrdata = i_reg_rdata;
     end
     if ((buf_ok && !dp_write_r && dp_issued_r)
@@ -255,6 +260,18 @@ module al_ahb_slave
   // IDLE and BUSY get a zero-wait OKAY
   a_idle_okay :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !dp_valid_r |-> o_hreadyout && !o_hresp);
+
+  // Register waits are plain OKAY waits on an unchanged request
+  a_wait_no_error :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_waiting |-> !i_reg_error && !o_hresp);
+  a_wait_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_waiting |=> o_reg_req && $stable(
+      o_reg_index
+  ) && $stable(
+      o_reg_write
+  ));
+  a_wait_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_waiting [* REPEAT_PUSH_WAIT] |=> !reg_waiting);
 
   // Data-phase reads never meet the next address phase
   a_read_alone :

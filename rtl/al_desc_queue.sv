@@ -26,17 +26,24 @@ module al_desc_queue
     input  record_t i_rec,
     output logic    o_rec_ready,
 
+    // Reference dropped without a record
+    input logic i_release,
+    input logic i_release_buffer,
+
     // Records to the record FIFO
     output logic    o_rec_write,
     output record_t o_rec_data,
 
     output logic [QUEUE_COUNT_W-1:0] o_count,
-    output logic [              1:0] o_owned
+    output logic [              1:0] o_owned,
+    output logic                     o_slot_queued
 );
 
   localparam int BUFFERS = 2;
   localparam int DROP_INDEX_W = $clog2(DESC_DEPTH);
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(unsigned'(DESC_DEPTH));
+  localparam int REF_SUM_W = REF_W + 2;
+  localparam logic [REF_SUM_W-1:0] REF_MAX = REF_SUM_W'({REF_W{1'b1}});
 
   logic  [QUEUE_COUNT_W-1:0] count_r;
   logic  [QUEUE_COUNT_W-1:0] count_nxt;
@@ -59,6 +66,9 @@ module al_desc_queue
 
   logic  [        REF_W-1:0] ref_r           [   BUFFERS];
   logic  [        REF_W-1:0] ref_nxt         [   BUFFERS];
+  logic  [      BUFFERS-1:0] ref_take;
+  logic  [              1:0] ref_drop        [   BUFFERS];
+  logic                      rec_releases;
 
   // Queue shift and load
   assign kept = i_flush ? '0 : count_r - QUEUE_COUNT_W'(i_desc_pop);
@@ -126,16 +136,15 @@ module al_desc_queue
     end
   end
 
-  // Reference counts, taken at push and released by a written record
+  // Count references, taken at push and dropped by a record without keep or by a release
+  assign rec_releases = o_rec_write && !o_rec_data.keep;
+
   always_comb begin
     for (int b = 0; b < BUFFERS; b++) begin
-      ref_nxt[b] = ref_r[b];
-      if (i_push && i_stage.buffer == b[0]) begin
-        ref_nxt[b] = ref_nxt[b] + 1'b1;
-      end
-      if (o_rec_write && o_rec_data.buffer == b[0]) begin
-        ref_nxt[b] = ref_nxt[b] - 1'b1;
-      end
+      ref_take[b] = i_push && i_stage.buffer == b[0];
+      ref_drop[b] = 2'(rec_releases && o_rec_data.buffer == b[0])
+          + 2'(i_release && i_release_buffer == b[0]);
+      ref_nxt[b] = ref_r[b] + REF_W'(ref_take[b]) - REF_W'(ref_drop[b]);
     end
   end
 
@@ -174,6 +183,16 @@ module al_desc_queue
     end
   end
 
+  // Flag queued slot frames, which keep the slot timer on
+  always_comb begin
+    o_slot_queued = 1'b0;
+    for (int i = 0; i < DESC_DEPTH; i++) begin
+      if (QUEUE_COUNT_W'(unsigned'(i)) < count_r && entry_r[i].timing == TIMING_AT_SLOT) begin
+        o_slot_queued = 1'b1;
+      end
+    end
+  end
+
 `ifndef SYNTHESIS
   // Queue bounds
   a_push_not_full :
@@ -189,15 +208,21 @@ module al_desc_queue
 
   // Reference counts never wrap
   for (genvar b = 0; b < BUFFERS; b++) begin : g_ref_checks
-    a_ref_no_wrap_up :
+    a_ref_no_underflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (i_push && i_stage.buffer == b[0] && !(o_rec_write && o_rec_data.buffer == b[0]))
-                     |-> ref_r[b] != '1);
-    a_ref_no_wrap_down :
+                     REF_SUM_W'(ref_r[b]) + REF_SUM_W'(ref_take[b]) >= REF_SUM_W'(ref_drop[b]));
+    a_ref_no_overflow :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (o_rec_write && o_rec_data.buffer == b[0] && !(i_push && i_stage.buffer == b[0]))
-                     |-> ref_r[b] != '0);
+                     REF_SUM_W'(ref_r[b]) + REF_SUM_W'(ref_take[b]) <= REF_MAX + REF_SUM_W'(ref_drop[b]));
   end
+
+  // A release names a buffer that is still referenced
+  a_release_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_release |-> o_owned[i_release_buffer]);
+
+  // Flushed entries never carry keep
+  a_flush_releases :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_write |-> !o_rec_data.keep);
 
   // Record offer held until taken, except on abort
   a_rec_stable :

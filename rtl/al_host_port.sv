@@ -43,7 +43,28 @@ module al_host_port
     input  logic                i_buf_rd_en,
     input  logic                i_buf_rd_sel,
     input  logic [TXBUF_AW-1:0] i_buf_rd_addr,
-    output logic [        31:0] o_buf_rd_data
+    output logic [        31:0] o_buf_rd_data,
+
+    // Slot timer
+    output logic                         o_slot_enable,
+    output logic                         o_slot_disable,
+    output slot_cfg_t                    o_slot_cfg,
+    input  logic      [      TIME_W-1:0] i_slot_next,
+    input  logic      [SLOT_COUNT_W-1:0] i_slot_count,
+    input  logic                         i_slot_pending,
+
+    // Test modes
+    output test_mode_e                         o_test_mode,
+    output logic       [         SAMPLE_W-1:0] o_test_cw,
+    output logic       [            SCR_W-1:0] o_test_pn_seed,
+    output logic                               o_test_pn_shape,
+    output logic       [           GAIN_W-1:0] o_test_pn_gain,
+    output logic       [REPEAT_INTERVAL_W-1:0] o_repeat_interval,
+    input  logic                               i_test_active,
+    input  logic                               i_repeat_active,
+    input  logic                               i_release,
+    input  logic                               i_release_buffer,
+    input  logic                               i_seq_take
 );
 
   localparam int REG_INDEX_W = 9;
@@ -55,6 +76,7 @@ module al_host_port
   logic                         reg_req;
   logic                         reg_write;
   logic    [   REG_INDEX_W-1:0] reg_index;
+  logic                         reg_wait;
   logic                         reg_error;
   logic    [              31:0] reg_rdata;
   logic                         err_bad_access;
@@ -73,6 +95,7 @@ module al_host_port
   logic                         push;
   desc_t                        stage;
   logic    [ QUEUE_COUNT_W-1:0] queue_count;
+  logic                         slot_queued;
   logic                         flush;
 
   logic                         rec_write;
@@ -108,6 +131,7 @@ module al_host_port
       .o_reg_req       (reg_req),
       .o_reg_write     (reg_write),
       .o_reg_index     (reg_index),
+      .i_reg_wait      (reg_wait),
       .i_reg_error     (reg_error),
       .i_reg_rdata     (reg_rdata),
       .o_err_bad_access(err_bad_access),
@@ -132,6 +156,7 @@ module al_host_port
       .i_req_write      (reg_write),
       .i_req_index      (reg_index),
       .i_wdata          (i_hwdata),
+      .o_req_wait       (reg_wait),
       .o_req_error      (reg_error),
       .o_rdata          (reg_rdata),
       .i_err_bad_access (err_bad_access),
@@ -140,6 +165,7 @@ module al_host_port
       .o_stage          (stage),
       .i_queue_count    (queue_count),
       .i_owned          (owned),
+      .i_slot_queued    (slot_queued),
       .o_abort          (o_abort),
       .o_flush          (flush),
       .o_rec_pop        (rec_pop),
@@ -153,30 +179,47 @@ module al_host_port
       .o_time_load      (o_time_load),
       .o_time_load_value(o_time_load_value),
       .i_tx_busy        (i_tx_busy),
-      .i_desc_pop       (i_desc_pop),
+      .i_seq_take       (i_seq_take),
       .o_seq            (o_seq),
       .i_underrun       (i_underrun),
       .i_afe_en         (i_afe_en),
-      .o_irq            (o_irq)
+      .o_irq            (o_irq),
+      .o_slot_enable    (o_slot_enable),
+      .o_slot_disable   (o_slot_disable),
+      .o_slot_cfg       (o_slot_cfg),
+      .i_slot_next      (i_slot_next),
+      .i_slot_count     (i_slot_count),
+      .i_slot_pending   (i_slot_pending),
+      .o_test_mode      (o_test_mode),
+      .o_test_cw        (o_test_cw),
+      .o_test_pn_seed   (o_test_pn_seed),
+      .o_test_pn_shape  (o_test_pn_shape),
+      .o_test_pn_gain   (o_test_pn_gain),
+      .o_repeat_interval(o_repeat_interval),
+      .i_test_active    (i_test_active),
+      .i_repeat_active  (i_repeat_active)
   );
 
   al_desc_queue u_desc_queue (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push      (push),
-      .i_stage     (stage),
-      .o_desc_valid(o_desc_valid),
-      .o_desc      (o_desc),
-      .i_desc_pop  (i_desc_pop),
-      .i_abort     (o_abort),
-      .i_flush     (flush),
-      .i_rec_valid (i_rec_valid),
-      .i_rec       (i_rec),
-      .o_rec_ready (o_rec_ready),
-      .o_rec_write (rec_write),
-      .o_rec_data  (rec_data),
-      .o_count     (queue_count),
-      .o_owned     (owned)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push          (push),
+      .i_stage         (stage),
+      .o_desc_valid    (o_desc_valid),
+      .o_desc          (o_desc),
+      .i_desc_pop      (i_desc_pop),
+      .i_abort         (o_abort),
+      .i_flush         (flush),
+      .i_rec_valid     (i_rec_valid),
+      .i_rec           (i_rec),
+      .o_rec_ready     (o_rec_ready),
+      .i_release       (i_release),
+      .i_release_buffer(i_release_buffer),
+      .o_rec_write     (rec_write),
+      .o_rec_data      (rec_data),
+      .o_count         (queue_count),
+      .o_owned         (owned),
+      .o_slot_queued   (slot_queued)
   );
 
   al_status_fifo u_status_fifo (
@@ -215,9 +258,9 @@ module al_host_port
   a_builder_owns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_rd_en |-> owned[i_buf_rd_sel]);
 
-  // Pop only a valid head
+  // Pop only a valid head, and only as an arm
   a_pop_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_desc_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_desc_valid && i_seq_take);
 `endif
 
 endmodule

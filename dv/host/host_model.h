@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <algorithm>
 #include <array>
 #include <cstddef>
 #include <cstdint>
@@ -24,6 +25,18 @@ constexpr uint32_t kTimeLoadLo = 0x028;
 constexpr uint32_t kTimeLoadHi = 0x02C;
 constexpr uint32_t kTimeLoad = 0x030;
 constexpr uint32_t kSeqNext = 0x034;
+constexpr uint32_t kSlotCtrl = 0x040;
+constexpr uint32_t kSlotStartLo = 0x044;
+constexpr uint32_t kSlotStartHi = 0x048;
+constexpr uint32_t kSlotPeriod = 0x04C;
+constexpr uint32_t kSlotCorr = 0x050;
+constexpr uint32_t kSlotJitterSeed = 0x054;
+constexpr uint32_t kSlotNextLo = 0x058;
+constexpr uint32_t kSlotNextHi = 0x05C;
+constexpr uint32_t kTestCtrl = 0x060;
+constexpr uint32_t kTestCw = 0x064;
+constexpr uint32_t kTestPn = 0x068;
+constexpr uint32_t kTestRepeat = 0x06C;
 constexpr uint32_t kDTiming = 0x100;
 constexpr uint32_t kDTimeLo = 0x104;
 constexpr uint32_t kDTimeHi = 0x108;
@@ -33,6 +46,7 @@ constexpr uint32_t kDPhy = 0x114;
 constexpr uint32_t kDPreamble = 0x118;
 constexpr uint32_t kDSts = 0x11C;
 constexpr uint32_t kDStsKey0 = 0x120;
+constexpr uint32_t kDStsKey3 = 0x12C;
 constexpr uint32_t kDStsIv0 = 0x130;
 constexpr uint32_t kDShape = 0x140;
 constexpr uint32_t kDAntd = 0x144;
@@ -58,25 +72,53 @@ constexpr uint32_t kErrBufOwned = 1u << 3;
 constexpr uint32_t kErrBadAccess = 1u << 4;
 constexpr uint32_t kErrRecordOvf = 1u << 5;
 constexpr uint32_t kErrUnderrun = 1u << 6;
+constexpr uint32_t kErrSlotRefused = 1u << 7;
+constexpr uint32_t kErrModeRefused = 1u << 8;
+constexpr uint32_t kErrAll = 0x1FF;
 
 // IRQ_STATUS bits
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqLate = 1u << 1;
 constexpr uint32_t kIrqError = 1u << 2;
 
+// STATUS bits
+constexpr uint32_t kStatusBusy = 1u << 0;
+constexpr uint32_t kStatusSlotOn = 1u << 13;
+constexpr uint32_t kStatusTestActive = 1u << 14;
+
+// Test modes
+constexpr int kModeOff = 0;
+constexpr int kModeCw = 1;
+constexpr int kModePn = 2;
+constexpr int kModeRepeat = 3;
+constexpr uint32_t kTestActive = 1u << 4;
+
 constexpr int kQueueDepth = 4;
 constexpr int kRecordDepth = 8;
 constexpr int kRecFlushed = 3;
 constexpr int kRecLate = 1;
+constexpr int kRepeatPushWait = 4;
+constexpr uint32_t kVersionValue = 0x00010001;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
+constexpr uint64_t kHalfRange = uint64_t{1} << 39;
+constexpr uint64_t kEnableLead = 64 * 80;
+constexpr uint32_t kPeriodMin = 65536;
 
-// Writable bits of each read-write register, 0 for others
-inline uint32_t rw_mask(uint32_t off) {
+// Bits a write stores, for registers that are plain storage
+inline uint32_t store_mask(uint32_t off) {
   switch (off) {
     case kIrqEnable: return 0x7;
     case kTimeLoadLo: return 0xFFFFFFF0u;
     case kTimeLoadHi: return 0xFF;
     case kSeqNext: return 0xFF;
+    case kSlotStartLo: return 0xFFFFFFFFu;
+    case kSlotStartHi: return 0xFF;
+    case kSlotPeriod: return 0xFFFFFFFFu;
+    case kSlotCorr: return 0xFFFFFFFFu;
+    case kSlotJitterSeed: return 0xFFFF;
+    case kTestCw: return 0xFF;
+    case kTestPn: return 0x3F017FFF;
+    case kTestRepeat: return 0xFFFFFFFFu;
     case kDTiming: return 0x3;
     case kDTimeLo: return 0xFFFFFFFFu;
     case kDTimeHi: return 0xFF;
@@ -98,15 +140,23 @@ inline uint32_t rw_mask(uint32_t off) {
   }
 }
 
-inline bool is_staging(uint32_t off) { return off >= kDTiming && off <= kDLoEn && rw_mask(off) != 0; }
+// Bits that read back what was written; the STS key is write-only
+inline uint32_t rw_mask(uint32_t off) {
+  if (off >= kDStsKey0 && off <= kDStsKey3) return 0;
+  return store_mask(off);
+}
+
+inline bool is_staging(uint32_t off) { return off >= kDTiming && off <= kDLoEn && store_mask(off) != 0; }
+inline bool is_slot_reg(uint32_t off) { return off >= kSlotStartLo && off <= kSlotJitterSeed; }
 
 inline bool mapped(uint32_t off) {
   switch (off) {
     case kId: case kVersion: case kCtrl: case kStatus: case kIrqStatus: case kIrqEnable:
     case kError: case kSystimeLo: case kSystimeHi: case kTimeLoad: case kDescPush:
     case kQueueStatus: case kRecStatus: case kRecTsLo: case kRecTsHi: case kRecPop:
+    case kSlotCtrl: case kSlotNextLo: case kSlotNextHi: case kTestCtrl:
       return true;
-    default: return rw_mask(off) != 0;
+    default: return store_mask(off) != 0;
   }
 }
 
@@ -116,20 +166,38 @@ struct Staging {
   uint32_t& at(uint32_t off) { return word[(off - kDTiming) / 4]; }
   uint32_t get(uint32_t off) const { return word[(off - kDTiming) / 4]; }
   int buffer() const { return (get(kDFrame) >> 12) & 1; }
+  int timing() const { return get(kDTiming) & 3; }
 
-  bool valid() const {
-    uint32_t timing = get(kDTiming) & 3;
+  bool valid(bool slot_on) const {
     uint32_t psdu = get(kDFrame) & 0x3FF;
     bool autohdr = (get(kDFrame) >> 16) & 1;
     uint32_t phy = get(kDPhy);
     uint32_t r = get(kDPreamble) & 0x7FF;
-    if (timing >= 2) return false;
+    if (timing() == 3 || (timing() == 2 && !slot_on)) return false;
     if (psdu == 1 || (autohdr && psdu >= 1 && psdu <= 4)) return false;
     if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return false;
     if (r < 16 || r > 1024) return false;
-    if ((get(kDSts) & 3) != 0 || ((get(kDSts) >> 4) & 3) == 3) return false;
+    if ((get(kDSts) & 3) == 3 || ((get(kDSts) >> 4) & 3) == 3) return false;
     if ((get(kDScrambler) & 0x7FFF) == 0) return false;
     return true;
+  }
+
+  // Airtime in time units, counted section by section with plain division
+  uint64_t airtime() const {
+    const uint64_t p = get(kDFrame) & 0x3FF;
+    const uint64_t r = get(kDPreamble) & 0x7FF;
+    const int symlen = get(kDPhy) & 3;
+    const uint64_t l = symlen == 0 ? 512 : symlen == 1 ? 128 : 32;
+    const uint64_t l_phr = std::min<uint64_t>(4 * l, 512);
+    const int sts_mode = get(kDSts) & 3;
+    const int seg_code = (get(kDSts) >> 4) & 3;
+    const uint64_t n = seg_code == 0 ? 1 : seg_code == 1 ? 2 : 4;
+    const uint64_t sts = sts_mode ? 32768 * n + 512 * (n + 1) : 0;
+    const uint64_t data_symbols = (8 * p + 5) / 6;
+    const uint64_t blocks = (data_symbols + 54) / 55;
+    const uint64_t coded = data_symbols + 8 * blocks;
+    const uint64_t payload = p ? (6 * coded + 6) * l : 0;
+    return 64 * (508 * (r + 8) + sts + 78 * l_phr + payload);
   }
 
   // Bits of desc_t, most significant field first
@@ -171,13 +239,28 @@ struct Staging {
 };
 
 struct Record {
+  bool keep = false;
   int status = 0;
   int buffer = 0;
   int seq = 0;
   uint64_t ts = 0;
   uint64_t pack() const {
-    return (uint64_t(status & 7) << 49) | (uint64_t(buffer & 1) << 48) | (uint64_t(seq & 0xFF) << 40) |
-           (ts & kTimeMask);
+    return (uint64_t(keep) << 52) | (uint64_t(status & 7) << 49) | (uint64_t(buffer & 1) << 48) |
+           (uint64_t(seq & 0xFF) << 40) | (ts & kTimeMask);
+  }
+};
+
+// Slot timer configuration as the enabling write sends it
+struct SlotCfg {
+  uint64_t start = 0;
+  uint32_t period = 0;
+  uint32_t corr = 0;
+  bool jitter = false;
+  int width = 0;
+  uint32_t seed = 0;
+  bool operator==(const SlotCfg& o) const {
+    return start == o.start && period == o.period && corr == o.corr && jitter == o.jitter &&
+           width == o.width && seed == o.seed;
   }
 };
 
@@ -194,6 +277,7 @@ struct In {
   uint64_t time = 0;
   bool tx_busy = false;
   bool desc_pop = false;
+  bool seq_take = false;
   bool rec_valid = false;
   Record rec;
   bool underrun = false;
@@ -201,6 +285,13 @@ struct In {
   bool rd_en = false;
   int rd_sel = 0;
   int rd_addr = 0;
+  uint64_t slot_next = 0;
+  uint32_t slot_count = 0;
+  bool slot_pending = false;
+  bool test_active = false;
+  bool repeat_active = false;
+  bool release = false;
+  int release_buffer = 0;
 };
 
 // Outputs of one cycle; the masks say which data bits are known
@@ -219,6 +310,15 @@ struct Out {
   bool rec_ready = false;
   uint32_t buf_rd_data = 0;
   uint32_t buf_rd_known = 0xFFFFFFFFu;
+  bool slot_enable = false;
+  bool slot_disable = false;
+  SlotCfg slot_cfg;
+  int test_mode = 0;
+  uint32_t test_cw = 0;
+  uint32_t pn_seed = 0;
+  bool pn_shape = false;
+  uint32_t pn_gain = 0;
+  uint32_t repeat_interval = 0;
 };
 
 // Events the bench counts to show that a rule was exercised
@@ -228,6 +328,10 @@ struct Seen {
   long w1c_meets_set = 0, pop_meets_write = 0, pop_meets_write_full = 0, overflow = 0, flush_records = 0, flush_at_pop = 0;
   long read_waits = 0, narrow_writes = 0, word_writes_then_read = 0, reset_held = 0, irq_high = 0;
   long abort_pulses = 0, flush_with_abort = 0;
+  long slot_enables = 0, slot_disables = 0, slot_refused = 0, slot_time_load = 0, slot_next_copies = 0;
+  long mode_enters = 0, mode_refused = 0, mode_same = 0, repeat_waits = 0, airtime_refused = 0;
+  long repeat_abort = 0, keep_records = 0, releases = 0, release_meets_record = 0, slot_push = 0;
+  long busy_by_active = 0;
 };
 
 class Model {
@@ -243,10 +347,20 @@ class Model {
   const std::deque<Record>& records() const { return recs_; }
   int refs(int b) const { return refs_[b]; }
   size_t queue_size() const { return queue_.size(); }
+  const Staging& queue_front() const { return queue_.front(); }
+  int mode() const { return mode_; }
+  const Staging& staging() const { return staging_; }
+  bool slot_on() const { return slot_on_; }
+  bool slot_queued() const {
+    for (auto& e : queue_)
+      if (e.timing() == 2) return true;
+    return false;
+  }
 
   Out cycle(const In& in) {
     Out o;
-    const bool busy = !queue_.empty() || in.tx_busy;
+    const bool active = mode_ != kModeOff || in.test_active || in.repeat_active;
+    const bool busy = !queue_.empty() || in.tx_busy || active;
 
     // Outputs held in flops
     o.irq = (irq_status_ & irq_enable_) != 0;
@@ -258,6 +372,12 @@ class Model {
       o.buf_rd_data = mem[builder_sel_][builder_addr_];
       o.buf_rd_known = known[builder_sel_][builder_addr_];
     }
+    o.test_mode = mode_;
+    o.test_cw = taken_cw_;
+    o.pn_seed = taken_pn_ & 0x7FFF;
+    o.pn_shape = (taken_pn_ >> 16) & 1;
+    o.pn_gain = (taken_pn_ >> 24) & 0x3F;
+    o.repeat_interval = taken_interval_;
     if (o.irq) seen.irq_high++;
 
     if (!in.rst_n) {
@@ -276,6 +396,7 @@ class Model {
       dp_.stage = kStageFirst;
       dp_.owned_ap = false;
       dp_.early_read = false;
+      dp_.waits = 0;
       reset_state();
       return o;
     }
@@ -291,6 +412,12 @@ class Model {
     uint32_t seq_value = 0;
     std::vector<std::pair<uint32_t, uint32_t>> reg_writes;
     bool systime_read = false;
+    bool slot_next_read = false;
+    bool slot_on_next = slot_on_;
+    bool slot_ctrl_store = false;
+    uint32_t slot_ctrl_value = 0;
+    int mode_next = mode_;
+    bool enter = false;
 
     // Data phase
     o.hreadyout = true;
@@ -329,25 +456,33 @@ class Model {
             dp_.stage = kStageRead;
             seen.read_waits++;
           }
+        } else if (dp_.write && off == kDescPush && repeat_first_ && dp_.waits < kRepeatPushWait) {
+          o.hreadyout = false;
+          dp_.waits++;
+          seen.repeat_waits++;
         } else if (dp_.write) {
           if (off == kDescPush) {
+            const bool short_interval = repeat_first_ && taken_interval_ < staging_.airtime();
             if (queue_.size() == kQueueDepth) {
               err_set |= kErrPushFull;
               start_error(o);
               seen.push_full++;
               if (in.desc_pop) seen.push_full_at_pop++;
-            } else if (!staging_.valid()) {
+            } else if (!staging_.valid(slot_on_) || short_interval) {
               err_set |= kErrPushInvalid;
               start_error(o);
               seen.push_invalid++;
+              if (short_interval && staging_.valid(slot_on_)) seen.airtime_refused++;
             } else {
               push = true;
               seen.push_ok++;
+              if (staging_.timing() == 2) seen.slot_push++;
             }
           } else if (off == kTimeLoad) {
-            if (busy) {
+            if (busy || slot_on_) {
               err_set |= kErrTimeLoadBusy;
               seen.time_load_busy++;
+              if (slot_on_ && !busy) seen.slot_time_load++;
             } else {
               o.time_load = true;
               o.time_load_value = (uint64_t(time_load_hi_) << 32) | time_load_lo_;
@@ -356,18 +491,78 @@ class Model {
           } else if (off == kCtrl) {
             ctrl_abort = in.hwdata & 1;
             ctrl_flush = (in.hwdata >> 1) & 1;
+            if (ctrl_abort && mode_ == kModeRepeat) {
+              mode_next = kModeOff;
+              seen.repeat_abort++;
+            }
           } else if (off == kRecPop) {
             rec_pop = true;
           } else if (off == kSeqNext) {
             seq_written = true;
             seq_value = in.hwdata & 0xFF;
-            if (in.desc_pop) seen.seq_write_at_pop++;
+            if (in.seq_take) seen.seq_write_at_pop++;
+          } else if (off == kSlotCtrl) {
+            const bool enable = in.hwdata & 1;
+            const bool jitter = (in.hwdata >> 1) & 1;
+            const int width = (in.hwdata >> 8) & 0x1F;
+            bool refused;
+            if (!slot_on_) {
+              const uint64_t lead = (slot_.start - in.time) & kTimeMask;
+              const bool ok = slot_.period >= kPeriodMin && lead >= kEnableLead && lead < kHalfRange &&
+                              (!jitter || (slot_.seed != 0 && width <= 16));
+              refused = enable && !ok;
+              if (enable && ok) {
+                o.slot_enable = true;
+                slot_on_next = true;
+                seen.slot_enables++;
+              }
+            } else if (enable) {
+              refused = jitter != slot_.jitter || width != slot_.width;
+            } else {
+              refused = queue_has_slot_frame() || in.slot_pending;
+              if (!refused) {
+                o.slot_disable = true;
+                slot_on_next = false;
+                seen.slot_disables++;
+              }
+            }
+            o.slot_cfg = slot_;
+            o.slot_cfg.jitter = jitter;
+            o.slot_cfg.width = width;
+            if (refused) {
+              err_set |= kErrSlotRefused;
+              start_error(o);
+              seen.slot_refused++;
+            } else {
+              slot_ctrl_store = true;
+              slot_ctrl_value = in.hwdata;
+            }
+          } else if (is_slot_reg(off) && slot_on_) {
+            err_set |= kErrSlotRefused;
+            start_error(o);
+            seen.slot_refused++;
+          } else if (off == kTestCtrl) {
+            const int m = in.hwdata & 3;
+            if (m == kModeOff) {
+              mode_next = kModeOff;
+            } else if (m == mode_) {
+              seen.mode_same++;
+            } else if (mode_ != kModeOff || busy || (m == kModePn && (test_pn_ & 0x7FFF) == 0)) {
+              err_set |= kErrModeRefused;
+              start_error(o);
+              seen.mode_refused++;
+            } else {
+              mode_next = m;
+              enter = true;
+              seen.mode_enters++;
+            }
           } else {
             reg_writes.push_back({off, in.hwdata});
           }
         } else {
-          o.hrdata = read_reg(off, in, busy);
+          o.hrdata = read_reg(off, in, busy, active);
           if (off == kSystimeLo) systime_read = true;
+          if (off == kSlotNextLo) slot_next_read = true;
         }
       } else if (dp_.stage == kStageError) {
         o.hresp = true;
@@ -385,6 +580,7 @@ class Model {
         dp_.stage = kStageFirst;
       }
     }
+    if (busy && active && queue_.empty() && !in.tx_busy) seen.busy_by_active++;
 
     // Record source
     const bool pend_was_empty = pend_.empty();
@@ -419,7 +615,7 @@ class Model {
     // Status registers, set wins
     for (auto& w : reg_writes) {
       if (w.first == kIrqStatus && (irq_status_ & w.second & 7 & irq_set)) seen.w1c_meets_set++;
-      if (w.first == kError && (error_ & w.second & 0x7F & err_set)) seen.w1c_meets_set++;
+      if (w.first == kError && (error_ & w.second & kErrAll & err_set)) seen.w1c_meets_set++;
     }
     uint32_t irq_status_next = irq_status_, error_next = error_;
     for (auto& w : reg_writes) {
@@ -427,15 +623,21 @@ class Model {
       if (w.first == kError) error_next &= ~w.second;
     }
     irq_status_next = (irq_status_next | irq_set) & 7;
-    error_next = (error_next | err_set) & 0x7F;
+    error_next = (error_next | err_set) & kErrAll;
 
     // Record FIFO
     if (pop_effective) recs_.pop_front();
     if (stored) recs_.push_back(rec);
 
-    // References
+    // References, a record with keep holds its own
     if (push) refs_[staging_.buffer()]++;
-    if (rec_write) refs_[rec.buffer]--;
+    if (rec_write && rec.keep) seen.keep_records++;
+    if (rec_write && !rec.keep) refs_[rec.buffer]--;
+    if (in.release) {
+      refs_[in.release_buffer]--;
+      seen.releases++;
+      if (rec_write && !rec.keep && rec.buffer == in.release_buffer) seen.release_meets_record++;
+    }
 
     // Queue, flush applied in this cycle
     std::deque<Staging> kept = queue_;
@@ -453,15 +655,24 @@ class Model {
     abort_first_ = abort_first_next;
 
     // Sequence number, a host write wins
-    if (in.desc_pop) seq_ = (seq_ + 1) & 0xFF;
+    if (in.seq_take) seq_ = (seq_ + 1) & 0xFF;
     if (seq_written) seq_ = seq_value;
 
     // Plain registers
     for (auto& w : reg_writes) {
-      if (is_staging(w.first)) staging_.at(w.first) = w.second & rw_mask(w.first);
-      if (w.first == kIrqEnable) irq_enable_ = w.second & 7;
-      if (w.first == kTimeLoadLo) time_load_lo_ = w.second & 0xFFFFFFF0u;
-      if (w.first == kTimeLoadHi) time_load_hi_ = w.second & 0xFF;
+      const uint32_t v = w.second & store_mask(w.first);
+      if (is_staging(w.first)) staging_.at(w.first) = v;
+      if (w.first == kIrqEnable) irq_enable_ = v;
+      if (w.first == kTimeLoadLo) time_load_lo_ = v;
+      if (w.first == kTimeLoadHi) time_load_hi_ = v;
+      if (w.first == kSlotStartLo) slot_.start = (slot_.start & ~uint64_t{0xFFFFFFFFu}) | v;
+      if (w.first == kSlotStartHi) slot_.start = (slot_.start & 0xFFFFFFFFu) | (uint64_t(v) << 32);
+      if (w.first == kSlotPeriod) slot_.period = v;
+      if (w.first == kSlotCorr) slot_.corr = v;
+      if (w.first == kSlotJitterSeed) slot_.seed = v;
+      if (w.first == kTestCw) test_cw_ = v;
+      if (w.first == kTestPn) test_pn_ = v;
+      if (w.first == kTestRepeat) test_interval_ = v;
     }
     irq_status_ = irq_status_next;
     error_ = error_next;
@@ -469,6 +680,31 @@ class Model {
     if (ctrl_abort) seen.abort_pulses++;
     abort_q_ = ctrl_abort;
     flush_q_ = ctrl_flush;
+
+    // Slot timer state, the copy of SLOT_NEXT_HI cleared while off
+    if (slot_ctrl_store) {
+      slot_.jitter = (slot_ctrl_value >> 1) & 1;
+      slot_.width = (slot_ctrl_value >> 8) & 0x1F;
+    }
+    if (slot_next_read && slot_on_) {
+      slot_next_hi_ = (uint32_t(in.slot_count & 0xFFFFFF) << 8) | uint32_t((in.slot_next >> 32) & 0xFF);
+      seen.slot_next_copies++;
+    }
+    slot_on_ = slot_on_next;
+    if (!slot_on_) slot_next_hi_ = 0;
+
+    // Test mode, with the registers taken at entry
+    if (enter) {
+      taken_cw_ = test_cw_;
+      taken_pn_ = test_pn_;
+      taken_interval_ = test_interval_;
+    }
+    if (enter && mode_next == kModeRepeat) {
+      repeat_first_ = true;
+    } else if (push || mode_next != kModeRepeat) {
+      repeat_first_ = false;
+    }
+    mode_ = mode_next;
 
     // Frame builder read
     builder_q_ = in.rd_en;
@@ -503,6 +739,7 @@ class Model {
     int size = 0;
     bool owned_ap = false;
     bool early_read = false;
+    int waits = 0;
     Stage stage = kStageFirst;
   };
 
@@ -520,6 +757,19 @@ class Model {
   bool abort_q_ = false, flush_q_ = false;
   bool builder_q_ = false;
   int builder_sel_ = 0, builder_addr_ = 0;
+  SlotCfg slot_;
+  bool slot_on_ = false;
+  uint32_t slot_next_hi_ = 0;
+  int mode_ = kModeOff;
+  uint32_t test_cw_ = 0, test_pn_ = 0, test_interval_ = 0;
+  uint32_t taken_cw_ = 0, taken_pn_ = 0, taken_interval_ = 0;
+  bool repeat_first_ = false;
+
+  bool queue_has_slot_frame() const {
+    for (auto& e : queue_)
+      if (e.timing() == 2) return true;
+    return false;
+  }
 
   void start_error(Out& o) {
     o.hreadyout = false;
@@ -540,15 +790,23 @@ class Model {
     seq_ = 0;
     abort_q_ = flush_q_ = false;
     builder_q_ = false;
+    slot_ = SlotCfg{};
+    slot_on_ = false;
+    slot_next_hi_ = 0;
+    mode_ = kModeOff;
+    test_cw_ = test_pn_ = test_interval_ = 0;
+    taken_cw_ = taken_pn_ = taken_interval_ = 0;
+    repeat_first_ = false;
   }
 
-  uint32_t read_reg(uint32_t off, const In& in, bool busy) const {
+  uint32_t read_reg(uint32_t off, const In& in, bool busy, bool active) const {
     switch (off) {
       case kId: return 0x414C5558;
-      case kVersion: return 0x00010000;
+      case kVersion: return kVersionValue;
       case kStatus:
-        return (busy ? 1u : 0u) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
-               (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0);
+        return (busy ? kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
+               (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0) |
+               (slot_on_ ? kStatusSlotOn : 0) | (active ? kStatusTestActive : 0);
       case kIrqStatus: return irq_status_;
       case kIrqEnable: return irq_enable_;
       case kError: return error_;
@@ -557,6 +815,19 @@ class Model {
       case kTimeLoadLo: return time_load_lo_;
       case kTimeLoadHi: return time_load_hi_;
       case kSeqNext: return uint32_t(seq_);
+      case kSlotCtrl:
+        return (slot_on_ ? 1u : 0u) | (slot_.jitter ? 2u : 0u) | (uint32_t(slot_.width) << 8);
+      case kSlotStartLo: return uint32_t(slot_.start);
+      case kSlotStartHi: return uint32_t(slot_.start >> 32) & 0xFF;
+      case kSlotPeriod: return slot_.period;
+      case kSlotCorr: return slot_.corr;
+      case kSlotJitterSeed: return slot_.seed;
+      case kSlotNextLo: return slot_on_ ? uint32_t(in.slot_next) : 0;
+      case kSlotNextHi: return slot_next_hi_;
+      case kTestCtrl: return uint32_t(mode_) | (active ? kTestActive : 0);
+      case kTestCw: return test_cw_;
+      case kTestPn: return test_pn_;
+      case kTestRepeat: return test_interval_;
       case kQueueStatus: return uint32_t(queue_.size());
       case kRecStatus:
         if (recs_.empty()) return 0;
@@ -565,7 +836,7 @@ class Model {
       case kRecTsLo: return recs_.empty() ? 0 : uint32_t(recs_.front().ts);
       case kRecTsHi: return recs_.empty() ? 0 : uint32_t((recs_.front().ts >> 32) & 0xFF);
       default:
-        if (is_staging(off)) return staging_.get(off);
+        if (is_staging(off)) return staging_.get(off) & rw_mask(off);
         return 0;
     }
   }

@@ -26,7 +26,14 @@ static_assert(AL_D_STS_KEY_OFFSET(0) == host::kDStsKey0 && AL_D_STS_IV_OFFSET(0)
 static_assert(AL_D_LO_EN_OFFSET == host::kDLoEn && AL_DESC_PUSH_OFFSET == host::kDescPush, "header");
 static_assert(AL_REC_POP_OFFSET == host::kRecPop && AL_TXBUF_OFFSET(1) == host::kTxBuf1, "header");
 static_assert(AL_ERROR_UNDERRUN == host::kErrUnderrun && AL_IRQ_ERROR == host::kIrqError, "header");
-static_assert(AL_ID_VALUE == 0x414C5558u, "header");
+static_assert(AL_ID_VALUE == 0x414C5558u && AL_VERSION_VALUE == host::kVersionValue, "header");
+static_assert(AL_SLOT_CTRL_OFFSET == host::kSlotCtrl && AL_SLOT_NEXT_HI_OFFSET == host::kSlotNextHi, "header");
+static_assert(AL_SLOT_JITTER_SEED_OFFSET == host::kSlotJitterSeed && AL_TEST_CTRL_OFFSET == host::kTestCtrl, "header");
+static_assert(AL_TEST_REPEAT_OFFSET == host::kTestRepeat && AL_TEST_PN_OFFSET == host::kTestPn, "header");
+static_assert(AL_ERROR_SLOT_REFUSED == host::kErrSlotRefused && AL_ERROR_MODE_REFUSED == host::kErrModeRefused, "header");
+static_assert(AL_STATUS_SLOT_ON == host::kStatusSlotOn && AL_STATUS_TEST_ACTIVE == host::kStatusTestActive, "header");
+static_assert(AL_TEST_CTRL_ACTIVE == host::kTestActive && AL_TEST_REPEAT == unsigned(host::kModeRepeat), "header");
+static_assert(AL_SLOT_PERIOD_MIN == host::kPeriodMin && AL_SLOT_ENABLE_LEAD_UNITS == host::kEnableLead, "header");
 
 using host::In;
 using host::Out;
@@ -35,8 +42,9 @@ constexpr int kDescBits = 467;
 constexpr int kBufferBit = 74;  // position of desc_t.buffer counted from the top
 constexpr int kMaxMessages = 20;
 constexpr int kStallLimit = 64;
-constexpr long kWatchdog = 200000;
+constexpr long kWatchdog = 600000;
 constexpr long kTraceCycles = 40;
+constexpr int kDecideLatency = 4;
 
 enum Owner { kNone, kUs, kOther };
 
@@ -59,6 +67,7 @@ struct Xfer {
   bool error = false;
   uint32_t rdata = 0;
   int waits = 0;
+  int resp_cycles = 0;  // cycles with HRESP high
 };
 using XferPtr = std::shared_ptr<Xfer>;
 
@@ -69,6 +78,10 @@ struct FcPolicy {
   int underrun_per_mille = 0;
   int builder_percent = 0;
   bool busy_while_inflight = true;
+  int rep_percent = 0;            // repetition arms per cycle in repeated-frame mode
+  int wind_down_max = 0;          // cycles CW or PN stays active after the mode is left
+  bool auto_release = true;       // drop the repeat reference once the mode is left
+  int release_by_record_percent = 0;
 };
 
 class Bench {
@@ -77,7 +90,8 @@ class Bench {
   long cycle = 0;
   host::Model model;
 
-  explicit Bench(VerilatedContext* ctx) : dut_(new Vhost{ctx}), rng_(12345) {}
+  // A failed design assertion is counted as a failure and the run goes on to its summary
+  explicit Bench(VerilatedContext* ctx) : ctx_(ctx), dut_(new Vhost{ctx}), rng_(12345) { ctx->fatalOnError(false); }
   ~Bench() { dut_->final(); }
 
   void fail(const char* fmt, ...) {
@@ -152,6 +166,16 @@ class Bench {
 
   void step();
 
+  // Apply an input change k cycles from now, 0 being the next step
+  void later(size_t k, std::function<void(In&)> fn) {
+    if (later_.size() <= k) later_.resize(k + 1);
+    auto prev = later_[k];
+    later_[k] = [prev, fn](In& in) {
+      if (prev) prev(in);
+      fn(in);
+    };
+  }
+
   // Fill both buffers so every word is known
   void fill_buffers() {
     for (int b = 0; b < 2; b++) {
@@ -184,7 +208,7 @@ class Bench {
     wr(host::kDPhy, (uint32_t(1 + rand_int(255)) << 16) | (uint32_t(rand_int(18)) << 8) |
                         (uint32_t(rand_int(2)) << 4) | uint32_t(rand_int(3)));
     wr(host::kDPreamble, 16 + rand_int(1009));
-    wr(host::kDSts, uint32_t(rand_int(3)) << 4);
+    wr(host::kDSts, (uint32_t(rand_int(3)) << 4) | uint32_t(rand_int(3)));
     for (int i = 0; i < 4; i++) wr(host::kDStsKey0 + 4 * i, rand32());
     for (int i = 0; i < 3; i++) wr(host::kDStsIv0 + 4 * i, rand32());
     wr(host::kDShape, rand32());
@@ -215,12 +239,15 @@ class Bench {
   }
 
   size_t inflight() const { return inflight_.size(); }
+  bool repeat_held() const { return repeat_ctx_; }
+  uint64_t time_now() const { return time_; }
   const Out& last_out() const { return last_out_; }
   const std::unique_ptr<Vhost>& dut() const { return dut_; }
   long time_loads = 0;
   long reset_end = -1;  // first cycle after the last reset
 
  private:
+  VerilatedContext* ctx_;
   std::unique_ptr<Vhost> dut_;
   std::mt19937 rng_;
   std::deque<XferPtr> program_;
@@ -239,9 +266,24 @@ class Bench {
   // HOST_TRACE=N prints the bus from cycle N on
   long trace_from_ = getenv("HOST_TRACE") ? atol(getenv("HOST_TRACE")) : -1;
   uint64_t time_ = 0;
-  std::deque<int> inflight_;
+  struct Inflight {
+    int buffer = 0;
+    bool keep = false;
+    bool ends_repeat = false;
+  };
+  std::deque<Inflight> inflight_;
   bool rec_offer_ = false;
   host::Record rec_;
+  bool rec_ends_repeat_ = false;
+  bool repeat_ctx_ = false;
+  int repeat_buffer_ = 0;
+  bool release_by_record_ = false;
+  bool was_running_ = false;
+  int wind_down_ = 0;
+  int pending_left_ = 0;
+  uint64_t slot_next_ = 0;
+  uint32_t slot_count_ = 0;
+  std::deque<std::function<void(In&)>> later_;
   bool busy_level_ = false;
   int afe_ = 0;
   Out last_out_;
@@ -271,6 +313,22 @@ void Bench::drive(const In& in) {
   dut_->i_buf_rd_en = in.rd_en;
   dut_->i_buf_rd_sel = in.rd_sel;
   dut_->i_buf_rd_addr = in.rd_addr;
+  dut_->i_slot_next = in.slot_next;
+  dut_->i_slot_count = in.slot_count;
+  dut_->i_slot_pending = in.slot_pending;
+  dut_->i_test_active = in.test_active;
+  dut_->i_repeat_active = in.repeat_active;
+  dut_->i_release = in.release;
+  dut_->i_release_buffer = in.release_buffer;
+  dut_->i_seq_take = in.seq_take;
+}
+
+// Bits lo to lo + n - 1 of a wide Verilator signal
+template <typename Wide>
+uint64_t field(const Wide& w, int lo, int n) {
+  uint64_t v = 0;
+  for (int i = 0; i < n; i++) v |= uint64_t((w[(lo + i) / 32] >> ((lo + i) % 32)) & 1) << i;
+  return v;
 }
 
 void Bench::compare(const In& in, const Out& exp) {
@@ -294,6 +352,23 @@ void Bench::compare(const In& in, const Out& exp) {
   check("o_seq", dut_->o_seq, exp.seq);
   check("o_rec_ready", dut_->o_rec_ready, exp.rec_ready);
   check("o_buf_rd_data", dut_->o_buf_rd_data, exp.buf_rd_data, exp.buf_rd_known);
+  check("o_slot_enable", dut_->o_slot_enable, exp.slot_enable);
+  check("o_slot_disable", dut_->o_slot_disable, exp.slot_disable);
+  if (exp.slot_enable) {
+    // slot_cfg_t from bit 0: seed, width, jitter, corr, period, start
+    check("o_slot_cfg.jitter_seed", field(dut_->o_slot_cfg, 0, 16), exp.slot_cfg.seed);
+    check("o_slot_cfg.jitter_width", field(dut_->o_slot_cfg, 16, 5), exp.slot_cfg.width);
+    check("o_slot_cfg.jitter_en", field(dut_->o_slot_cfg, 21, 1), exp.slot_cfg.jitter);
+    check("o_slot_cfg.corr", field(dut_->o_slot_cfg, 22, 32), exp.slot_cfg.corr);
+    check("o_slot_cfg.period", field(dut_->o_slot_cfg, 54, 32), exp.slot_cfg.period);
+    check("o_slot_cfg.start", field(dut_->o_slot_cfg, 86, 40), exp.slot_cfg.start);
+  }
+  check("o_test_mode", dut_->o_test_mode, exp.test_mode);
+  check("o_test_cw", dut_->o_test_cw, exp.test_cw);
+  check("o_test_pn_seed", dut_->o_test_pn_seed, exp.pn_seed);
+  check("o_test_pn_shape", dut_->o_test_pn_shape, exp.pn_shape);
+  check("o_test_pn_gain", dut_->o_test_pn_gain, exp.pn_gain);
+  check("o_repeat_interval", dut_->o_repeat_interval, exp.repeat_interval);
   for (int k = 0; k < kDescBits; k++) {
     int bit = kDescBits - 1 - k;
     bool got = (dut_->o_desc[bit / 32] >> (bit % 32)) & 1;
@@ -312,7 +387,10 @@ void Bench::compare(const In& in, const Out& exp) {
     if (!ahb_low) fail("AHB-Lite outputs not low in reset");
     if (!first_reset_cycle_) {
       bool flops_low = !dut_->o_irq && !dut_->o_abort && !dut_->o_desc_valid && dut_->o_seq == 0 &&
-                       dut_->o_buf_rd_data == 0 && dut_->o_time_load_value == 0;
+                       dut_->o_buf_rd_data == 0 && dut_->o_time_load_value == 0 && !dut_->o_slot_enable &&
+                       !dut_->o_slot_disable && dut_->o_test_mode == 0 && dut_->o_test_cw == 0 &&
+                       dut_->o_test_pn_seed == 0 && !dut_->o_test_pn_shape && dut_->o_test_pn_gain == 0 &&
+                       dut_->o_repeat_interval == 0;
       for (int w = 0; w < (kDescBits + 31) / 32; w++) flops_low = flops_low && dut_->o_desc[w] == 0;
       if (!flops_low) fail("outputs not low in reset");
     }
@@ -366,21 +444,61 @@ void Bench::step() {
     after_hook_ = nullptr;
   }
 
-  // Frame control, timebase and frame builder played by the bench
+  // Apply inputs scheduled by a test
+  if (!later_.empty()) {
+    if (later_.front() && in.rst_n) later_.front()(in);
+    later_.pop_front();
+  }
+
+  // Frame control, timebase, slot timer, test modes and frame builder played by the bench
+  const int mode = model.mode();
+  bool rep_arm = false;
   if (in.rst_n) {
-    in.desc_pop = model.queue_size() > 0 && (in.desc_pop || chance(fc.pop_percent));
+    // CW and PN stay active for a while after the mode is left, and nothing is armed meanwhile
+    const bool running = mode == host::kModeCw || mode == host::kModePn;
+    if (running) {
+      was_running_ = true;
+    } else if (was_running_) {
+      was_running_ = false;
+      wind_down_ = fc.wind_down_max ? rand_int(fc.wind_down_max + 1) : 0;
+    }
+    in.test_active = in.test_active || running || wind_down_ > 0;
+    in.repeat_active = in.repeat_active || repeat_ctx_;
+    const bool pop_wanted = in.desc_pop || chance(fc.pop_percent);
+    in.desc_pop = model.queue_size() > 0 && pop_wanted && !in.test_active && !repeat_ctx_;
+    rep_arm = repeat_ctx_ && mode == host::kModeRepeat && chance(fc.rep_percent);
+    in.seq_take = in.seq_take || in.desc_pop || rep_arm;
+
+    // Release the repeat reference after a stop, or let the last record do it
+    if (repeat_ctx_ && mode != host::kModeRepeat && fc.auto_release && !release_by_record_) {
+      int last_keep = -1;
+      for (size_t i = 0; i < inflight_.size(); i++) {
+        if (inflight_[i].keep) last_keep = int(i);
+      }
+      if (last_keep < 0) {
+        in.release = true;
+        in.release_buffer = repeat_buffer_;
+      } else if ((last_keep > 0 || !rec_offer_) && chance(fc.release_by_record_percent)) {
+        inflight_[last_keep].keep = false;
+        inflight_[last_keep].ends_repeat = true;
+        release_by_record_ = true;
+      }
+    }
+
     if (!rec_offer_ && !inflight_.empty() && (in.rec_valid || chance(fc.rec_percent))) {
       rec_offer_ = true;
       static const int kStatus[] = {0, 1, 2, 4};
       rec_.status = kStatus[rand_int(4)];
-      rec_.buffer = inflight_.front();
+      rec_.keep = inflight_.front().keep;
+      rec_.buffer = inflight_.front().buffer;
       rec_.seq = rand_int(256);
       rec_.ts = (uint64_t(rand32()) << 8 ^ rand32()) & host::kTimeMask;
+      rec_ends_repeat_ = inflight_.front().ends_repeat;
     }
     in.rec_valid = rec_offer_;
     in.rec = rec_;
     if (chance(5)) busy_level_ = chance(fc.busy_percent);
-    in.tx_busy = busy_level_ || (fc.busy_while_inflight && !inflight_.empty());
+    in.tx_busy = in.tx_busy || busy_level_ || (fc.busy_while_inflight && !inflight_.empty());
     in.underrun = in.underrun || rand_int(1000) < fc.underrun_per_mille;
     if (chance(3)) afe_ = rand_int(8);
     in.afe_en = afe_;
@@ -391,10 +509,22 @@ void Bench::step() {
         in.rd_addr = rand_int(256);
       }
     }
+    in.slot_pending = in.slot_pending || pending_left_ > 0;
+    if (chance(10)) {
+      slot_next_ = (slot_next_ + rand32() + (uint64_t(rand_int(4)) << 32)) & host::kTimeMask;
+      slot_count_ = (slot_count_ + 1) & 0xFFFFFF;
+    }
+    in.slot_next = slot_next_;
+    in.slot_count = slot_count_;
   } else {
     in.desc_pop = false;
+    in.seq_take = false;
     in.rec_valid = false;
     in.underrun = false;
+    in.release = false;
+    in.slot_pending = false;
+    in.test_active = false;
+    in.repeat_active = false;
   }
   if (every_cycle) every_cycle(in);
 
@@ -424,9 +554,14 @@ void Bench::step() {
   dut_->eval();
   dut_->i_clk = 0;
   dut_->eval();
+  if (ctx_->gotError()) {
+    fail("design assertion failed");
+    ctx_->gotError(false);
+  }
   cycle++;
 
   // Bus bookkeeping
+  if (dp_ && owner_ == kUs && hresp) dp_->resp_cycles++;
   if (dp_) {
     if (in.hready) {
       if (owner_ == kUs) {
@@ -465,14 +600,37 @@ void Bench::step() {
   if (!in.rst_n) {
     inflight_.clear();
     rec_offer_ = false;
+    repeat_ctx_ = false;
+    release_by_record_ = false;
+    was_running_ = false;
+    wind_down_ = 0;
+    pending_left_ = 0;
   } else {
     if (rec_taken) {
       rec_offer_ = false;
       inflight_.pop_front();
+      if (rec_ends_repeat_) {
+        repeat_ctx_ = false;
+        release_by_record_ = false;
+      }
     }
-    if (in.desc_pop) inflight_.push_back(exp.desc[kBufferBit] ? 1 : 0);
+    if (in.release && repeat_ctx_ && in.release_buffer == repeat_buffer_) repeat_ctx_ = false;
+    if (wind_down_ > 0 && !was_running_) wind_down_--;
+    if (pending_left_ > 0) pending_left_--;
+    if (in.desc_pop) {
+      const int buffer = exp.desc[kBufferBit] ? 1 : 0;
+      if (mode == host::kModeRepeat && !repeat_ctx_) {
+        repeat_ctx_ = true;
+        repeat_buffer_ = buffer;
+      } else {
+        inflight_.push_back({buffer, false, false});
+      }
+      if (exp.desc[0] && !exp.desc[1]) pending_left_ = kDecideLatency;
+    }
+    if (rep_arm) inflight_.push_back({repeat_buffer_, true, false});
   }
   time_ = time_load ? (time_load_value & host::kTimeMask) : ((time_ + 80) & host::kTimeMask);
+  if (!in.rst_n) time_ = 0;
   if (time_load) time_loads++;
   if (!in.rst_n) state_known_ = true;
   if (!in.rst_n && rst_cycles_ == 1) reset_end = cycle;
@@ -491,15 +649,48 @@ void Bench::step() {
 
 using Test = std::function<void(Bench&)>;
 
+// Place S_0 `lead` units after the time of the SLOT_CTRL data phase, then write SLOT_CTRL
+XferPtr enable_slot(Bench& b, uint64_t lead, uint32_t ctrl) {
+  b.drain();
+  const uint64_t planned = (b.time_now() + 3 * 80) & host::kTimeMask;
+  const uint64_t start = (planned + lead) & host::kTimeMask;
+  b.wr(host::kSlotStartLo, uint32_t(start));
+  b.wr(host::kSlotStartHi, uint32_t(start >> 32));
+  auto x = b.wr(host::kSlotCtrl, ctrl);
+  auto seen_time = std::make_shared<uint64_t>(~uint64_t{0});
+  x->on_first = [seen_time](In& in) { *seen_time = in.time; };
+  b.drain();
+  if (*seen_time != planned) {
+    b.fail("SLOT_CTRL data phase at time 0x%llx, planned 0x%llx", (unsigned long long)*seen_time,
+           (unsigned long long)planned);
+  }
+  return x;
+}
+
+// Check an ERROR response and its error bit, then clear ERROR
+void expect_refusal(Bench& b, const XferPtr& x, uint32_t bit, const char* what) {
+  auto e = b.rd(host::kError);
+  b.drain();
+  b.expect_error(x, what);
+  if (x->resp_cycles != 2) b.fail("%s: ERROR took %d cycles with HRESP high", what, x->resp_cycles);
+  b.expect_read(e, bit, what);
+  b.wr(host::kError, host::kErrAll);
+  b.drain();
+}
+
 void test_reset_values(Bench& b) {
   b.every_cycle = [](In& in) { in.afe_en = 0; };
   struct {
     uint32_t off, value;
-  } expect[] = {{host::kId, 0x414C5558}, {host::kVersion, 0x00010000}, {host::kCtrl, 0},
-                {host::kStatus, 0},      {host::kIrqStatus, 0},       {host::kIrqEnable, 0},
-                {host::kError, 0},       {host::kSystimeHi, 0},       {host::kTimeLoadLo, 0},
-                {host::kTimeLoadHi, 0},  {host::kSeqNext, 0},         {host::kQueueStatus, 0},
-                {host::kRecStatus, 0},   {host::kRecTsLo, 0},         {host::kRecTsHi, 0}};
+  } expect[] = {{host::kId, 0x414C5558},   {host::kVersion, 0x00010001}, {host::kCtrl, 0},
+                {host::kStatus, 0},        {host::kIrqStatus, 0},        {host::kIrqEnable, 0},
+                {host::kError, 0},         {host::kSystimeHi, 0},        {host::kTimeLoadLo, 0},
+                {host::kTimeLoadHi, 0},    {host::kSeqNext, 0},          {host::kQueueStatus, 0},
+                {host::kRecStatus, 0},     {host::kRecTsLo, 0},          {host::kRecTsHi, 0},
+                {host::kSlotCtrl, 0},      {host::kSlotStartLo, 0},      {host::kSlotStartHi, 0},
+                {host::kSlotPeriod, 0},    {host::kSlotCorr, 0},         {host::kSlotJitterSeed, 0},
+                {host::kSlotNextLo, 0},    {host::kSlotNextHi, 0},       {host::kTestCtrl, 0},
+                {host::kTestCw, 0},        {host::kTestPn, 0},           {host::kTestRepeat, 0}};
   for (auto& e : expect) {
     auto x = b.rd(e.off);
     b.drain();
@@ -531,9 +722,34 @@ void test_register_rw(Bench& b) {
     }
   }
 
+  // Store the SLOT_CTRL jitter fields while the timer is off
+  for (int pass = 0; pass < 8; pass++) {
+    uint32_t v = b.rand32() & ~1u;
+    b.wr(host::kSlotCtrl, v);
+    auto x = b.rd(host::kSlotCtrl);
+    b.drain();
+    b.expect_read(x, v & 0x1F02, "SLOT_CTRL fields while off");
+  }
+
+  // Write the STS key, which reads 0 and still reaches the descriptor
+  for (int i = 0; i < 4; i++) {
+    auto w = b.wr(host::kDStsKey0 + 4 * i, b.rand32() | 1);
+    auto x = b.rd(host::kDStsKey0 + 4 * i);
+    b.drain();
+    b.expect_ok(w, "STS key write");
+    b.expect_read(x, 0, "STS key reads zero");
+  }
+  b.stage_valid(1);
+  b.wr(host::kDescPush, 0);
+  b.drain();
+  b.fc.pop_percent = 100;
+  b.fc.rec_percent = 100;
+  b.idle(12);
+  b.fc = FcPolicy{};
+
   // Read-only registers ignore writes
   for (uint32_t off : {host::kId, host::kVersion, host::kStatus, host::kSystimeHi, host::kQueueStatus,
-                       host::kRecStatus, host::kRecTsLo, host::kRecTsHi}) {
+                       host::kRecStatus, host::kRecTsLo, host::kRecTsHi, host::kSlotNextLo, host::kSlotNextHi}) {
     uint32_t before = b.peek(off);
     auto w = b.wr(off, b.rand32());
     auto x = b.rd(off);
@@ -547,7 +763,7 @@ void test_register_rw(Bench& b) {
   auto half = b.access(host::kVersion + 2, false, 0, 1);
   b.drain();
   b.expect_read(byte, 0x414C5558, "byte read of ID");
-  b.expect_read(half, 0x00010000, "halfword read of VERSION");
+  b.expect_read(half, 0x00010001, "halfword read of VERSION");
 
   // SYSTIME_HI holds bits 39:32 from the last SYSTIME_LO read
   b.wr(host::kTimeLoadLo, 0xFFFFFF00u);
@@ -568,15 +784,16 @@ void test_bad_access(Bench& b) {
     uint32_t addr;
     bool write;
     int size;
-  } cases[] = {{0x01C, false, 2}, {0x038, true, 2},  {0x040, false, 2}, {0x05C, true, 2},
-               {0x060, false, 2}, {0x06C, true, 2},  {0x13C, false, 2}, {0x15C, false, 2},
+  } cases[] = {{0x01C, false, 2}, {0x038, true, 2},  {0x03C, false, 2}, {0x070, true, 2},
+               {0x07C, false, 2}, {0x0FC, true, 2},  {0x13C, false, 2}, {0x15C, false, 2},
                {0x168, false, 2}, {0x17C, true, 2},  {0x190, false, 2}, {0x7FC, true, 2},
                {0x001, false, 2}, {0x102, false, 2}, {0x105, false, 1}, {0x000, false, 3},
                {0x800, true, 3},  {0x802, true, 2},  {0xC01, false, 1}, {0x148, true, 0},
-               {0x148, true, 1},  {0x034, true, 0},  {0x160, true, 1},  {0x008, true, 0}};
+               {0x148, true, 1},  {0x034, true, 0},  {0x160, true, 1},  {0x008, true, 0},
+               {0x040, true, 0},  {0x060, true, 1},  {0x06C, true, 0},  {0x059, false, 1}};
   for (auto& c : cases) {
     uint32_t seq = b.peek(host::kSeqNext);
-    b.wr(host::kError, 0x7F);
+    b.wr(host::kError, host::kErrAll);
     auto x = b.access(c.addr, c.write, 0xFFFFFFFFu, c.size);
     auto err = b.rd(host::kError);
     b.drain();
@@ -604,12 +821,13 @@ void test_push(Bench& b) {
   } bad[] = {{host::kDTiming, 2},        {host::kDTiming, 3},     {host::kDFrame, 1},
              {host::kDFrame, 0x10001},   {host::kDFrame, 0x10004}, {host::kDPhy, 0x010003},
              {host::kDPhy, 0x011200},    {host::kDPhy, 0x000000}, {host::kDPreamble, 15},
-             {host::kDPreamble, 1025},   {host::kDPreamble, 0},   {host::kDSts, 1},
-             {host::kDSts, 2},           {host::kDSts, 0x30},     {host::kDScrambler, 0}};
+             {host::kDPreamble, 1025},   {host::kDPreamble, 0},   {host::kDSts, 3},
+             {host::kDSts, 0x13},        {host::kDSts, 0x30},     {host::kDSts, 0x31},
+             {host::kDScrambler, 0}};
   for (auto& c : bad) {
     b.stage_valid(1);
     b.wr(c.off, c.value);
-    b.wr(host::kError, 0x7F);
+    b.wr(host::kError, host::kErrAll);
     auto x = b.wr(host::kDescPush, 0);
     auto e = b.rd(host::kError);
     auto q = b.rd(host::kQueueStatus);
@@ -625,7 +843,8 @@ void test_push(Bench& b) {
   struct Good {
     uint32_t off, value;
   } good[] = {{host::kDFrame, 0},       {host::kDFrame, 0x10000}, {host::kDFrame, 2},
-              {host::kDFrame, 0x10005}, {host::kDPreamble, 16},   {host::kDPreamble, 1024}};
+              {host::kDFrame, 0x10005}, {host::kDPreamble, 16},   {host::kDPreamble, 1024},
+              {host::kDSts, 0x01},      {host::kDSts, 0x12},      {host::kDSts, 0x22}};
   for (auto& c : good) {
     b.stage_valid(1);
     b.wr(c.off, c.value);
@@ -661,7 +880,7 @@ void test_queue_full(Bench& b) {
   b.expect_read(e, host::kErrPushFull, "PUSH_FULL");
 
   // A push meeting an arm sees the count before it
-  b.wr(host::kError, 0x7F);
+  b.wr(host::kError, host::kErrAll);
   auto meet = b.wr(host::kDescPush, 0);
   meet->on_first = [](In& in) { in.desc_pop = true; };
   auto q = b.rd(host::kQueueStatus);
@@ -686,7 +905,7 @@ void test_time_load(Bench& b) {
 
   // Busy through frame control
   b.every_cycle = [](In& in) { in.tx_busy = true; };
-  b.wr(host::kError, 0x7F);
+  b.wr(host::kError, host::kErrAll);
   b.wr(host::kTimeLoad, 0);
   auto e = b.rd(host::kError);
   b.drain();
@@ -696,7 +915,7 @@ void test_time_load(Bench& b) {
 
   // Busy through a push just before it
   b.stage_valid(0);
-  b.wr(host::kError, 0x7F);
+  b.wr(host::kError, host::kErrAll);
   b.wr(host::kDescPush, 0);
   b.wr(host::kTimeLoad, 0);
   auto e2 = b.rd(host::kError);
@@ -724,6 +943,21 @@ void test_seq(Bench& b) {
   auto r = b.rd(host::kSeqNext);
   b.drain();
   b.expect_read(r, 0x40, "SEQ_NEXT written in the arm cycle");
+
+  // Take a number on a repetition arm without a pop
+  b.wr(host::kDescPush, 0);
+  auto t = b.rd(host::kId);
+  t->on_first = [](In& in) { in.seq_take = true; };
+  auto r2 = b.rd(host::kSeqNext);
+  auto q2 = b.rd(host::kQueueStatus);
+  b.drain();
+  b.expect_read(r2, 0x41, "SEQ_NEXT after a repetition arm");
+  b.expect_read(q2, 1, "queue untouched by a repetition arm");
+  auto w2 = b.wr(host::kSeqNext, 0x80);
+  w2->on_first = [](In& in) { in.seq_take = true; };
+  auto r3 = b.rd(host::kSeqNext);
+  b.drain();
+  b.expect_read(r3, 0x80, "SEQ_NEXT written in a repetition arm");
 }
 
 void test_irq(Bench& b) {
@@ -751,7 +985,7 @@ void test_irq(Bench& b) {
   b.expect_read(s, host::kIrqError, "IRQ_STATUS cleared while set");
 
   // Plain clear drops the interrupt
-  b.wr(host::kError, 0x7F);
+  b.wr(host::kError, host::kErrAll);
   b.wr(host::kIrqStatus, 0x7);
   b.drain();
   b.idle(2);
@@ -812,7 +1046,7 @@ void test_records(Bench& b) {
   if (s2->rdata & (3u << 11)) b.fail("buffers owned after dropped records");
 
   // Pop of a full FIFO makes room for a record in the same cycle
-  b.wr(host::kError, 0x7F);
+  b.wr(host::kError, host::kErrAll);
   b.wr(host::kDescPush, 0);
   b.drain();
   b.fc.pop_percent = 100;
@@ -990,6 +1224,40 @@ void test_reset_edges(Bench& b) {
   b.expect_ok(bw, "byte write after reset");
   if (((br2->rdata >> 8) & 0xFF) != 0xEE) b.fail("byte write after reset lost");
 
+  // Reset with CW on and the slot timer running, and read both as reset ends
+  b.wr(host::kSlotPeriod, host::kPeriodMin);
+  b.expect_ok(enable_slot(b, uint64_t{1} << 20, 1), "enable before reset");
+  b.wr(host::kTestCw, 0x7F);
+  b.wr(host::kTestCtrl, host::kModeCw);
+  b.drain();
+  b.reset(6);
+  b.other(4);
+  auto last = b.rd(host::kSlotCtrl);
+  auto first = b.rd(host::kTestCtrl);
+  auto status = b.rd(host::kStatus);
+  b.drain();
+  b.expect_read(last, 0, "SLOT_CTRL read held through reset");
+  b.expect_read(first, 0, "TEST_CTRL read in the first cycle after reset");
+  if (status->rdata & ~0x700u) b.fail("STATUS after reset 0x%08x", status->rdata);
+  if (first->ap_cycle != b.reset_end) b.fail("TEST_CTRL read not taken in the first cycle after reset");
+
+  // Enter repeated-frame mode in the first cycle after reset and push
+  b.reset(3);
+  b.idle(3);
+  b.wr(host::kTestRepeat, 0xFFFFFFFFu);
+  b.drain();
+  b.reset(4);
+  b.idle(4);
+  auto entry = b.wr(host::kTestCtrl, host::kModeRepeat);
+  b.drain();
+  if (entry->ap_cycle != b.reset_end) b.fail("entry not taken in the first cycle after reset");
+  b.expect_ok(entry, "entry right after reset");
+  b.stage_valid(0);
+  auto waited = b.wr(host::kDescPush, 0);
+  b.drain();
+  if (waited->waits != host::kRepeatPushWait + 1) b.fail("push after a reset-time entry waited %d cycles", waited->waits);
+  b.expect_error(waited, "repeat push with the interval reset to 0");
+
   // A push presented in the first cycle after reset
   b.stage_valid(1);
   b.drain();
@@ -1008,11 +1276,26 @@ void test_reset_midtraffic(Bench& b) {
   b.fc.rec_percent = 20;
   b.fc.builder_percent = 30;
   b.fc.underrun_per_mille = 5;
-  for (int round = 0; round < 6; round++) {
+  b.fc.rep_percent = 20;
+  b.fc.wind_down_max = 5;
+  for (int round = 0; round < 10; round++) {
+    // Start some rounds with the slot timer on or a test mode entered
+    if (b.chance(50)) {
+      b.wr(host::kSlotPeriod, host::kPeriodMin + b.rand32() % 1000000);
+      b.wr(host::kSlotJitterSeed, 1 + b.rand_int(0xFFFF));
+      enable_slot(b, host::kEnableLead + b.rand_int(1 << 20), b.chance(50) ? 0x0803 : 1);
+    }
+    if (b.chance(60)) {
+      b.wr(host::kTestPn, b.rand32() | 1);
+      b.wr(host::kTestRepeat, b.rand32() | 0x80000000u);
+      b.wr(host::kTestCtrl, 1 + b.rand_int(3));
+    }
     for (int i = 0; i < 4; i++) {
       b.stage_valid(b.rand_int(2));
+      if (b.chance(30)) b.wr(host::kDTiming, 2);
       b.wr(host::kDescPush, 0);
       b.wr(host::kTxBuf0 + 0x400 * b.rand_int(2) + 4 * b.rand_int(256), b.rand32());
+      if (b.chance(20)) b.wr(host::kTestCtrl, 0);
     }
     for (int i = 0; i < 40 && !b.in_reset(); i++) b.step();
     b.reset(1 + b.rand_int(5));
@@ -1028,8 +1311,14 @@ void test_random(Bench& b) {
   b.fc.busy_percent = 30;
   b.fc.underrun_per_mille = 3;
   b.fc.builder_percent = 40;
+  b.fc.rep_percent = 10;
+  b.fc.wind_down_max = 8;
+  b.fc.release_by_record_percent = 30;
   b.random_idle = true;
   static const uint32_t kRegs[] = {
+      host::kSlotCtrl, host::kSlotCtrl,   host::kSlotStartLo, host::kSlotStartHi, host::kSlotPeriod,
+      host::kSlotJitterSeed, host::kSlotNextLo, host::kSlotNextHi, host::kTestCtrl, host::kTestCtrl,
+      host::kTestCw,   host::kTestPn,     host::kTestRepeat,
       host::kId,       host::kStatus,      host::kIrqStatus, host::kIrqEnable, host::kError,
       host::kSystimeLo, host::kSystimeHi,  host::kTimeLoad,  host::kSeqNext,   host::kDFrame,
       host::kDPhy,     host::kDPreamble,   host::kDescPush,  host::kDescPush,  host::kDescPush,
@@ -1048,8 +1337,11 @@ void test_random(Bench& b) {
       if (off == host::kDPreamble) v = b.chance(90) ? 16 + b.rand_int(1009) : v;
       if (off == host::kDPhy) v = (v & 0xFF0000) | (b.rand_int(19) << 8) | (v & 0x13);
       if (off == host::kDScrambler && b.chance(90)) v |= 1;
-      if (off == host::kDTiming || off == host::kDSts) v = b.chance(80) ? 0 : v;
+      if (off == host::kDTiming || off == host::kDSts) v = b.chance(60) ? 0 : v;
       if (off == host::kCtrl) v = b.chance(70) ? 0 : v & 3;
+      if (off == host::kSlotCtrl) v &= b.chance(50) ? 0x1003 : 0x1F03;
+      if (off == host::kTestCtrl) v = b.chance(50) ? 0 : v & 3;
+      if (off == host::kTestPn && b.chance(90)) v |= 1;
       b.access(off, write, v);
     } else if (kind < 85) {
       int size = b.chance(70) ? 2 : b.rand_int(3);
@@ -1069,6 +1361,506 @@ void test_random(Bench& b) {
   }
   b.drain();
   b.random_idle = false;
+}
+
+
+void test_slot_timer(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+
+  // Refuse an enable at each boundary
+  b.wr(host::kSlotPeriod, host::kPeriodMin - 1);
+  b.wr(host::kSlotCorr, 859000);
+  b.wr(host::kSlotJitterSeed, 0);
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 1), host::kErrSlotRefused, "period below the minimum");
+  b.wr(host::kSlotPeriod, host::kPeriodMin);
+  expect_refusal(b, enable_slot(b, host::kEnableLead - 1, 1), host::kErrSlotRefused, "start inside the lead");
+  expect_refusal(b, enable_slot(b, 0, 1), host::kErrSlotRefused, "start now");
+  expect_refusal(b, enable_slot(b, host::kHalfRange, 1), host::kErrSlotRefused, "start half the range ahead");
+  expect_refusal(b, enable_slot(b, host::kTimeMask + 1 - 80, 1), host::kErrSlotRefused, "start in the past");
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1003), host::kErrSlotRefused, "jitter with seed 0");
+  b.wr(host::kSlotJitterSeed, 0xACE1);
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1103), host::kErrSlotRefused, "jitter width 17");
+  if (b.peek(host::kSlotCtrl) != 0 || (b.peek(host::kStatus) & host::kStatusSlotOn)) b.fail("timer on after refusals");
+
+  // Accept the smallest lead with the widest jitter
+  auto on = enable_slot(b, host::kEnableLead, 0x1003);
+  b.expect_ok(on, "enable with the smallest lead");
+  auto ctrl = b.rd(host::kSlotCtrl);
+  auto status = b.rd(host::kStatus);
+  b.drain();
+  b.expect_read(ctrl, 0x1003, "SLOT_CTRL while on");
+  if (!(status->rdata & host::kStatusSlotOn)) b.fail("STATUS.SLOT_ON clear while on");
+
+  // Refuse slot register writes while on
+  for (uint32_t off : {host::kSlotStartLo, host::kSlotStartHi, host::kSlotPeriod, host::kSlotCorr,
+                       host::kSlotJitterSeed}) {
+    uint32_t before = b.peek(off);
+    auto w = b.wr(off, ~before);
+    expect_refusal(b, w, host::kErrSlotRefused, "slot register write while on");
+    if (b.peek(off) != before) b.fail("slot register 0x%03x changed while on", off);
+  }
+
+  // Take an enable that changes nothing, refuse a jitter change
+  auto same = b.wr(host::kSlotCtrl, 0x1003);
+  b.drain();
+  b.expect_ok(same, "SLOT_CTRL rewritten unchanged");
+  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1001), host::kErrSlotRefused, "jitter turned off while on");
+  expect_refusal(b, b.wr(host::kSlotCtrl, 0x0F03), host::kErrSlotRefused, "jitter width changed while on");
+
+  // Refuse a time load while on
+  long loads = b.time_loads;
+  auto load = b.wr(host::kTimeLoad, 0);
+  auto e = b.rd(host::kError);
+  b.drain();
+  b.expect_ok(load, "TIME_LOAD while the timer is on");
+  b.expect_read(e, host::kErrTimeLoadBusy, "TIME_LOAD_BUSY while the timer is on");
+  if (b.time_loads != loads) b.fail("time loaded while the timer is on");
+  b.wr(host::kError, host::kErrAll);
+
+  // Keep the timer on for slot frames queued anywhere or armed and undecided
+  b.stage_valid(0);
+  b.wr(host::kDTiming, 1);
+  b.wr(host::kDescPush, 0);
+  b.wr(host::kDTiming, 2);
+  auto slot_push = b.wr(host::kDescPush, 0);
+  b.drain();
+  b.expect_ok(slot_push, "slot push while on");
+  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1002), host::kErrSlotRefused, "disable with a slot frame second in the queue");
+  b.fc.pop_percent = 100;
+  b.idle(1);
+  b.fc.pop_percent = 0;
+  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1002), host::kErrSlotRefused, "disable with a slot frame at the head");
+  b.fc.pop_percent = 100;
+  b.idle(2);
+  b.fc.pop_percent = 0;
+  auto off_pending = b.wr(host::kSlotCtrl, 0x1002);
+  off_pending->on_first = [](In& in) { in.slot_pending = true; };
+  expect_refusal(b, off_pending, host::kErrSlotRefused, "disable with a slot frame undecided");
+  b.fc.rec_percent = 100;
+  b.idle(10);
+  b.fc.rec_percent = 0;
+  auto off = b.wr(host::kSlotCtrl, 0x1002);
+  auto ctrl_off = b.rd(host::kSlotCtrl);
+  b.drain();
+  b.expect_ok(off, "disable");
+  b.expect_read(ctrl_off, 0x1002, "SLOT_CTRL after disable");
+  b.wr(host::kError, host::kErrAll);
+  auto slot_off_push = b.wr(host::kDescPush, 0);
+  expect_refusal(b, slot_off_push, host::kErrPushInvalid, "slot push while off");
+
+  // Copy the rest of the next slot into SLOT_NEXT_HI on a SLOT_NEXT_LO read
+  b.wr(host::kDTiming, 0);
+  b.expect_ok(enable_slot(b, uint64_t{1} << 30, 1), "enable for SLOT_NEXT");
+  b.every_cycle = [](In& in) {
+    in.slot_next = 0xAB12345678ull;
+    in.slot_count = 0x123456;
+  };
+  auto lo = b.rd(host::kSlotNextLo);
+  auto hi = b.rd(host::kSlotNextHi);
+  b.drain();
+  b.expect_read(lo, 0x12345678, "SLOT_NEXT_LO");
+  b.expect_read(hi, 0x123456AB, "SLOT_NEXT_HI copied by the LO read");
+  b.every_cycle = [](In& in) {
+    in.slot_next = 0xCD87654321ull;
+    in.slot_count = 0x654321;
+  };
+  auto hi_old = b.rd(host::kSlotNextHi);
+  auto lo_new = b.rd(host::kSlotNextLo);
+  auto hi_new = b.rd(host::kSlotNextHi);
+  b.drain();
+  b.expect_read(hi_old, 0x123456AB, "SLOT_NEXT_HI holds its copy");
+  b.expect_read(lo_new, 0x87654321, "SLOT_NEXT_LO follows the timer");
+  b.expect_read(hi_new, 0x654321CD, "SLOT_NEXT_HI after a new copy");
+  auto off2 = b.wr(host::kSlotCtrl, 0);
+  auto hi_off = b.rd(host::kSlotNextHi);
+  auto lo_off = b.rd(host::kSlotNextLo);
+  b.drain();
+  b.every_cycle = nullptr;
+  b.expect_ok(off2, "disable after SLOT_NEXT");
+  b.expect_read(hi_off, 0, "SLOT_NEXT_HI while off");
+  b.expect_read(lo_off, 0, "SLOT_NEXT_LO while off");
+
+  // Take the lead across the 40-bit wrap and up to half the range
+  b.wr(host::kTimeLoadLo, 0xFFFFF000u);
+  b.wr(host::kTimeLoadHi, 0xFF);
+  b.wr(host::kTimeLoad, 0);
+  b.drain();
+  b.expect_ok(enable_slot(b, uint64_t{1} << 16, 1), "enable across the time wrap");
+  b.wr(host::kSlotCtrl, 0);
+  b.expect_ok(enable_slot(b, host::kHalfRange - 1, 1), "enable just under half the range ahead");
+  b.wr(host::kSlotCtrl, 0);
+  b.drain();
+
+  // Enable in the cycle right after a time load, against the loaded time
+  const uint64_t loaded = 0x3456789AB0ull;
+  for (uint64_t lead : {host::kEnableLead - 1, host::kEnableLead}) {
+    const uint64_t start = loaded + lead;
+    b.wr(host::kSlotStartLo, uint32_t(start));
+    b.wr(host::kSlotStartHi, uint32_t(start >> 32));
+    b.wr(host::kTimeLoadLo, uint32_t(loaded));
+    b.wr(host::kTimeLoadHi, uint32_t(loaded >> 32));
+    b.wr(host::kTimeLoad, 0);
+    auto x = b.wr(host::kSlotCtrl, 1);
+    auto seen_time = std::make_shared<uint64_t>(0);
+    x->on_first = [seen_time](In& in) { *seen_time = in.time; };
+    b.drain();
+    if (*seen_time != loaded) b.fail("SLOT_CTRL not in the cycle after the time load");
+    if (lead < host::kEnableLead) {
+      expect_refusal(b, x, host::kErrSlotRefused, "enable one unit short after a time load");
+    } else {
+      b.expect_ok(x, "enable at the lead after a time load");
+    }
+  }
+  b.wr(host::kSlotCtrl, 0);
+  b.drain();
+}
+
+void test_test_modes(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+  b.fc.wind_down_max = 6;
+  auto refuse = [&b](uint32_t value, const char* what) {
+    expect_refusal(b, b.wr(host::kTestCtrl, value), host::kErrModeRefused, what);
+  };
+  auto snapshot = [&b](uint32_t cw, uint32_t pn, uint32_t interval, const char* what) {
+    const auto& d = b.dut();
+    if (d->o_test_cw != cw || d->o_test_pn_seed != (pn & 0x7FFF) || d->o_test_pn_shape != ((pn >> 16) & 1) ||
+        d->o_test_pn_gain != ((pn >> 24) & 0x3F) || d->o_repeat_interval != interval) {
+      b.fail("%s: test registers not as taken at entry", what);
+    }
+  };
+
+  // Enter CW and take the test registers
+  b.wr(host::kTestCw, 0x5A);
+  b.wr(host::kTestPn, 0x2A014321);
+  b.wr(host::kTestRepeat, 0x12345678);
+  auto enter = b.wr(host::kTestCtrl, 1);
+  auto ctrl = b.rd(host::kTestCtrl);
+  auto status = b.rd(host::kStatus);
+  b.drain();
+  b.expect_ok(enter, "CW entry");
+  b.expect_read(ctrl, 0x11, "TEST_CTRL in CW");
+  if ((status->rdata & (host::kStatusBusy | host::kStatusTestActive)) != (host::kStatusBusy | host::kStatusTestActive))
+    b.fail("STATUS in CW 0x%08x", status->rdata);
+  snapshot(0x5A, 0x2A014321, 0x12345678, "CW entry");
+
+  // Keep the snapshot through later writes and a write of the mode already set
+  b.wr(host::kTestCw, 0x33);
+  b.wr(host::kTestRepeat, 7);
+  auto again = b.wr(host::kTestCtrl, 1);
+  auto e = b.rd(host::kError);
+  b.drain();
+  b.expect_ok(again, "CW written again");
+  b.expect_read(e, 0, "CW written again");
+  snapshot(0x5A, 0x2A014321, 0x12345678, "CW written again");
+  refuse(2, "PN while CW is on");
+  refuse(3, "repeated frame while CW is on");
+
+  // Abort, push and load the time during CW
+  b.wr(host::kCtrl, 1);
+  b.stage_valid(0);
+  auto push = b.wr(host::kDescPush, 0);
+  auto load = b.wr(host::kTimeLoad, 0);
+  auto ctrl2 = b.rd(host::kTestCtrl);
+  auto e2 = b.rd(host::kError);
+  b.drain();
+  b.expect_read(ctrl2, 0x11, "CW after an abort");
+  b.expect_ok(push, "push during CW");
+  b.expect_ok(load, "TIME_LOAD during CW");
+  if (push->waits != 0) b.fail("push during CW waited %d cycles", push->waits);
+  b.expect_read(e2, host::kErrTimeLoadBusy, "TIME_LOAD during CW");
+  b.fc.pop_percent = 100;
+  b.idle(10);
+  if (b.model.queue_size() != 1) b.fail("descriptor armed during CW");
+
+  // Leave CW, which reads 0 at once, and let the queue move after the wind-down
+  auto leave = b.wr(host::kTestCtrl, 0);
+  auto ctrl3 = b.rd(host::kTestCtrl);
+  b.drain();
+  b.expect_ok(leave, "leave CW");
+  if (ctrl3->rdata & 3) b.fail("MODE reads %u after the leaving write", ctrl3->rdata & 3);
+  b.fc.rec_percent = 100;
+  b.idle(20);
+  b.fc.pop_percent = 0;
+  b.fc.rec_percent = 0;
+  b.wr(host::kError, host::kErrAll);
+
+  // Refuse entry for each reason the transmitter is busy
+  b.stage_valid(1);
+  b.wr(host::kDescPush, 0);
+  refuse(1, "CW with a queued descriptor");
+  b.fc.pop_percent = 100;
+  b.fc.rec_percent = 100;
+  b.idle(10);
+  b.fc.pop_percent = 0;
+  b.fc.rec_percent = 0;
+  b.every_cycle = [](In& in) { in.tx_busy = true; };
+  refuse(2, "PN while frame control is busy");
+  b.every_cycle = [](In& in) { in.test_active = true; };
+  refuse(1, "CW while the last mode winds down");
+  auto active = b.rd(host::kTestCtrl);
+  auto busy = b.rd(host::kStatus);
+  b.drain();
+  b.expect_read(active, 0x10, "ACTIVE from the test-mode unit");
+  if (!(busy->rdata & host::kStatusBusy)) b.fail("BUSY clear while a mode winds down");
+  b.every_cycle = [](In& in) { in.repeat_active = true; };
+  refuse(3, "repeated frame while a repeat context is held");
+  b.every_cycle = nullptr;
+
+  // Refuse PN without a seed, then enter it
+  b.wr(host::kTestPn, 0x3F010000);
+  refuse(2, "PN with seed 0");
+  b.wr(host::kTestPn, 0x00007FFF);
+  auto pn = b.wr(host::kTestCtrl, 2);
+  b.drain();
+  b.expect_ok(pn, "PN entry");
+  snapshot(0x33, 0x00007FFF, 7, "PN entry");
+  if (b.dut()->o_test_mode != host::kModePn) b.fail("o_test_mode not PN");
+  b.wr(host::kTestCtrl, 0);
+  b.idle(10);
+  auto ctrl4 = b.rd(host::kTestCtrl);
+  b.drain();
+  b.expect_read(ctrl4, 0, "TEST_CTRL after PN wound down");
+}
+
+// Enter repeated-frame mode with an interval and push the staged descriptor
+XferPtr repeat_push(Bench& b, uint32_t interval) {
+  b.wr(host::kTestRepeat, interval);
+  auto enter = b.wr(host::kTestCtrl, host::kModeRepeat);
+  auto push = b.wr(host::kDescPush, 0);
+  b.drain();
+  b.expect_ok(enter, "repeated-frame entry");
+  return push;
+}
+
+void expect_waited_ok(Bench& b, const XferPtr& x, const char* what) {
+  b.expect_ok(x, what);
+  if (x->waits != host::kRepeatPushWait || x->resp_cycles != 0) {
+    b.fail("%s: %d waits, %d with HRESP high", what, x->waits, x->resp_cycles);
+  }
+}
+
+void expect_waited_error(Bench& b, const XferPtr& x, const char* what) {
+  b.expect_error(x, what);
+  if (x->waits != host::kRepeatPushWait + 1 || x->resp_cycles != 2) {
+    b.fail("%s: %d waits, %d with HRESP high", what, x->waits, x->resp_cycles);
+  }
+  auto e = b.rd(host::kError);
+  b.drain();
+  b.expect_read(e, host::kErrPushInvalid, what);
+  b.wr(host::kError, host::kErrAll);
+  b.drain();
+}
+
+// Leave the mode and let frame control take everything queued
+void settle(Bench& b) {
+  b.wr(host::kTestCtrl, 0);
+  b.drain();
+  const FcPolicy saved = b.fc;
+  b.fc.pop_percent = 100;
+  b.fc.rec_percent = 100;
+  for (int i = 0; i < 400 && (b.model.queue_size() || b.inflight() || b.repeat_held()); i++) b.step();
+  if (b.model.queue_size() || b.inflight() || b.repeat_held()) b.fail("frame control did not settle");
+  b.fc = saved;
+  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
+  b.wr(host::kError, host::kErrAll);
+  b.drain();
+}
+
+void test_repeat_push(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+  b.stage_valid(0);
+  b.wr(host::kDTiming, 1);
+  b.wr(host::kDFrame, 20);
+  b.drain();
+
+  // Wait on the first push after entry only
+  auto first = repeat_push(b, 0xFFFFFFFFu);
+  auto second = b.wr(host::kDescPush, 0);
+  b.drain();
+  expect_waited_ok(b, first, "first repeat push");
+  b.expect_ok(second, "second repeat push");
+  if (second->waits != 0) b.fail("second repeat push waited %d cycles", second->waits);
+  settle(b);
+
+  // Wait again after a refused first push
+  b.wr(host::kDScrambler, 0);
+  expect_waited_error(b, repeat_push(b, 0xFFFFFFFFu), "first repeat push with an invalid field");
+  b.wr(host::kDScrambler, 0x1234);
+  auto retry = b.wr(host::kDescPush, 0);
+  auto third = b.wr(host::kDescPush, 0);
+  b.drain();
+  expect_waited_ok(b, retry, "repeat push after a refusal");
+  if (third->waits != 0) b.fail("push after the repeated one waited");
+  settle(b);
+
+  // Refuse a long frame, then take a shorter one that fits
+  b.wr(host::kDFrame, 1000);
+  b.wr(host::kDPhy, 0x5A0000);
+  b.drain();
+  const uint64_t long_air = b.model.staging().airtime();
+  b.wr(host::kDFrame, 100);
+  b.drain();
+  const uint64_t short_air = b.model.staging().airtime();
+  b.wr(host::kDFrame, 1000);
+  expect_waited_error(b, repeat_push(b, uint32_t(short_air)), "long frame against a short interval");
+  b.wr(host::kDFrame, 100);
+  auto fits = b.wr(host::kDescPush, 0);
+  b.drain();
+  expect_waited_ok(b, fits, "short frame against its own airtime");
+  if (long_air <= short_air) b.fail("airtime does not grow with the PSDU");
+  settle(b);
+
+  // End the wait by leaving or by an abort
+  b.wr(host::kTestCtrl, host::kModeRepeat);
+  b.wr(host::kTestCtrl, 0);
+  auto after_leave = b.wr(host::kDescPush, 0);
+  b.drain();
+  b.expect_ok(after_leave, "push after leaving");
+  if (after_leave->waits != 0) b.fail("push after leaving waited");
+  settle(b);
+  b.wr(host::kTestCtrl, host::kModeRepeat);
+  b.wr(host::kCtrl, 1);
+  auto ctrl = b.rd(host::kTestCtrl);
+  auto after_abort = b.wr(host::kDescPush, 0);
+  b.drain();
+  b.expect_read(ctrl, 0, "abort is a stop request in repeated-frame mode");
+  b.expect_ok(after_abort, "push after an abort");
+  if (after_abort->waits != 0) b.fail("push after an abort waited");
+  settle(b);
+
+  // Reset in the middle of the wait, so the push is performed on the reset state
+  b.wr(host::kTestRepeat, 0xFFFFFFFFu);
+  b.wr(host::kTestCtrl, host::kModeRepeat);
+  auto held = b.wr(host::kDescPush, 0);
+  for (int i = 0; i < 100 && held->ap_cycle < 0; i++) b.step();
+  b.idle(2);
+  b.reset(3);
+  b.drain();
+  b.expect_error(held, "repeat push across a reset");
+  b.idle(2);
+}
+
+// Every PSDU length against an interval one unit short of its airtime and one exactly equal
+void test_repeat_airtime(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+  b.stage_valid(0);
+  b.wr(host::kDTiming, 0);
+  b.drain();
+  for (int psdu = 0; psdu <= 1023; psdu++) {
+    // A PSDU of one byte is refused for itself, so its airtime cannot be seen
+    if (psdu == 1) continue;
+    b.wr(host::kDFrame, uint32_t(psdu));
+    b.wr(host::kDPhy, (0x5Au << 16) | (uint32_t(b.rand_int(18)) << 8) | (uint32_t(b.rand_int(2)) << 4) |
+                          uint32_t(b.rand_int(3)));
+    b.wr(host::kDPreamble, b.chance(10) ? 1024 : 16 + b.rand_int(1009));
+    b.wr(host::kDSts, (uint32_t(b.rand_int(3)) << 4) | uint32_t(b.rand_int(3)));
+    b.drain();
+    const uint64_t airtime = b.model.staging().airtime();
+    char name[48];
+    std::snprintf(name, sizeof name, "PSDU %d interval A - 1", psdu);
+    expect_waited_error(b, repeat_push(b, uint32_t(airtime - 1)), name);
+    b.wr(host::kTestCtrl, 0);
+    std::snprintf(name, sizeof name, "PSDU %d interval A", psdu);
+    expect_waited_ok(b, repeat_push(b, uint32_t(airtime)), name);
+    settle(b);
+    if (psdu % 256 == 255) std::printf("  airtime: PSDU lengths up to %d checked, cycle %ld\n", psdu, b.cycle);
+  }
+}
+
+void test_release_keep(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+  b.stage_valid(0);
+  b.wr(host::kDTiming, 1);
+  b.wr(host::kDFrame, 50);
+  b.drain();
+
+  // Keep the buffer owned through repetitions
+  expect_waited_ok(b, repeat_push(b, 0xFFFFFFFFu), "repeated descriptor");
+  b.fc.pop_percent = 100;
+  b.fc.rep_percent = 25;
+  b.fc.rec_percent = 50;
+  b.idle(80);
+  b.fc.rep_percent = 0;
+  b.fc.rec_percent = 0;
+  b.idle(4);
+  if (!b.repeat_held()) b.fail("repeat context not taken");
+  auto records = b.rd(host::kStatus);
+  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
+  b.wr(host::kError, host::kErrAll);
+  auto status = b.rd(host::kStatus);
+  auto write = b.wr(host::kTxBuf0 + 16, 0x12345678);
+  b.drain();
+  if (!(status->rdata & (1u << 11))) b.fail("buffer 0 free during repetitions");
+  if (((records->rdata >> 4) & 0xF) == 0) b.fail("no repetition records");
+  expect_refusal(b, write, host::kErrBufOwned, "write to the repeated buffer");
+
+  // Hold descriptors pushed behind the repeated one
+  b.stage_valid(1);
+  b.wr(host::kDFrame, 0x1000 | 30);
+  auto behind = b.wr(host::kDescPush, 0);
+  b.drain();
+  b.expect_ok(behind, "push behind the repeated descriptor");
+  if (behind->waits != 0) b.fail("push behind the repeated descriptor waited");
+  b.idle(20);
+  if (b.model.queue_size() != 1) b.fail("descriptor armed behind the repeated one");
+
+  // Stop, and release once after the last repetition record
+  b.fc.rec_percent = 100;
+  b.wr(host::kTestCtrl, 0);
+  b.drain();
+  b.idle(40);
+  if (b.repeat_held() || b.model.refs(0) != 0) b.fail("repeat reference not released");
+  auto active = b.rd(host::kTestCtrl);
+  b.drain();
+  b.expect_read(active, 0, "ACTIVE after the release");
+  settle(b);
+
+  // Release by the last repetition record, with keep clear
+  b.wr(host::kDFrame, 50);
+  expect_waited_ok(b, repeat_push(b, 0xFFFFFFFFu), "repeated descriptor again");
+  b.fc.pop_percent = 100;
+  b.fc.rep_percent = 30;
+  b.fc.rec_percent = 0;
+  b.idle(30);
+  b.fc.rep_percent = 0;
+  b.fc.release_by_record_percent = 100;
+  b.wr(host::kTestCtrl, 0);
+  b.drain();
+  b.fc.rec_percent = 100;
+  b.idle(40);
+  if (b.repeat_held() || b.model.refs(0) != 0) b.fail("repeat reference not released by its record");
+  b.fc.release_by_record_percent = 0;
+  settle(b);
+
+  // Release in the cycle of a FLUSHED record on the same buffer
+  expect_waited_ok(b, repeat_push(b, 0xFFFFFFFFu), "repeated descriptor for the flush");
+  b.fc.pop_percent = 100;
+  b.idle(4);
+  b.fc.pop_percent = 0;
+  if (!b.repeat_held()) b.fail("repeat context not taken before the flush");
+  b.wr(host::kDescPush, 0);
+  b.fc.auto_release = false;
+  b.wr(host::kTestCtrl, 0);
+  auto flush = b.wr(host::kCtrl, 2);
+  flush->on_after = [&b](In&) {
+    b.later(1, [](In& in) {
+      in.release = true;
+      in.release_buffer = 0;
+    });
+  };
+  b.drain();
+  b.idle(4);
+  b.fc.auto_release = true;
+  auto freed = b.rd(host::kStatus);
+  b.drain();
+  if (freed->rdata & (1u << 11)) b.fail("buffer 0 owned after release and flush");
+  if (b.model.refs(0) != 0) b.fail("model holds buffer 0 after release and flush");
+  settle(b);
 }
 
 }  // namespace
@@ -1092,6 +1884,11 @@ int main(int argc, char** argv) {
                {"records", test_records},
                {"flush", test_flush},
                {"tx buffers", test_buffers},
+               {"slot timer", test_slot_timer},
+               {"test modes", test_test_modes},
+               {"repeat push", test_repeat_push},
+               {"repeat airtime, every P", test_repeat_airtime},
+               {"release and keep", test_release_keep},
                {"reset edges", test_reset_edges},
                {"reset in mid-traffic", test_reset_midtraffic},
                {"random traffic", test_random}};
@@ -1099,14 +1896,19 @@ int main(int argc, char** argv) {
   int passed = 0, failed = 0;
   b.reset_now(3);
   b.fill_buffers();
+  b.reset_now(2);
+
+  // Each test ends with a reset of its own, whose first cycle still shows the test's state
   for (auto& t : tests) {
     long before = b.failures;
     b.fc = FcPolicy{};
-    b.reset_now(2 + b.rand_int(3));
     b.audit_buffers(t.name);
     t.run(b);
     b.drain();
     b.idle(4);
+    b.fc = FcPolicy{};
+    b.every_cycle = nullptr;
+    b.reset_now(2 + b.rand_int(3));
     bool ok = b.failures == before;
     std::printf("%-26s %s (cycle %ld)\n", t.name, ok ? "pass" : "FAIL", b.cycle);
     (ok ? passed : failed)++;
@@ -1136,7 +1938,23 @@ int main(int argc, char** argv) {
                {"narrow writes", s.narrow_writes},
                {"transfer held in reset", s.reset_held},
                {"abort pulses", s.abort_pulses},
-               {"interrupt high", s.irq_high}};
+               {"interrupt high", s.irq_high},
+               {"slot timer enabled", s.slot_enables},
+               {"slot timer disabled", s.slot_disables},
+               {"SLOT_REFUSED", s.slot_refused},
+               {"TIME_LOAD with the slot timer on", s.slot_time_load},
+               {"SLOT_NEXT_HI copies", s.slot_next_copies},
+               {"slot frame pushed", s.slot_push},
+               {"test mode entered", s.mode_enters},
+               {"MODE_REFUSED", s.mode_refused},
+               {"mode written again", s.mode_same},
+               {"BUSY from ACTIVE alone", s.busy_by_active},
+               {"repeat push wait cycles", s.repeat_waits},
+               {"repeat push refused on airtime", s.airtime_refused},
+               {"abort in repeated-frame mode", s.repeat_abort},
+               {"records with keep", s.keep_records},
+               {"releases", s.releases},
+               {"release meets a record", s.release_meets_record}};
   bool covered = true;
   for (auto& c : cover) {
     if (c.count == 0) {
