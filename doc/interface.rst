@@ -834,10 +834,21 @@ can be turned off (``SLOT_CTRL`` with ``ENABLE`` clear) only while no slot
 frame is queued or armed and undecided. A write that turns it off takes
 effect at once. A push in slot mode while the timer is off is refused.
 
+A ``SLOT_CTRL`` write with ``ENABLE`` clear while the timer is off only
+stores ``JITTER`` and ``JITTER_WIDTH``, and so does a taken disabling write.
+``JITTER_WIDTH`` holds all five bits, and a width above 16 is refused only
+when an enabling write also sets ``JITTER``. A write to a slot register while
+the timer is on is refused even when it writes the value already there.
+``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI`` read 0 until the timer offers its first
+pair, and writes to them are ignored with OKAY. A ``TIME_LOAD`` refused
+because the timer is on completes OKAY, as one refused while busy does.
+
 Test modes
 ----------
 
-``TEST_CTRL.MODE`` selects CW, PN or repeated-frame mode. A mode is entered by
+``TEST_CTRL.MODE`` selects CW, PN or repeated-frame mode. Writes to
+``ACTIVE`` are ignored. Every entry takes ``TEST_CW``, ``TEST_PN`` and
+``TEST_REPEAT`` together, and reset clears them and the values taken. A mode is entered by
 writing it while the transmitter is idle (``STATUS.BUSY`` is 0) and no mode
 is set. Any other write of a nonzero mode that differs from the one set gets
 ERROR, sets ``ERROR.MODE_REFUSED`` and changes nothing. Writing 0 leaves the
@@ -883,7 +894,8 @@ Repeated frame
 
 Repeated-frame mode sends one descriptor again and again, each time as a full
 frame with its own sequence number, record and timestamp. The first
-descriptor pushed after entry is the repeated descriptor. Its push has
+descriptor pushed after entry is the repeated descriptor. Every push from
+entry until one is accepted (a refused one included) has
 ``REPEAT_PUSH_WAIT`` wait states, in which its airtime
 
 ``A = 64 * (508 (R + 8) + C_STS + 78 L_PHR + C_PAY)``
