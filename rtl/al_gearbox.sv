@@ -10,6 +10,7 @@ module al_gearbox
     output logic                    o_cw_ready,
     input  logic                    i_go,
     input  logic       [LANE_W-1:0] i_go_lane,
+    input  logic                    i_go_parity,
     input  logic                    i_abort,
     output chip_t      [ LANES-1:0] o_slots,
     output logic                    o_frame_start,
@@ -91,16 +92,19 @@ module al_gearbox
   logic                     frame_end;
   logic                     drain_take;
 
-  // Select the lane and the chips still held
+  // Select the lane and the chips still held. A frame whose first word is missing at its go takes
+  // its parity from the go, because the FIFO head then holds no word of that frame.
   always_comb begin
-    run          = !i_abort && (i_go || active_r);
-    lane         = i_go ? i_go_lane : lane_r;
-    left         = i_go ? '0 : left_r;
-    hold_last    = !i_go && hold_last_r;
-    frame_parity = i_go ? i_cw.parity : parity_r;
-    pair         = lane == '0;
-    have_one     = left != '0;
-    have_two     = left > ONE_LEFT;
+    run       = !i_abort && (i_go || active_r);
+    lane      = i_go ? i_go_lane : lane_r;
+    left      = i_go ? '0 : left_r;
+    hold_last = !i_go && hold_last_r;
+    pair      = lane == '0;
+    have_one  = left != '0;
+    have_two  = left > ONE_LEFT;
+    if (!i_go) frame_parity = parity_r;
+    else if (i_cw_valid) frame_parity = i_cw.parity;
+    else frame_parity = i_go_parity;
   end
 
   // Fetch a word when the held chips run short
@@ -403,6 +407,16 @@ module al_gearbox
   a_abort_quiet :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_abort |=> placed_r == '0 && !o_frame_start && !o_last && !o_underrun && !active_r);
+
+  // An underrun ends its own frame in the same cycle, with the parity the frame started with
+  a_underrun_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_underrun |-> o_last && o_last_parity == o_underrun_parity && !active_r);
+  a_underrun_at_go :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_go && !i_abort && !i_cw_valid |=> o_underrun && o_underrun_parity == $past(
+      i_go_parity
+  ));
 
   // A started frame never finds the FIFO empty
   a_no_underrun :

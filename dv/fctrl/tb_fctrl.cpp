@@ -1,6 +1,7 @@
 // Frame control testbench
 
 #include <algorithm>
+#include <array>
 #include <cstdarg>
 #include <cstdint>
 #include <cstdio>
@@ -26,6 +27,10 @@ constexpr int kChipFifoDepth = 8;
 constexpr int kTagDepth = 8;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 
+// Frame control forms a repetition's time in the cycle after the previous decision, and sees a LATE
+// tag behind the tag FIFO head one cycle late
+constexpr int kRepeatArmGap = 2;
+
 // Bench constants for the units played here
 constexpr int kShaperDelay = 9;
 constexpr int kStarveCycles = 150;
@@ -33,8 +38,11 @@ constexpr long kWatchdog = 400000;
 constexpr int kMaxMessages = 12;
 
 enum Status : int { kPending = -1, kSent = 0, kLate = 1, kAborted = 2, kUnderrun = 4 };
-enum Stage { kStageNone, kStageDecide, kStagePreamble, kStageMapper };
+enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2 };
+enum StsMode : int { kStsOff = 0, kStsBefore = 1, kStsAfter = 2 };
+enum Stage { kStageNone, kStageDecide, kStagePreamble, kStageStsBefore, kStageMapper, kStageStsAfter };
 enum GearMode { kGearIdle, kGearActive, kGearDiscard };
+enum SourceId : int { kPre = 0, kSts = 1, kMap = 2, kSources = 3 };
 
 const char* status_name(int s) {
   switch (s) {
@@ -48,7 +56,7 @@ const char* status_name(int s) {
 
 // One descriptor as a test queues it
 struct Spec {
-  bool at_time = true;
+  int timing = kAtTime;
   uint64_t time = 0;
   uint16_t antd = 0;
   int buffer = 0;
@@ -56,8 +64,11 @@ struct Spec {
   bool late = false;
   uint64_t t_r = 0;
   int pre_words = 4;
+  int sts_words = 0;
   int map_words = 8;
+  int sts_mode = kStsOff;
   int starve_at = -1;
+  int pre_stall = 0;
 };
 
 // Model state of one armed frame
@@ -65,6 +76,8 @@ struct Frame {
   Spec spec;
   int uid = 0;
   uint8_t seq = 0;
+  bool repetition = false;
+  int rep_index = -1;
   long arm = -1;
   long decide = -1;
   long tag_cycle = -1;
@@ -74,6 +87,7 @@ struct Frame {
   long recorded = -1;
   int missed = 0;
   int parity = -1;
+  bool keep = false;
 };
 
 struct Word {
@@ -84,13 +98,34 @@ struct Word {
   int frame;
 };
 
+// A frame end from the gearbox or the shaper. A trailing one follows an underrun and must be dropped.
 struct Event {
   long cycle;
   int parity;
   int frame;
+  bool trailing;
+};
+
+struct Source {
+  int index = 0;
+  bool held = false;
+  int stall = 0;
 };
 
 uint8_t word_data(int uid, int index) { return static_cast<uint8_t>(uid * 73 + index * 29 + 11); }
+
+// Words a source sends for a frame, and where its section starts in the frame
+int source_words(const Spec& s, int source) {
+  if (source == kPre) return s.pre_words;
+  if (source == kSts) return s.sts_mode == kStsOff ? 0 : s.sts_words;
+  return s.map_words;
+}
+
+int section_base(const Spec& s, int source) {
+  if (source == kPre) return 0;
+  if (source == kSts) return s.sts_mode == kStsBefore ? s.pre_words : s.pre_words + s.map_words;
+  return s.pre_words + (s.sts_mode == kStsBefore ? s.sts_words : 0);
+}
 
 // Slack in cycles with ready high before a due record must be written
 int record_slack(int status) {
@@ -109,8 +144,14 @@ class Bench {
   double src_valid_p = 0.8;
   int go_delay = 24;
   bool decide_in_abort = false;
+  bool slot_ready = true;
+  bool test_hold = false;
+  bool repeat_mode = false;
+  uint32_t repeat_interval = 0;
+  std::function<bool(int)> rep_late;
   std::function<bool(Bench&, bool)> abort_trigger;
   std::function<bool(Bench&)> reset_trigger;
+  std::function<void(Bench&)> hook;
 
   std::mt19937_64 rng;
   long t = 0;
@@ -121,6 +162,18 @@ class Bench {
   long tag_full_cycles = 0;
   long first_arm_after_reset = -1;
   long reset_end = -1;
+  int sts_words_pushed = 0;
+  int slot_pending_cycles = 0;
+  int hold_blocked_cycles = 0;
+  int slot_blocked_cycles = 0;
+  int starved_starts = 0;
+  int claims = 0;
+  int rep_arms = 0;
+  int releases = 0;
+  int keep_releases = 0;
+  int late_blocked_cycles = 0;
+  long last_rep_arm = -1;
+  long last_release = -1;
   std::deque<Spec> queue;
   std::vector<Frame> frames;
   std::deque<Word> fifo;
@@ -142,15 +195,27 @@ class Bench {
 
   Spec random_spec(double late_p) {
     Spec s;
-    s.at_time = chance(0.7);
+    s.timing = chance(0.7) ? kAtTime : kImmediate;
     s.time = time40();
     s.antd = static_cast<uint16_t>(rng());
     s.buffer = range(0, 1);
     s.tag = static_cast<uint16_t>(rng());
-    s.late = s.at_time && chance(late_p);
+    s.late = s.timing == kAtTime && chance(late_p);
     s.t_r = time40();
     s.pre_words = range(1, 6);
     s.map_words = range(1, 24);
+    return s;
+  }
+
+  // A frame with any timing mode and STS position
+  Spec random_frame(double late_p) {
+    Spec s = random_spec(late_p);
+    if (chance(0.2)) {
+      s.timing = kAtSlot;
+      s.late = chance(late_p);
+    }
+    s.sts_mode = range(0, 2);
+    s.sts_words = range(1, 16);
     return s;
   }
 
@@ -162,12 +227,30 @@ class Bench {
     records = 0;
     aborts = 0;
     tag_full_cycles = 0;
+    sts_words_pushed = 0;
+    slot_pending_cycles = 0;
+    hold_blocked_cycles = 0;
+    slot_blocked_cycles = 0;
+    starved_starts = 0;
+    claims = 0;
+    rep_arms = 0;
+    releases = 0;
+    keep_releases = 0;
+    late_blocked_cycles = 0;
+    last_rep_arm = -1;
+    last_release = -1;
     abort_trigger = nullptr;
     reset_trigger = nullptr;
+    hook = nullptr;
+    rep_late = nullptr;
     rec_ready_p = 1.0;
     src_valid_p = 0.8;
     go_delay = 24;
     decide_in_abort = false;
+    slot_ready = true;
+    test_hold = false;
+    repeat_mode = false;
+    repeat_interval = 0;
     queue.clear();
     reset(3);
   }
@@ -181,7 +264,8 @@ class Bench {
       eval();
       if (i > 0) {
         if (top_->o_rec_valid || top_->o_cw_valid || top_->o_tx_busy || top_->o_src_start ||
-            top_->o_pre_ready || top_->o_map_ready)
+            top_->o_pre_ready || top_->o_map_ready || top_->o_sts_ready || top_->o_slot_pending ||
+            top_->o_repeat_active || top_->o_release || top_->o_seq_take || top_->o_desc_pop)
           fail("output high in reset");
       }
       top_->i_clk = 1;
@@ -193,11 +277,11 @@ class Bench {
     first_arm_after_reset = -1;
   }
 
-  // Run until every armed frame has its record and the queue is empty
+  // Run until every armed frame has its record, the queue is empty and no repeat is held
   bool drain() {
     const long limit = t + kWatchdog;
     while (t < limit) {
-      if (queue.empty() && outstanding() == 0 && front_stage_ == kStageNone &&
+      if (queue.empty() && outstanding() == 0 && front_stage_ == kStageNone && !rep_active_ &&
           t >= last_abort_ + kAbortHold)
         return true;
       step();
@@ -222,6 +306,17 @@ class Bench {
   }
 
   int stage() const { return front_stage_; }
+  bool repeat_active() const { return rep_active_; }
+  int rep_outstanding() const { return rep_outstanding_; }
+
+  // Frame whose tag is at the head of the tag FIFO, or -1
+  int tag_head() const {
+    for (size_t i = 0; i < frames.size(); ++i) {
+      const Frame& f = frames[i];
+      if (f.tag_cycle >= 0 && f.tag_cycle < t && f.recorded < 0) return static_cast<int>(i);
+    }
+    return -1;
+  }
 
   // One clock cycle of the bench and the design
   void step() {
@@ -229,12 +324,28 @@ class Bench {
       reset(range(1, 4));
       return;
     }
+    if (hook) hook(*this);
 
     const int stage_now = front_stage_;
     if (tag_count() == kTagDepth) ++tag_full_cycles;
-    const bool arm_due = !queue.empty() && !front_busy_ && t >= last_abort_ + kAbortHold &&
-                         tag_count() < kTagDepth;
-    const bool abort = abort_trigger && abort_trigger(*this, arm_due);
+
+    // Arms from the queue or from the repeat context
+    const bool arm_open = !front_busy_ && t >= last_abort_ + kAbortHold && tag_count() < kTagDepth && !test_hold;
+    const bool head_waits = !queue.empty() && queue.front().timing == kAtSlot && !slot_ready;
+    const bool queue_arm = arm_open && !queue.empty() && !rep_active_ && !head_waits;
+    const bool late_now = late_behind();
+    const bool late_wait = late_seen_;
+    const bool rep_ready = arm_open && rep_active_ && !late_wait && t >= rep_decided_ + kRepeatArmGap;
+    const bool abort = abort_trigger && abort_trigger(*this, queue_arm || (rep_ready && !rep_stop_ && repeat_mode));
+    const bool stop_now = rep_active_ && (rep_stop_ || !repeat_mode || abort);
+    const bool rep_arm = rep_ready && !stop_now;
+    const bool claim = queue_arm && repeat_mode;
+    const bool arm = queue_arm || rep_arm;
+    const int reps_open = rep_outstanding_;
+    const bool release_due = stop_now && reps_open == 0;
+    if (!front_busy_ && test_hold && (!queue.empty() || rep_active_)) ++hold_blocked_cycles;
+    if (!front_busy_ && head_waits && !rep_active_) ++slot_blocked_cycles;
+    if (arm_open && rep_active_ && !stop_now && late_wait) ++late_blocked_cycles;
 
     // Scheduler decision
     bool decide = false;
@@ -246,51 +357,63 @@ class Bench {
     }
 
     // Source words, holding a raised valid until it is taken
-    bool pre_valid = false;
-    bool map_valid = false;
+    std::array<bool, kSources> valid{};
     if (src_frame_ >= 0) {
       const Spec& s = frames[src_frame_].spec;
-      if (src_pre_ < s.pre_words) pre_valid = pre_held_ || chance(src_valid_p);
-      if (src_map_ < s.map_words) {
-        if (src_map_ == s.starve_at && !src_starved_) {
+      for (int k = 0; k < kSources; ++k) {
+        Source& q = src_[k];
+        if (q.index >= source_words(s, k)) continue;
+        if (k == kMap && q.index == s.starve_at && !src_starved_) {
           src_starved_ = true;
-          src_stall_ = kStarveCycles;
+          q.stall = kStarveCycles;
         }
-        if (src_stall_ > 0) {
-          --src_stall_;
-        } else {
-          map_valid = map_held_ || chance(src_valid_p);
+        if (q.stall > 0) {
+          --q.stall;
+          continue;
         }
+        valid[k] = q.held || chance(src_valid_p);
       }
     }
 
-    // Gearbox demand, starting a frame only once its first word is waiting
-    if (gear_mode_ == kGearIdle && !go_queue_.empty() && go_queue_.front().first <= t &&
-        !fifo.empty() && !abort) {
-      gear_mode_ = kGearActive;
-      gear_frame_ = go_queue_.front().second;
-      gear_credit_ = 16;
+    // Gearbox start at the go, on an empty FIFO as well. The scheduler's lead puts every go well after
+    // the previous frame's last tap and record, so the bench holds a go that would come earlier.
+    int go_frame = -1;
+    bool go_starved = false;
+    const bool tail_pending =
+        std::any_of(done_events_.begin(), done_events_.end(), [](const Event& e) { return !e.trailing; }) ||
+        std::any_of(frames.begin(), frames.end(), [](const Frame& f) {
+          return f.recorded < 0 && (f.status == kSent || f.status == kUnderrun);
+        });
+    if (gear_mode_ == kGearIdle && !go_queue_.empty() && go_queue_.front().first <= t && !abort && !tail_pending) {
+      go_frame = go_queue_.front().second;
       go_queue_.pop_front();
+      gear_frame_ = go_frame;
+      if (fifo.empty()) {
+        go_starved = true;
+        ++starved_starts;
+        gear_mode_ = kGearDiscard;
+        const int parity = frames[go_frame].parity;
+        underrun_event_ = {t + 1, parity, go_frame, false};
+        done_events_.push_back({t + 1 + kShaperDelay, parity, go_frame, true});
+      } else {
+        gear_mode_ = kGearActive;
+        gear_credit_ = 16;
+      }
     }
     const bool need = !abort && ((gear_mode_ == kGearActive && gear_credit_ >= 16) ||
                                  gear_mode_ == kGearDiscard);
 
     // Frame ends from the shaper and the gearbox
-    int done_frame = -1;
-    int done_parity = 0;
-    for (auto it = done_events_.begin(); it != done_events_.end(); ++it) {
-      if (it->cycle == t) {
-        done_frame = it->frame;
-        done_parity = it->parity;
-        done_events_.erase(it);
-        break;
-      }
+    Event done{-1, 0, -1, false};
+    for (const Event& e : done_events_) {
+      if (e.cycle == t && (done.frame < 0 || done.trailing)) done = e;
     }
-    int underrun_frame = -1;
-    int underrun_parity = 0;
+    done_events_.erase(std::remove_if(done_events_.begin(), done_events_.end(),
+                                      [this](const Event& e) { return e.cycle == t; }),
+                       done_events_.end());
+    Event underrun{-1, 0, -1, false};
     if (underrun_event_.frame >= 0 && underrun_event_.cycle == t) {
-      underrun_frame = underrun_event_.frame;
-      underrun_parity = underrun_event_.parity;
+      underrun = underrun_event_;
       underrun_event_.frame = -1;
     }
     const bool rec_ready = chance(rec_ready_p);
@@ -301,30 +424,38 @@ class Bench {
     top_->i_desc_valid = !queue.empty();
     if (!queue.empty()) {
       const Spec& h = queue.front();
-      top_->i_desc_at_time = h.at_time;
+      top_->i_desc_timing = h.timing;
       top_->i_desc_time = h.time;
       top_->i_desc_antd = h.antd;
       top_->i_desc_buffer = h.buffer;
       top_->i_desc_tag = h.tag;
+      top_->i_desc_sts_mode = h.sts_mode;
     }
     top_->i_seq = seq_next_;
     top_->i_decide = decide;
     top_->i_late = decide && frames[decide_frame].spec.late;
     top_->i_t_r = decide ? frames[decide_frame].spec.t_r : time40();
-    top_->i_pre_valid = pre_valid;
-    top_->i_map_valid = map_valid;
+    top_->i_pre_valid = valid[kPre];
+    top_->i_sts_valid = valid[kSts];
+    top_->i_map_valid = valid[kMap];
     if (src_frame_ >= 0) {
       const Frame& f = frames[src_frame_];
-      top_->i_pre_chips = word_data(f.uid, src_pre_);
-      top_->i_pre_last = src_pre_ == f.spec.pre_words - 1;
-      top_->i_map_chips = word_data(f.uid, f.spec.pre_words + src_map_);
-      top_->i_map_last = src_map_ == f.spec.map_words - 1;
+      top_->i_pre_chips = word_data(f.uid, section_base(f.spec, kPre) + src_[kPre].index);
+      top_->i_pre_last = src_[kPre].index == source_words(f.spec, kPre) - 1;
+      top_->i_sts_chips = word_data(f.uid, section_base(f.spec, kSts) + src_[kSts].index);
+      top_->i_sts_last = src_[kSts].index == source_words(f.spec, kSts) - 1;
+      top_->i_map_chips = word_data(f.uid, section_base(f.spec, kMap) + src_[kMap].index);
+      top_->i_map_last = src_[kMap].index == source_words(f.spec, kMap) - 1;
     }
+    top_->i_test_hold = test_hold;
+    top_->i_slot_ready = slot_ready;
+    top_->i_repeat_mode = repeat_mode;
+    top_->i_repeat_interval = repeat_interval;
     top_->i_cw_ready = need;
-    top_->i_frame_done = done_frame >= 0;
-    top_->i_frame_done_parity = done_parity;
-    top_->i_underrun = underrun_frame >= 0;
-    top_->i_underrun_parity = underrun_parity;
+    top_->i_frame_done = done.frame >= 0;
+    top_->i_frame_done_parity = done.parity;
+    top_->i_underrun = underrun.frame >= 0;
+    top_->i_underrun_parity = underrun.parity;
     top_->i_rec_ready = rec_ready;
     top_->i_clk = 0;
     eval();
@@ -332,22 +463,66 @@ class Bench {
     // Busy from frames armed and not yet recorded
     const int open = outstanding();
     if (open > 0 && !top_->o_tx_busy) fail("o_tx_busy low with %d frames open", open);
-    if (open == 0 && t >= last_abort_ + kAbortHold && front_stage_ == kStageNone &&
-        top_->o_tx_busy)
+    if (open == 0 && t >= last_abort_ + kAbortHold && front_stage_ == kStageNone && top_->o_tx_busy)
       fail("o_tx_busy high with no frame open");
 
+    // Registered state the design shows
+    if (top_->o_slot_pending != slot_pending_) fail("o_slot_pending %d, expected %d", top_->o_slot_pending, slot_pending_);
+    if (slot_pending_) ++slot_pending_cycles;
+    const bool active_due = rep_active_ || rep_released_last_;
+    if (top_->o_repeat_active != active_due) fail("o_repeat_active %d, expected %d", top_->o_repeat_active, active_due);
+    if (top_->o_release != release_due) fail("o_release %d, expected %d", top_->o_release, release_due);
+    if (release_due && top_->o_release_buffer != rep_ctx_.buffer) fail("o_release_buffer is not the repeat buffer");
+
     // Arm
-    if (top_->o_desc_pop != arm_due) fail("o_desc_pop %d, expected %d", top_->o_desc_pop, arm_due);
-    if (top_->o_arm != (arm_due && !abort)) fail("o_arm %d with abort %d", top_->o_arm, abort);
-    if (arm_due) {
-      if (top_->o_arm_tag != queue.front().tag) fail("o_arm_desc is not the queue head");
+    if (top_->o_desc_pop != queue_arm) fail("o_desc_pop %d, expected %d", top_->o_desc_pop, queue_arm);
+    if (top_->o_seq_take != arm) fail("o_seq_take %d, expected %d", top_->o_seq_take, arm);
+    if (top_->o_arm != (arm && !abort)) fail("o_arm %d, expected %d", top_->o_arm, arm && !abort);
+    if (queue_arm) {
+      const Spec& h = queue.front();
+      if (top_->o_arm_tag != h.tag || top_->o_arm_timing != h.timing || top_->o_arm_time != h.time ||
+          top_->o_arm_antd != h.antd || top_->o_arm_buffer != h.buffer)
+        fail("o_arm_desc is not the queue head");
+    }
+    if (rep_arm) {
+      if (top_->o_arm_tag != rep_ctx_.tag || top_->o_arm_buffer != rep_ctx_.buffer || top_->o_arm_timing != kAtTime ||
+          top_->o_arm_time != rep_next_ || top_->o_arm_antd != 0)
+        fail("repetition %d armed at %010llx antd %u timing %u, expected at %010llx antd 0 at time", rep_index_,
+             static_cast<unsigned long long>(top_->o_arm_time), top_->o_arm_antd, top_->o_arm_timing,
+             static_cast<unsigned long long>(rep_next_));
+    }
+    bool slot_pending_next = slot_pending_;
+    if (arm) {
       Frame f;
-      f.spec = queue.front();
+      if (queue_arm) {
+        f.spec = queue.front();
+        queue.pop_front();
+      } else {
+        f.spec = rep_ctx_;
+        f.spec.timing = kAtTime;
+        f.spec.time = rep_next_;
+        f.spec.antd = 0;
+        f.spec.t_r = rep_next_;
+        f.spec.late = rep_late && rep_late(rep_index_);
+        ++rep_arms;
+        last_rep_arm = t;
+      }
+      if (claim) {
+        rep_ctx_ = f.spec;
+        rep_index_ = 0;
+        rep_released_ = false;
+        ++claims;
+      }
+      f.repetition = claim || rep_arm;
+      if (f.repetition) {
+        f.rep_index = rep_index_++;
+        ++rep_outstanding_;
+      }
       f.uid = next_uid_++;
       f.seq = seq_next_++;
       f.arm = t;
+      if (queue_arm && !abort && f.spec.timing == kAtSlot) slot_pending_next = true;
       frames.push_back(f);
-      queue.pop_front();
       ++arms;
       if (first_arm_after_reset < 0) first_arm_after_reset = t;
       ctx_frame_ = static_cast<int>(frames.size()) - 1;
@@ -360,17 +535,21 @@ class Bench {
       }
     } else if (ctx_frame_ >= 0) {
       const Frame& c = frames[ctx_frame_];
-      if (top_->o_ctx_tag != c.spec.tag || top_->o_ctx_seq != c.seq ||
-          top_->o_ctx_buffer != c.spec.buffer)
+      if (top_->o_ctx_tag != c.spec.tag || top_->o_ctx_seq != c.seq || top_->o_ctx_buffer != c.spec.buffer)
         fail("frame context does not hold the armed descriptor");
     }
 
-    // Decision
+    // Decision, which toggles the parity for a frame that starts
     if (decide) {
       Frame& f = frames[decide_frame];
       f.decide = t;
       f.tag_cycle = t;
       f.ts = f.spec.t_r;
+      slot_pending_next = false;
+      if (f.repetition) {
+        rep_next_ = (f.spec.t_r + repeat_interval) & kTimeMask;
+        rep_decided_ = t;
+      }
       if (f.spec.late) {
         f.status = kLate;
         f.ready = t + 1;
@@ -380,34 +559,56 @@ class Bench {
         start_frame_ = decide_frame;
         start_cycle_ = t + 1;
         front_stage_ = kStagePreamble;
+        if (model_parity_ >= 0) model_parity_ ^= 1;
+        f.parity = model_parity_;
+        parity_frame_ = decide_frame;
       }
     }
+    if (abort) slot_pending_next = false;
+
+    // Go parity is the newest started frame's, checked in the cycle after its decision
+    if (parity_frame_ >= 0 && frames[parity_frame_].decide == t - 1) {
+      Frame& f = frames[parity_frame_];
+      if (model_parity_ < 0) {
+        model_parity_ = top_->o_go_parity;
+        f.parity = model_parity_;
+      } else if (top_->o_go_parity != f.parity) {
+        fail("o_go_parity %d, expected %d for seq %u", top_->o_go_parity, f.parity, f.seq);
+      }
+      parity_frame_ = -1;
+    }
+    if (go_starved && top_->o_go_parity != frames[go_frame].parity)
+      fail("o_go_parity %d at a go on an empty FIFO, expected %d", top_->o_go_parity, frames[go_frame].parity);
 
     // Source start
     const bool start_due = start_frame_ >= 0 && start_cycle_ == t && !abort;
     if (top_->o_src_start != start_due) fail("o_src_start %d, expected %d", top_->o_src_start, start_due);
     if (start_due) {
       src_frame_ = start_frame_;
-      src_pre_ = 0;
-      src_map_ = 0;
+      src_ = {};
+      src_[kPre].stall = frames[src_frame_].spec.pre_stall;
       src_starved_ = false;
-      src_stall_ = 0;
-      pre_held_ = false;
-      map_held_ = false;
       go_queue_.push_back({t + go_delay, start_frame_});
       start_frame_ = -1;
     }
 
-    // Chip FIFO input
-    const int depth = static_cast<int>(fifo.size());
-    const bool pre_ready_due = !abort && stage_now == kStagePreamble && depth < kChipFifoDepth;
-    const bool map_ready_due = !abort && stage_now == kStageMapper && depth < kChipFifoDepth;
-    if (top_->o_pre_ready != pre_ready_due) fail("o_pre_ready %d, expected %d", top_->o_pre_ready, pre_ready_due);
-    if (top_->o_map_ready != map_ready_due) fail("o_map_ready %d, expected %d", top_->o_map_ready, map_ready_due);
-    const bool pre_push = pre_valid && top_->o_pre_ready;
-    const bool map_push = map_valid && top_->o_map_ready;
-    pre_held_ = pre_valid && !pre_push;
-    map_held_ = map_valid && !map_push;
+    // Chip FIFO input, one source at a time in section order
+    const bool room = !abort && static_cast<int>(fifo.size()) < kChipFifoDepth;
+    const std::array<bool, kSources> ready_due = {
+        room && stage_now == kStagePreamble,
+        room && (stage_now == kStageStsBefore || stage_now == kStageStsAfter),
+        room && stage_now == kStageMapper};
+    const std::array<bool, kSources> ready_out = {static_cast<bool>(top_->o_pre_ready),
+                                                  static_cast<bool>(top_->o_sts_ready),
+                                                  static_cast<bool>(top_->o_map_ready)};
+    static const char* const kSourceNames[kSources] = {"o_pre_ready", "o_sts_ready", "o_map_ready"};
+    int push_source = -1;
+    for (int k = 0; k < kSources; ++k) {
+      if (ready_out[k] != ready_due[k]) fail("%s %d, expected %d", kSourceNames[k], ready_out[k], ready_due[k]);
+      const bool push = valid[k] && ready_out[k];
+      src_[k].held = valid[k] && !push;
+      if (push) push_source = k;
+    }
 
     // Chip FIFO output
     const bool cw_valid_due = !abort && !fifo.empty();
@@ -415,39 +616,46 @@ class Bench {
     if (need && top_->o_cw_valid) pop_word();
     if (gear_mode_ == kGearActive) {
       if (need && !top_->o_cw_valid) {
-        underrun_event_ = {t + 1, frames[gear_frame_].parity, gear_frame_};
+        const int parity = frames[gear_frame_].parity;
+        underrun_event_ = {t + 1, parity, gear_frame_, false};
+        done_events_.push_back({t + 1 + kShaperDelay, parity, gear_frame_, true});
         gear_mode_ = kGearDiscard;
       } else {
         gear_credit_ += 5;
       }
     }
-    if (pre_push) {
-      const Frame& f = frames[src_frame_];
-      fifo.push_back({word_data(f.uid, src_pre_), src_pre_ == 0, false, false, src_frame_});
-      if (src_pre_ == f.spec.pre_words - 1) front_stage_ = kStageMapper;
-      ++src_pre_;
-    }
-    if (map_push) {
-      const Frame& f = frames[src_frame_];
-      const bool last = src_map_ == f.spec.map_words - 1;
-      fifo.push_back({word_data(f.uid, f.spec.pre_words + src_map_), false, src_map_ == 0, last, src_frame_});
-      ++src_map_;
-      if (last) {
-        front_busy_ = false;
-        front_stage_ = kStageNone;
-        src_frame_ = -1;
-      }
-    }
+    if (push_source >= 0) push_word(push_source);
 
     // Abort marks every open frame
     if (abort) apply_abort();
 
-    // Frame ends, ignored while an abort drains
+    // Frame ends, ignored while an abort drains or when they trail an underrun
     const bool ends_open = t >= last_abort_ + kAbortHold;
-    if (done_frame >= 0 && ends_open) finish(done_frame, kSent);
-    if (underrun_frame >= 0 && ends_open) finish(underrun_frame, kUnderrun);
+    if (done.frame >= 0 && ends_open && !done.trailing) finish(done.frame, kSent);
+    if (underrun.frame >= 0 && ends_open) finish(underrun.frame, kUnderrun);
 
-    check_record(rec_ready);
+    // Records, then the repeat context
+    const bool keep_release = check_record(rec_ready, stop_now, reps_open);
+    if (top_->o_release) {
+      ++releases;
+      last_release = t;
+    }
+    const bool release_event = release_due || keep_release;
+    if (release_event) {
+      if (rep_released_) fail("second release of the repeat buffer");
+      rep_released_ = true;
+    }
+    rec_stalled_ = top_->o_rec_valid && !rec_ready;
+    stalled_keep_ = top_->o_rec_keep;
+    rep_stop_ = !release_event && (stop_now || (claim && abort));
+    rep_released_last_ = release_event;
+    if (claim) {
+      rep_active_ = true;
+    } else if (release_event) {
+      rep_active_ = false;
+    }
+    slot_pending_ = slot_pending_next;
+    late_seen_ = late_now;
 
     top_->i_clk = 1;
     eval();
@@ -471,20 +679,31 @@ class Bench {
   int start_frame_ = -1;
   long start_cycle_ = -1;
   int src_frame_ = -1;
-  int src_pre_ = 0;
-  int src_map_ = 0;
+  std::array<Source, kSources> src_{};
   bool src_starved_ = false;
-  int src_stall_ = 0;
-  bool pre_held_ = false;
-  bool map_held_ = false;
   GearMode gear_mode_ = kGearIdle;
   int gear_frame_ = -1;
   int gear_credit_ = 0;
   std::deque<std::pair<long, int>> go_queue_;
   std::vector<Event> done_events_;
-  Event underrun_event_{-1, 0, -1};
-  int last_parity_ = -1;
-  int last_parity_frame_ = -1;
+  Event underrun_event_{-1, 0, -1, false};
+  int model_parity_ = -1;
+  int parity_frame_ = -1;
+  bool slot_pending_ = false;
+  bool rec_stalled_ = false;
+  bool stalled_keep_ = false;
+  bool late_seen_ = false;
+
+  // Repeat context
+  bool rep_active_ = false;
+  bool rep_stop_ = false;
+  bool rep_released_ = false;
+  bool rep_released_last_ = false;
+  Spec rep_ctx_;
+  int rep_index_ = 0;
+  int rep_outstanding_ = 0;
+  uint64_t rep_next_ = 0;
+  long rep_decided_ = -1000;
 
   // Count a failed design assertion as a bench error and go on
   void eval() {
@@ -500,11 +719,15 @@ class Bench {
     top_->i_abort = 0;
     top_->i_decide = 0;
     top_->i_pre_valid = 0;
+    top_->i_sts_valid = 0;
     top_->i_map_valid = 0;
     top_->i_cw_ready = 0;
     top_->i_frame_done = 0;
     top_->i_underrun = 0;
     top_->i_rec_ready = 0;
+    top_->i_test_hold = 0;
+    top_->i_slot_ready = 0;
+    top_->i_repeat_mode = 0;
   }
 
   // Reset drops every frame without a record
@@ -526,8 +749,18 @@ class Bench {
     go_queue_.clear();
     done_events_.clear();
     underrun_event_.frame = -1;
-    last_parity_ = -1;
-    last_parity_frame_ = -1;
+    model_parity_ = -1;
+    parity_frame_ = -1;
+    slot_pending_ = false;
+    rec_stalled_ = false;
+    late_seen_ = false;
+    rep_active_ = false;
+    rep_stop_ = false;
+    rep_released_ = false;
+    rep_released_last_ = false;
+    rep_outstanding_ = 0;
+    rep_decided_ = -1000;
+    repeat_mode = false;
   }
 
   int tag_count() const {
@@ -535,6 +768,48 @@ class Bench {
     for (const Frame& f : frames)
       if (f.tag_cycle >= 0 && f.tag_cycle < t && f.recorded < 0) ++n;
     return n;
+  }
+
+  // A LATE tag behind the head of the tag FIFO holds the next repetition
+  bool late_behind() const {
+    bool head = true;
+    for (const Frame& f : frames) {
+      if (f.tag_cycle < 0 || f.tag_cycle >= t || f.recorded >= 0) continue;
+      if (!head && f.status == kLate) return true;
+      head = false;
+    }
+    return false;
+  }
+
+  // A source word enters the chip FIFO with the flags its place in the frame gives it
+  void push_word(int source) {
+    const Frame& f = frames[src_frame_];
+    const Spec& s = f.spec;
+    Source& q = src_[source];
+    const bool section_last = q.index == source_words(s, source) - 1;
+    Word w;
+    w.data = word_data(f.uid, section_base(s, source) + q.index);
+    w.first = source == kPre && q.index == 0;
+    w.rmarker = q.index == 0 && (source == kSts ? s.sts_mode == kStsBefore : source == kMap && s.sts_mode != kStsBefore);
+    w.last = section_last && (source == kSts ? s.sts_mode == kStsAfter : source == kMap && s.sts_mode != kStsAfter);
+    w.frame = src_frame_;
+    fifo.push_back(w);
+    if (source == kSts) ++sts_words_pushed;
+    ++q.index;
+    if (!section_last) return;
+
+    // Next section
+    if (source == kPre) {
+      front_stage_ = s.sts_mode == kStsBefore ? kStageStsBefore : kStageMapper;
+    } else if (source == kSts && s.sts_mode == kStsBefore) {
+      front_stage_ = kStageMapper;
+    } else if (source == kMap && s.sts_mode == kStsAfter) {
+      front_stage_ = kStageStsAfter;
+    } else {
+      front_busy_ = false;
+      front_stage_ = kStageNone;
+      src_frame_ = -1;
+    }
   }
 
   // Gearbox takes the FIFO head
@@ -550,24 +825,16 @@ class Bench {
       fail("chip word %02x f%d r%d l%d, expected %02x f%d r%d l%d", top_->o_cw_chips, top_->o_cw_first,
            top_->o_cw_rmarker, top_->o_cw_last, w.data, w.first, w.rmarker, w.last);
 
-    // Parity is one value per frame and alternates between frames
-    Frame& f = frames[w.frame];
-    const int parity = top_->o_cw_parity;
-    if (f.parity < 0) {
-      if (last_parity_ >= 0 && last_parity_frame_ != w.frame && parity == last_parity_)
-        fail("frame parity did not alternate");
-      f.parity = parity;
-      last_parity_ = parity;
-      last_parity_frame_ = w.frame;
-    } else if (f.parity != parity) {
-      fail("parity changed within a frame");
-    }
+    // Every word carries its frame's parity
+    const Frame& f = frames[w.frame];
+    if (f.parity >= 0 && top_->o_cw_parity != f.parity)
+      fail("word of seq %u has parity %d, expected %d", f.seq, top_->o_cw_parity, f.parity);
 
+    if (w.frame != gear_frame_) fail("gearbox took a word of another frame");
     if (gear_mode_ == kGearActive) {
-      if (w.frame != gear_frame_) fail("gearbox took a word of another frame");
       gear_credit_ -= 16;
       if (w.last) {
-        done_events_.push_back({t + kShaperDelay, parity, w.frame});
+        done_events_.push_back({t + kShaperDelay, f.parity, w.frame, false});
         gear_mode_ = kGearIdle;
       }
     } else if (gear_mode_ == kGearDiscard && w.last) {
@@ -594,7 +861,7 @@ class Bench {
       f.ready = t + 1;
       if (f.decide < 0) {
         f.tag_cycle = t;
-        f.ts = f.spec.at_time ? (f.spec.time + f.spec.antd) & kTimeMask : 0;
+        f.ts = f.spec.timing == kAtTime ? (f.spec.time + f.spec.antd) & kTimeMask : 0;
       }
     }
     fifo.clear();
@@ -610,38 +877,50 @@ class Bench {
     for (const Event& e : done_events_)
       if (e.cycle <= t + kAbortTail) kept.push_back(e);
     done_events_ = kept;
-    last_parity_ = -1;
-    last_parity_frame_ = -1;
   }
 
-  // Records in arm order, each from its own frame
-  void check_record(bool rec_ready) {
+  // Records in arm order, each from its own frame. A repetition's record keeps its buffer unless it
+  // is the last one after a stop, and a record on offer keeps what it showed. Returns whether the
+  // record written in this cycle released the repeat buffer.
+  bool check_record(bool rec_ready, bool stop_now, int reps_open) {
     Frame* head = rec_index_ < frames.size() ? &frames[rec_index_] : nullptr;
     long due = -1;
     if (head && head->status != kPending) due = std::max(head->ready, last_record_ + 1);
 
     if (top_->o_rec_valid) {
+      bool keep = false;
+      if (head && head->repetition) keep = rec_stalled_ ? stalled_keep_ : !(stop_now && reps_open == 1);
       if (!head || due < 0 || t < due) {
         fail("record offered before it is due");
       } else if (top_->o_rec_status != head->status || top_->o_rec_seq != head->seq ||
-                 top_->o_rec_buffer != head->spec.buffer || top_->o_rec_timestamp != head->ts) {
-        fail("record %s seq %u buf %u ts %010llx, expected %s seq %u buf %d ts %010llx",
+                 top_->o_rec_buffer != head->spec.buffer || top_->o_rec_timestamp != head->ts ||
+                 top_->o_rec_keep != keep) {
+        fail("record %s seq %u buf %u ts %010llx keep %u, expected %s seq %u buf %d ts %010llx keep %d",
              status_name(top_->o_rec_status), top_->o_rec_seq, top_->o_rec_buffer,
-             static_cast<unsigned long long>(top_->o_rec_timestamp), status_name(head->status), head->seq,
-             head->spec.buffer, static_cast<unsigned long long>(head->ts));
+             static_cast<unsigned long long>(top_->o_rec_timestamp), top_->o_rec_keep, status_name(head->status),
+             head->seq, head->spec.buffer, static_cast<unsigned long long>(head->ts), keep);
       }
       if (rec_ready && head) {
         head->recorded = t;
+        head->keep = top_->o_rec_keep;
         last_record_ = t;
         ++rec_index_;
         ++records;
-        return;
+        if (head->repetition) {
+          --rep_outstanding_;
+          if (!top_->o_rec_keep) {
+            ++keep_releases;
+            return true;
+          }
+        }
+        return false;
       }
     }
     if (head && due >= 0 && t >= due && rec_ready && !top_->o_rec_valid) {
       if (++head->missed > record_slack(head->status))
         fail("%s record of seq %u is late", status_name(head->status), head->seq);
     }
+    return false;
   }
 };
 
@@ -653,12 +932,41 @@ struct Result {
 void report(Result& result, const char* name, Bench& bench, bool covered, const char* coverage) {
   if (!covered) bench.fail("scenario not reached: %s", coverage);
   const bool ok = bench.errors == 0;
-  printf("  %-28s %s  (%d frames, %d records, %d aborts, cycle %ld)\n", name, ok ? "PASS" : "FAIL",
-         bench.arms, bench.records, bench.aborts, bench.t);
+  printf("  %-30s %s  (%d frames, %d records, %d aborts, cycle %ld)\n", name, ok ? "PASS" : "FAIL", bench.arms,
+         bench.records, bench.aborts, bench.t);
+  fflush(stdout);
   if (ok)
     ++result.passed;
   else
     ++result.failed;
+}
+
+int count_status(const Bench& b, int status) {
+  int n = 0;
+  for (const Frame& f : b.frames) n += f.status == status;
+  return n;
+}
+
+// Repetition k's timestamp on the grid of repetition 0's, and the single release
+bool repeat_grid_ok(Bench& b, uint32_t interval) {
+  const Frame* first = nullptr;
+  bool ok = true;
+  for (const Frame& f : b.frames) {
+    if (!f.repetition) continue;
+    if (!first) first = &f;
+    if (f.status == kAborted && f.decide < 0 && f.rep_index == 0) continue;
+    const uint64_t expect = (first->ts + static_cast<uint64_t>(f.rep_index) * interval) & kTimeMask;
+    if (f.rep_index > 0 && f.ts != expect) {
+      b.fail("repetition %d timestamp %010llx, expected %010llx", f.rep_index,
+             static_cast<unsigned long long>(f.ts), static_cast<unsigned long long>(expect));
+      ok = false;
+    }
+  }
+  if (b.releases + b.keep_releases != b.claims) {
+    b.fail("%d releases for %d repeats", b.releases + b.keep_releases, b.claims);
+    ok = false;
+  }
+  return ok;
 }
 
 // Back-to-back frames alternate buffers, records in order
@@ -672,9 +980,7 @@ void test_back_to_back(Bench& b, Result& r) {
     b.queue.push_back(s);
   }
   const bool drained = b.drain();
-  bool ordered = true;
-  for (const Frame& f : b.frames) ordered = ordered && f.status == kSent;
-  report(r, "back_to_back", b, drained && ordered && b.records == 6, "six SENT records");
+  report(r, "back_to_back", b, drained && count_status(b, kSent) == 6 && b.records == 6, "six SENT records");
 }
 
 // A late frame behind a frame on the air
@@ -685,7 +991,7 @@ void test_late_behind_air(Bench& b, Result& r) {
   on_air.buffer = 0;
   on_air.map_words = 40;
   Spec late = b.random_spec(0.0);
-  late.at_time = true;
+  late.timing = kAtTime;
   late.late = true;
   late.buffer = 1;
   Spec after = b.random_spec(0.0);
@@ -716,19 +1022,17 @@ void test_abort_overlap(Bench& b, Result& r) {
     return true;
   };
   const bool drained = b.drain();
-  int aborted = 0;
-  for (const Frame& f : b.frames) aborted += f.status == kAborted;
-  report(r, "abort_two_frames_in_fifo", b, drained && fired && aborted == 2, "two ABORTED records");
+  report(r, "abort_two_frames_in_fifo", b, drained && fired && count_status(b, kAborted) == 2,
+         "two ABORTED records");
 }
 
 // Abort at the arm and between arm and decision
 void test_abort_before_decision(Bench& b, Result& r) {
-  bool all = true;
   for (int offset = 0; offset < kDecideLatency; ++offset) {
-    for (int at_time = 0; at_time < 2; ++at_time) {
-      b.begin(400 + offset * 2 + at_time);
+    for (int timing = kImmediate; timing <= kAtSlot; ++timing) {
+      b.begin(timing == kAtSlot ? 440 + offset : 400 + offset * 2 + timing);
       Spec s = b.random_spec(0.0);
-      s.at_time = at_time;
+      s.timing = timing;
       s.late = false;
       Spec next = b.random_spec(0.0);
       next.late = false;
@@ -747,13 +1051,12 @@ void test_abort_before_decision(Bench& b, Result& r) {
       const bool drained = b.drain();
       const bool ok = drained && fired && b.frames.size() == 2 && b.frames[0].status == kAborted &&
                       b.frames[1].status == kSent && b.frames[1].arm >= arm_cycle + offset + kAbortHold;
-      all = all && ok;
+      static const char* const kTimingNames[] = {"immediate", "at_time", "at_slot"};
       char name[64];
-      snprintf(name, sizeof name, "abort_arm_plus_%d_%s", offset, at_time ? "at_time" : "immediate");
+      snprintf(name, sizeof name, "abort_arm_plus_%d_%s", offset, kTimingNames[timing]);
       report(r, name, b, ok, "armed frame ABORTED, next one armed after the hold");
     }
   }
-  (void)all;
 }
 
 // Abort in the decision cycle, late and on time
@@ -762,7 +1065,7 @@ void test_abort_at_decision(Bench& b, Result& r) {
     b.begin(450 + late);
     b.decide_in_abort = true;
     Spec s = b.random_spec(0.0);
-    s.at_time = true;
+    s.timing = kAtTime;
     s.late = late;
     Spec next = b.random_spec(0.0);
     next.late = false;
@@ -806,7 +1109,133 @@ void test_abort_air_and_armed(Bench& b, Result& r) {
   report(r, "abort_air_and_undecided", b, ok, "frame on the air and undecided frame ABORTED");
 }
 
-// Mapper starves the gearbox
+// STS in one position for every frame, or mixed, back to back
+void test_sts(Bench& b, Result& r) {
+  static const char* const kNames[] = {"sts_mixed_back_to_back", "sts_before_phr", "sts_after_psdu"};
+  for (int mode = 0; mode <= kStsAfter; ++mode) {
+    b.begin(900 + mode);
+    for (int i = 0; i < 8; ++i) {
+      Spec s = b.random_spec(0.0);
+      s.late = false;
+      s.buffer = i & 1;
+      s.sts_mode = mode == 0 ? b.range(0, 2) : mode;
+      s.sts_words = b.range(1, 20);
+      // A PHR-only blink has a short mapper section
+      if (i == 3) s.map_words = 1;
+      b.queue.push_back(s);
+    }
+    const bool drained = b.drain();
+    report(r, kNames[mode], b, drained && count_status(b, kSent) == 8 && b.sts_words_pushed > 8,
+           "eight SENT frames with STS words");
+  }
+}
+
+// Abort while the chip FIFO is taking STS words, before the PHR and after the payload
+void test_abort_in_sts(Bench& b, Result& r) {
+  for (int mode = kStsBefore; mode <= kStsAfter; ++mode) {
+    b.begin(950 + mode);
+    Spec s = b.random_spec(0.0);
+    s.late = false;
+    s.sts_mode = mode;
+    s.sts_words = 30;
+    s.map_words = 12;
+    Spec next = b.random_spec(0.0);
+    next.late = false;
+    next.sts_mode = mode;
+    next.sts_words = 6;
+    b.queue = {s, next};
+    const int stage = mode == kStsBefore ? kStageStsBefore : kStageStsAfter;
+    bool fired = false;
+    b.abort_trigger = [&](Bench& bench, bool) {
+      if (fired || bench.stage() != stage || bench.sts_words_pushed < 10) return false;
+      fired = true;
+      return true;
+    };
+    const bool drained = b.drain();
+    const bool ok = drained && fired && b.frames.size() == 2 && b.frames[0].status == kAborted &&
+                    b.frames[1].status == kSent;
+    report(r, mode == kStsBefore ? "abort_in_sts_before_phr" : "abort_in_sts_after_psdu", b, ok,
+           "abort in the STS, next frame SENT");
+  }
+}
+
+// A slot frame waits at the head until the slot timer offers its starts
+void test_slot_hold(Bench& b, Result& r) {
+  b.begin(1000);
+  b.slot_ready = false;
+  Spec slot = b.random_spec(0.0);
+  slot.timing = kAtSlot;
+  slot.late = false;
+  Spec late_slot = slot;
+  late_slot.late = true;
+  late_slot.tag = 77;
+  Spec after = b.random_spec(0.0);
+  after.late = false;
+  b.queue = {slot, late_slot, after};
+  const long ready_at = b.t + 60;
+  b.hook = [ready_at](Bench& bench) {
+    if (bench.t == ready_at) bench.slot_ready = true;
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && b.frames.size() == 3 && b.frames[0].arm >= ready_at && b.frames[0].status == kSent &&
+                  b.frames[1].status == kLate && b.frames[2].status == kSent && b.slot_blocked_cycles >= 50 &&
+                  b.slot_pending_cycles >= 2 * kDecideLatency;
+  report(r, "slot_head_waits_for_timer", b, ok, "slot frames held until ready, pending to their decisions");
+}
+
+// A slot frame aborted before its decision has timestamp 0
+void test_slot_abort(Bench& b, Result& r) {
+  b.begin(1010);
+  Spec slot = b.random_spec(0.0);
+  slot.timing = kAtSlot;
+  slot.late = false;
+  Spec next = slot;
+  next.tag = 5;
+  b.queue = {slot, next};
+  long arm_cycle = -1;
+  bool fired = false;
+  b.abort_trigger = [&](Bench& bench, bool arm_due) {
+    if (fired) return false;
+    if (arm_cycle < 0 && arm_due) arm_cycle = bench.t;
+    if (arm_cycle >= 0 && bench.t == arm_cycle + 2) {
+      fired = true;
+      return true;
+    }
+    return false;
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && fired && b.frames.size() == 2 && b.frames[0].status == kAborted &&
+                  b.frames[0].ts == 0 && b.frames[1].status == kSent;
+  report(r, "slot_abort_before_decision", b, ok, "ABORTED slot frame with timestamp 0");
+}
+
+// Nothing is armed while CW or PN holds the transmitter
+void test_test_hold(Bench& b, Result& r) {
+  b.begin(1100);
+  b.test_hold = true;
+  for (int i = 0; i < 3; ++i) {
+    Spec s = b.random_spec(0.0);
+    s.late = false;
+    b.queue.push_back(s);
+  }
+  const long free_at = b.t + 80;
+  long hold_again = -1;
+  b.hook = [&hold_again, free_at](Bench& bench) {
+    if (bench.t == free_at) bench.test_hold = false;
+    if (hold_again < 0 && bench.frames.size() == 1 && bench.stage() == kStageMapper) {
+      hold_again = bench.t;
+      bench.test_hold = true;
+    }
+    if (hold_again >= 0 && bench.t == hold_again + 200) bench.test_hold = false;
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && b.frames.size() == 3 && b.frames[0].arm >= free_at && hold_again > 0 &&
+                  b.frames[1].arm >= hold_again + 200 && count_status(b, kSent) == 3 &&
+                  b.hold_blocked_cycles >= 200;
+  report(r, "test_hold", b, ok, "arms held while CW or PN runs, queue order kept");
+}
+
+// Mapper starves the gearbox in mid-frame
 void test_underrun(Bench& b, Result& r) {
   b.begin(600);
   Spec s = b.random_spec(0.0);
@@ -822,6 +1251,33 @@ void test_underrun(Bench& b, Result& r) {
   const bool ok = drained && b.frames.size() == 2 && b.frames[0].status == kUnderrun &&
                   b.frames[1].status == kSent;
   report(r, "underrun", b, ok, "UNDERRUN record then SENT");
+}
+
+// The chip FIFO is still empty when the gearbox starts, then the next frames run
+void test_underrun_at_start(Bench& b, Result& r) {
+  for (int mode = kStsOff; mode <= kStsAfter; ++mode) {
+    b.begin(650 + mode);
+    Spec s = b.random_spec(0.0);
+    s.late = false;
+    s.sts_mode = mode;
+    s.sts_words = 5;
+    s.pre_words = 4;
+    s.map_words = 10;
+    s.pre_stall = b.go_delay + 20;
+    Spec next = b.random_spec(0.0);
+    next.late = false;
+    Spec third = b.random_spec(0.0);
+    third.late = false;
+    third.sts_mode = mode;
+    third.sts_words = 3;
+    b.queue = {s, next, third};
+    const bool drained = b.drain();
+    const bool ok = drained && b.starved_starts == 1 && b.frames.size() == 3 && b.frames[0].status == kUnderrun &&
+                    b.frames[1].status == kSent && b.frames[2].status == kSent;
+    static const char* const kNames[] = {"underrun_at_start", "underrun_at_start_sts_before",
+                                         "underrun_at_start_sts_after"};
+    report(r, kNames[mode], b, ok, "gearbox started on an empty FIFO, UNDERRUN then SENT");
+  }
 }
 
 // Record backpressure with late frames queued behind
@@ -843,7 +1299,7 @@ void test_tag_fifo_full(Bench& b, Result& r) {
   b.queue.push_back(a);
   for (int i = 0; i < 11; ++i) {
     Spec s = b.random_spec(0.0);
-    s.at_time = true;
+    s.timing = kAtTime;
     s.late = true;
     b.queue.push_back(s);
   }
@@ -876,6 +1332,224 @@ void test_reset_mid_frame(Bench& b, Result& r) {
   report(r, "reset_mid_frame", b, ok, "arm in the first cycle after reset");
 }
 
+// Repeated descriptor D with E queued behind it, the mode entered while idle
+Spec repeat_descriptor(Bench& b, int timing) {
+  Spec d = b.random_spec(0.0);
+  d.timing = timing;
+  d.late = false;
+  d.buffer = 1;
+  d.tag = 0xD00D;
+  d.pre_words = 5;
+  d.map_words = 14;
+  d.sts_mode = kStsAfter;
+  d.sts_words = 4;
+  return d;
+}
+
+void start_repeat(Bench& b, uint64_t seed, int timing, uint32_t interval) {
+  b.begin(seed);
+  b.repeat_mode = true;
+  b.repeat_interval = interval;
+  Spec d = repeat_descriptor(b, timing);
+  Spec e = b.random_spec(0.0);
+  e.late = false;
+  e.buffer = 0;
+  e.tag = 0xE;
+  b.queue = {d, e};
+}
+
+// The frame queued behind the repeat arms only after the release, as an ordinary frame
+bool queued_after_release(const Bench& b) {
+  const Frame& e = b.frames.back();
+  return !e.repetition && e.spec.tag == 0xE && e.status == kSent && !e.keep && b.last_release < e.arm &&
+         std::all_of(b.frames.begin(), b.frames.end() - 1, [&](const Frame& f) { return f.repetition && f.recorded < e.arm; });
+}
+
+// On-time repetitions, stopped with one armed and undecided
+void test_repeat_on_time(Bench& b, Result& r) {
+  for (int timing = kImmediate; timing <= kAtSlot; ++timing) {
+    const uint32_t interval = 0x9000000u + 1234u * timing;
+    start_repeat(b, 1200 + timing, timing, interval);
+    b.hook = [](Bench& bench) {
+      if (bench.rep_arms == 5 && bench.t == bench.last_rep_arm + 1) bench.repeat_mode = false;
+    };
+    const bool drained = b.drain();
+    int keeps = 0;
+    for (const Frame& f : b.frames) keeps += f.repetition && f.keep;
+    const bool ok = drained && repeat_grid_ok(b, interval) && b.claims == 1 && b.frames.size() == 7 &&
+                    count_status(b, kSent) == 7 && keeps == 5 && b.keep_releases == 1 && b.releases == 0 &&
+                    queued_after_release(b);
+    static const char* const kNames[] = {"repeat_on_time_immediate", "repeat_on_time_at_time",
+                                         "repeat_on_time_at_slot"};
+    report(r, kNames[timing], b, ok, "six SENT repetitions, last one releases, E after it");
+  }
+}
+
+// Late repetitions wait behind the frame on the air, one at a time
+void test_repeat_late(Bench& b, Result& r) {
+  for (int pattern = 0; pattern < 2; ++pattern) {
+    const uint32_t interval = 0x4000u + 80u * pattern;
+    start_repeat(b, 1250 + pattern, kAtTime, interval);
+    b.rep_late = [pattern](int k) { return pattern == 0 ? k % 3 != 0 : true; };
+    b.hook = [](Bench& bench) {
+      if (bench.rep_arms == 14) bench.repeat_mode = false;
+    };
+    const bool drained = b.drain();
+    const bool ok = drained && repeat_grid_ok(b, interval) && count_status(b, kLate) >= 9 &&
+                    b.late_blocked_cycles > 0 && b.keep_releases == 1 && queued_after_release(b);
+    report(r, pattern == 0 ? "repeat_late_every_third_sent" : "repeat_all_late", b, ok,
+           "LATE repetitions held behind the frame on the air");
+  }
+}
+
+// A stop request in the cycle of a repetition's arm sends that one and arms no later one
+void test_repeat_stop_at_arm(Bench& b, Result& r) {
+  start_repeat(b, 1300, kAtTime, 0x1000000u);
+  long stop_at = -1;
+  b.hook = [&stop_at](Bench& bench) {
+    if (stop_at < 0 && bench.rep_arms == 3 && bench.t == bench.last_rep_arm + 1) {
+      stop_at = bench.t;
+      bench.repeat_mode = false;
+    }
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && stop_at > 0 && b.rep_arms == 3 && b.frames.size() == 5 &&
+                  b.frames[3].keep == false && b.frames[3].status == kSent && b.keep_releases == 1 &&
+                  repeat_grid_ok(b, 0x1000000u) && queued_after_release(b);
+  report(r, "repeat_stop_in_arm_cycle", b, ok, "repetition armed with the stop is the last");
+}
+
+// Stop with a LATE repetition waiting behind the frame on the air
+void test_repeat_stop_late_waiting(Bench& b, Result& r) {
+  start_repeat(b, 1310, kAtTime, 0x20000u);
+  b.rep_late = [](int k) { return k == 4; };
+  bool stopped = false;
+  b.hook = [&stopped](Bench& bench) {
+    if (stopped || bench.frames.size() < 5) return;
+    const Frame& late = bench.frames[4];
+    if (late.status == kLate && late.recorded < 0 && bench.tag_head() == 3) {
+      stopped = true;
+      bench.repeat_mode = false;
+    }
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && stopped && b.frames.size() == 6 && b.frames[4].status == kLate && !b.frames[4].keep &&
+                  b.frames[3].keep && b.keep_releases == 1 && queued_after_release(b);
+  report(r, "repeat_stop_late_waiting", b, ok, "LATE record behind the frame on the air releases");
+}
+
+// Stop with nothing armed or waiting, which releases in the cycle of the stop request
+void test_repeat_stop_idle(Bench& b, Result& r) {
+  for (int stall = 0; stall < 2; ++stall) {
+    start_repeat(b, 1320 + stall, kAtTime, 0x3000000u);
+    long hold_at = -1;
+    long stop_at = -1;
+    b.hook = [&, stall](Bench& bench) {
+      // A test hold keeps further repetitions from arming so that the repeat drains
+      if (hold_at < 0 && bench.rep_arms == 2) {
+        hold_at = bench.t;
+        bench.test_hold = true;
+      }
+      if (hold_at < 0 || stop_at >= 0) return;
+      const bool last_offered = bench.rep_outstanding() == 1 && bench.tag_head() >= 0 &&
+                                bench.frames[bench.tag_head()].status != kPending;
+      if (stall && last_offered && bench.rec_ready_p > 0.5) {
+        bench.rec_ready_p = 0.0;
+      } else if (stall && bench.rec_ready_p < 0.5 && !bench.repeat_mode) {
+        bench.rec_ready_p = 1.0;
+        stop_at = bench.t;
+      } else if (stall && bench.rec_ready_p < 0.5) {
+        bench.repeat_mode = false;
+      } else if (!stall && bench.rep_outstanding() == 0) {
+        bench.repeat_mode = false;
+        stop_at = bench.t;
+      }
+      if (stop_at >= 0) bench.test_hold = false;
+    };
+    const bool drained = b.drain();
+    const bool ok = drained && stop_at > 0 && b.releases == 1 && b.keep_releases == 0 && b.rep_arms == 2 &&
+                    (stall ? b.last_release == stop_at + 1 : b.last_release == stop_at) && queued_after_release(b);
+    report(r, stall ? "repeat_stop_with_stalled_record" : "repeat_stop_nothing_armed", b, ok,
+           "release without a record in the expected cycle");
+  }
+}
+
+// Abort during a repetition, which ends the armed ones ABORTED and releases with the last
+void test_repeat_abort(Bench& b, Result& r) {
+  static const char* const kNames[] = {"repeat_abort_on_air", "repeat_abort_undecided", "repeat_abort_mode_late",
+                                       "repeat_abort_at_claim", "repeat_abort_at_arm_mode_off"};
+  for (int variant = 0; variant < 5; ++variant) {
+    start_repeat(b, 1400 + variant, kAtTime, 0x800000u);
+    bool fired = false;
+    long abort_at = -1;
+    b.abort_trigger = [&, variant](Bench& bench, bool arm_due) {
+      if (fired) return false;
+      bool now = false;
+      if (variant == 0) now = bench.rep_arms == 3 && bench.stage() == kStageMapper;
+      if (variant == 1) now = bench.rep_arms == 2 && bench.stage() == kStageDecide && bench.t == bench.last_rep_arm + 2;
+      if (variant == 2) now = bench.rep_arms == 2 && bench.stage() == kStagePreamble;
+      if (variant >= 3) now = arm_due && bench.frames.empty();
+      if (!now) return false;
+      fired = true;
+      abort_at = bench.t;
+      // The host clears the mode with the abort, and two variants keep it a few cycles longer
+      if (variant != 2 && variant != 3) bench.repeat_mode = false;
+      return true;
+    };
+    b.hook = [&abort_at](Bench& bench) {
+      if (abort_at >= 0 && bench.t == abort_at + 3) bench.repeat_mode = false;
+    };
+    const bool drained = b.drain();
+    int aborted = 0;
+    for (const Frame& f : b.frames) aborted += f.repetition && f.status == kAborted;
+    const Frame* last = nullptr;
+    for (const Frame& f : b.frames)
+      if (f.repetition) last = &f;
+    bool ok = drained && fired && aborted >= 1 && last && last->status == kAborted && !last->keep &&
+              b.keep_releases == 1 && b.releases == 0 && queued_after_release(b) &&
+              (variant != 1 || last->ts == last->spec.time);
+    // Mode already off at the arm, so the head is an ordinary frame
+    if (variant == 4) {
+      ok = drained && fired && b.claims == 0 && b.frames.size() == 2 && !b.frames[0].repetition &&
+           b.frames[0].status == kAborted && !b.frames[0].keep && b.frames[1].status == kSent &&
+           b.keep_releases == 0 && b.releases == 0;
+    }
+    report(r, kNames[variant], b, ok, "ABORTED repetitions, one release, E after it");
+  }
+}
+
+// A stop before the claim leaves nothing to repeat: the head is sent once as usual
+void test_repeat_stop_before_claim(Bench& b, Result& r) {
+  start_repeat(b, 1500, kAtTime, 0x100000u);
+  b.test_hold = true;
+  b.hook = [](Bench& bench) {
+    if (bench.t == bench.reset_end + 20) bench.repeat_mode = false;
+    if (bench.t == bench.reset_end + 21) bench.test_hold = false;
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && b.claims == 0 && b.frames.size() == 2 && !b.frames[0].repetition &&
+                  count_status(b, kSent) == 2 && b.releases == 0 && b.keep_releases == 0;
+  report(r, "repeat_stop_before_claim", b, ok, "head sent once as an ordinary frame");
+}
+
+// Reset in the middle of a repeat, then ordinary frames
+void test_repeat_reset(Bench& b, Result& r) {
+  start_repeat(b, 1550, kAtTime, 0x100000u);
+  bool fired = false;
+  b.reset_trigger = [&fired](Bench& bench) {
+    if (fired || bench.rep_arms < 3 || bench.stage() != kStageMapper) return false;
+    fired = true;
+    bench.queue.clear();
+    Spec s = bench.random_spec(0.0);
+    s.late = false;
+    bench.queue.push_back(s);
+    return true;
+  };
+  const bool drained = b.drain();
+  const bool ok = drained && fired && b.frames.size() == 1 && !b.frames[0].repetition && b.frames[0].status == kSent;
+  report(r, "repeat_reset", b, ok, "reset drops the repeat without a release");
+}
+
 // Random traffic with aborts, late frames, underruns, backpressure and resets
 void test_random(Bench& b, Result& r, uint64_t seed) {
   b.begin(seed);
@@ -901,6 +1575,81 @@ void test_random(Bench& b, Result& r, uint64_t seed) {
   report(r, name, b, drained && b.aborts > 0, "random traffic with aborts");
 }
 
+// Random traffic over every section order, timing mode and hold, with starved starts
+void test_random_modes(Bench& b, Result& r, uint64_t seed) {
+  b.begin(seed);
+  b.rec_ready_p = 0.8;
+  b.decide_in_abort = true;
+  b.abort_trigger = [](Bench& bench, bool) { return bench.chance(0.002); };
+  b.reset_trigger = [](Bench& bench) { return bench.chance(0.0002); };
+  b.hook = [](Bench& bench) {
+    if (bench.chance(0.01)) bench.slot_ready = !bench.slot_ready;
+    if (bench.chance(bench.test_hold ? 0.05 : 0.003)) bench.test_hold = !bench.test_hold;
+  };
+  long pushed = 0;
+  while (pushed < 300 && b.t < 2000000) {
+    if (b.queue.size() < 4 && b.chance(0.05)) {
+      Spec s = b.random_frame(0.25);
+      if (b.chance(0.04)) s.starve_at = b.range(0, s.map_words - 1);
+      if (b.chance(0.04)) s.pre_stall = b.go_delay + b.range(1, 30);
+      b.queue.push_back(s);
+      ++pushed;
+    }
+    b.step();
+  }
+  b.abort_trigger = nullptr;
+  b.reset_trigger = nullptr;
+  b.hook = nullptr;
+  b.slot_ready = true;
+  b.test_hold = false;
+  const bool drained = b.drain();
+  char name[64];
+  snprintf(name, sizeof name, "random_modes_seed_%llu", static_cast<unsigned long long>(seed));
+  report(r, name, b, drained && b.aborts > 0 && b.starved_starts > 0 && b.sts_words_pushed > 0,
+         "mixed modes with aborts and starved starts");
+}
+
+// Repeats entered one after another with random stops, aborts, late tries and record backpressure
+void test_random_repeat(Bench& b, Result& r, uint64_t seed) {
+  b.begin(seed);
+  b.rec_ready_p = 0.8;
+  b.rep_late = [&b](int) { return b.chance(0.4); };
+  int repeats = 0;
+  b.abort_trigger = [](Bench& bench, bool) {
+    if (!bench.repeat_active() || !bench.chance(0.004)) return false;
+    bench.repeat_mode = false;
+    return true;
+  };
+  b.hook = [](Bench& bench) {
+    if (bench.repeat_active() && bench.chance(0.0015)) bench.repeat_mode = false;
+  };
+  while (repeats < 25 && b.t < 2000000) {
+    // Enter the mode while idle, with the repeated descriptor and a few behind it
+    if (b.queue.empty() && b.outstanding() == 0 && !b.repeat_active() && b.stage() == kStageNone) {
+      b.run(kAbortHold);
+      b.repeat_mode = true;
+      b.repeat_interval = static_cast<uint32_t>(b.rng());
+      Spec d = b.random_frame(0.3);
+      d.timing = b.range(kImmediate, kAtSlot);
+      b.queue.push_back(d);
+      for (int i = b.range(0, 3); i > 0; --i) b.queue.push_back(b.random_frame(0.3));
+      ++repeats;
+    }
+    b.step();
+  }
+  b.abort_trigger = nullptr;
+  b.hook = nullptr;
+  b.repeat_mode = false;
+  const bool drained = b.drain();
+  char name[64];
+  snprintf(name, sizeof name, "random_repeat_seed_%llu", static_cast<unsigned long long>(seed));
+  printf("    %d repeats, %d repetitions armed, %d released by record, %d by o_release\n", b.claims, b.rep_arms,
+         b.keep_releases, b.releases);
+  const bool ok = drained && b.claims >= 20 && b.rep_arms > 50 && b.aborts > 0 &&
+                  b.releases + b.keep_releases == b.claims;
+  report(r, name, b, ok, "repeats with stops, aborts and late tries, one release each");
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -917,11 +1666,27 @@ int main(int argc, char** argv) {
   test_abort_before_decision(bench, result);
   test_abort_at_decision(bench, result);
   test_abort_air_and_armed(bench, result);
+  test_sts(bench, result);
+  test_abort_in_sts(bench, result);
+  test_slot_hold(bench, result);
+  test_slot_abort(bench, result);
+  test_test_hold(bench, result);
   test_underrun(bench, result);
+  test_underrun_at_start(bench, result);
   test_backpressure(bench, result);
   test_tag_fifo_full(bench, result);
   test_reset_mid_frame(bench, result);
+  test_repeat_on_time(bench, result);
+  test_repeat_late(bench, result);
+  test_repeat_stop_at_arm(bench, result);
+  test_repeat_stop_late_waiting(bench, result);
+  test_repeat_stop_idle(bench, result);
+  test_repeat_abort(bench, result);
+  test_repeat_stop_before_claim(bench, result);
+  test_repeat_reset(bench, result);
   for (uint64_t seed : {11u, 12u, 13u}) test_random(bench, result, seed);
+  for (uint64_t seed : {14u, 15u}) test_random_modes(bench, result, seed);
+  for (uint64_t seed : {21u, 22u}) test_random_repeat(bench, result, seed);
 
   al_coverage_dump(context.get(), "fctrl");
   printf("%d passed, %d failed\n", result.passed, result.failed);

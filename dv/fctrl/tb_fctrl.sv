@@ -8,17 +8,22 @@ module tb_fctrl
 
     // Queue head fields
     input  logic                i_desc_valid,
-    input  logic                i_desc_at_time,
+    input  logic [         1:0] i_desc_timing,
     input  logic [  TIME_W-1:0] i_desc_time,
     input  logic [  ANTD_W-1:0] i_desc_antd,
     input  logic                i_desc_buffer,
     input  logic [TAG_ID_W-1:0] i_desc_tag,
+    input  logic [         1:0] i_desc_sts_mode,
     output logic                o_desc_pop,
     input  logic [   SEQ_W-1:0] i_seq,
     input  logic                i_abort,
     output logic                o_tx_busy,
     output logic                o_arm,
     output logic [TAG_ID_W-1:0] o_arm_tag,
+    output logic [         1:0] o_arm_timing,
+    output logic [  TIME_W-1:0] o_arm_time,
+    output logic [  ANTD_W-1:0] o_arm_antd,
+    output logic                o_arm_buffer,
     input  logic                i_decide,
     input  logic                i_late,
     input  logic [  TIME_W-1:0] i_t_r,
@@ -36,6 +41,21 @@ module tb_fctrl
     input  logic       i_map_valid,
     input  logic       i_map_last,
     output logic       o_map_ready,
+    input  logic [7:0] i_sts_chips,
+    input  logic       i_sts_valid,
+    input  logic       i_sts_last,
+    output logic       o_sts_ready,
+
+    // Holds, slot timer and repeated frame
+    input  logic                         i_test_hold,
+    input  logic                         i_slot_ready,
+    output logic                         o_slot_pending,
+    input  logic                         i_repeat_mode,
+    input  logic [REPEAT_INTERVAL_W-1:0] i_repeat_interval,
+    output logic                         o_repeat_active,
+    output logic                         o_release,
+    output logic                         o_release_buffer,
+    output logic                         o_seq_take,
 
     // Chip FIFO head
     output logic [7:0] o_cw_chips,
@@ -45,6 +65,7 @@ module tb_fctrl
     output logic       o_cw_parity,
     output logic       o_cw_valid,
     input  logic       i_cw_ready,
+    output logic       o_go_parity,
 
     input logic i_frame_done,
     input logic i_frame_done_parity,
@@ -57,6 +78,7 @@ module tb_fctrl
     output logic              o_rec_buffer,
     output logic [ SEQ_W-1:0] o_rec_seq,
     output logic [TIME_W-1:0] o_rec_timestamp,
+    output logic              o_rec_keep,
     input  logic              i_rec_ready
 );
 
@@ -73,11 +95,12 @@ module tb_fctrl
   // Fill the fields that frame control reads
   always_comb begin
     desc = '0;
-    desc.timing = i_desc_at_time ? TIMING_AT_TIME : TIMING_IMMEDIATE;
+    desc.timing = timing_mode_e'(i_desc_timing);
     desc.sched_time = i_desc_time;
     desc.antd = i_desc_antd;
     desc.buffer = i_desc_buffer;
     desc.tag_id = i_desc_tag;
+    desc.sts_mode = sts_mode_e'(i_desc_sts_mode);
   end
 
   al_frame_ctrl u_frame_ctrl (
@@ -105,9 +128,23 @@ module tb_fctrl
       .i_map_valid        (i_map_valid),
       .i_map_last         (i_map_last),
       .o_map_ready        (o_map_ready),
+      .i_sts_chips        (i_sts_chips),
+      .i_sts_valid        (i_sts_valid),
+      .i_sts_last         (i_sts_last),
+      .o_sts_ready        (o_sts_ready),
+      .i_test_hold        (i_test_hold),
+      .i_slot_ready       (i_slot_ready),
+      .o_slot_pending     (o_slot_pending),
+      .i_repeat_mode      (i_repeat_mode),
+      .i_repeat_interval  (i_repeat_interval),
+      .o_repeat_active    (o_repeat_active),
+      .o_release          (o_release),
+      .o_release_buffer   (o_release_buffer),
+      .o_seq_take         (o_seq_take),
       .o_cw               (cw),
       .o_cw_valid         (o_cw_valid),
       .i_cw_ready         (i_cw_ready),
+      .o_go_parity        (o_go_parity),
       .i_frame_done       (i_frame_done),
       .i_frame_done_parity(i_frame_done_parity),
       .i_underrun         (i_underrun),
@@ -120,6 +157,10 @@ module tb_fctrl
   // Flatten the outputs for the harness
   always_comb begin
     o_arm_tag = arm_desc.tag_id;
+    o_arm_timing = arm_desc.timing;
+    o_arm_time = arm_desc.sched_time;
+    o_arm_antd = arm_desc.antd;
+    o_arm_buffer = arm_desc.buffer;
     o_ctx_tag = ctx.tag_id;
     o_ctx_buffer = ctx.buffer;
     o_cw_chips = cw.chips;
@@ -131,6 +172,7 @@ module tb_fctrl
     o_rec_buffer = rec.buffer;
     o_rec_seq = rec.seq;
     o_rec_timestamp = rec.timestamp;
+    o_rec_keep = rec.keep;
   end
 
 endmodule

@@ -1,5 +1,6 @@
 // Gearbox testbench
 
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <deque>
@@ -52,14 +53,13 @@ struct Expect {
   bool last_parity = false;
   bool underrun = false;
   bool underrun_parity = false;
-  bool parity_known = true;
 };
 
 // One frame of a test and how the bench drives it
 struct Plan {
   int words = 1;
   int lane = 0;
-  bool parity = false;
+  bool parity = false;     // set by the bench, alternating as frame control does
   int rmarker_word = -1;
   int fill = kFifoDepth;   // words pushed before go
   int gap = 0;             // extra cycles before go
@@ -92,8 +92,9 @@ class Bench {
 
   ~Bench() { dut_->final(); }
 
-  // Frames started in the first cycle after an abort or a reset
+  // Frames started in the first cycle after an abort or a reset, and frames started on an empty FIFO
   int quick_restarts() const { return quick_restarts_; }
+  int starved_gos() const { return starved_gos_; }
 
   void reset(int cycles) {
     for (int i = 0; i < cycles; i++) {
@@ -150,6 +151,8 @@ class Bench {
   Frame make_frame(const Plan& plan, int index) {
     Frame fr;
     fr.plan = plan;
+    fr.plan.parity = next_parity_;
+    next_parity_ = !next_parity_;
     std::uniform_int_distribution<int> code(0, 2);
     for (int w = 0; w < plan.words; w++) {
       Word word;
@@ -157,7 +160,7 @@ class Bench {
       word.first = w == 0;
       word.last = w == plan.words - 1;
       word.rmarker = w == plan.rmarker_word;
-      word.parity = plan.parity;
+      word.parity = fr.plan.parity;
       word.frame = index;
       word.index = w;
       fr.words.push_back(word);
@@ -239,8 +242,6 @@ class Bench {
     Expect& e = expect_[c + 1 + slot / kLanes];
     e.underrun = true;
     e.underrun_parity = fr.plan.parity;
-    // A frame starved at its go has shown no word, so its parity cannot be known
-    e.parity_known = w > 0;
     e.last = true;
     e.last_lane = static_cast<int>(slot % kLanes);
     e.last_parity = fr.plan.parity;
@@ -253,14 +254,15 @@ class Bench {
     expect_.erase(expect_.upper_bound(c), expect_.end());
   }
 
-  // Inputs of this cycle
+  // Inputs of this cycle. An empty FIFO still shows a stale word, as the chip FIFO's storage does.
   void drive() {
     dut_->i_rst_n = rst_n_;
     dut_->i_go = 0;
     dut_->i_go_lane = 0;
+    dut_->i_go_parity = 0;
     dut_->i_abort = 0;
     dut_->i_cw_valid = !fifo_.empty();
-    dut_->i_cw = fifo_.empty() ? 0 : pack(fifo_.front());
+    dut_->i_cw = fifo_.empty() ? stale_ : pack(fifo_.front());
     if (!rst_n_) return;
 
     if (cycle_ == reset_cycle_) reset_pending_ = reset_length_;
@@ -282,7 +284,9 @@ class Bench {
     if (!head_ok || visible < ready_words) return;
     dut_->i_go = 1;
     dut_->i_go_lane = fr.plan.lane;
+    dut_->i_go_parity = fr.plan.parity;
     fr.go_cycle = cycle_;
+    if (fifo_.empty()) starved_gos_++;
     if (cycle_ == restart_cycle_) quick_restarts_++;
     expect_frame(fr);
     if (fr.plan.abort_after >= 0) abort_cycle_ = cycle_ + fr.plan.abort_after;
@@ -314,14 +318,15 @@ class Bench {
     if (dut_->o_rmarker != e.rmarker || (e.rmarker && dut_->o_rmarker_lane != e.rmarker_lane)) {
       fail("o_rmarker " + std::to_string(dut_->o_rmarker) + " lane " + std::to_string(dut_->o_rmarker_lane));
     }
-    bool parity_bad = e.parity_known && dut_->o_last_parity != e.last_parity;
+    bool parity_bad = dut_->o_last_parity != e.last_parity;
     if (dut_->o_last != e.last || (e.last && (dut_->o_last_lane != e.last_lane || parity_bad))) {
       fail("o_last " + std::to_string(dut_->o_last) + " lane " + std::to_string(dut_->o_last_lane) +
            ", expected " + std::to_string(e.last) + " lane " + std::to_string(e.last_lane));
     }
-    bool underrun_parity_bad = e.parity_known && dut_->o_underrun_parity != e.underrun_parity;
-    if (dut_->o_underrun != e.underrun || (e.underrun && underrun_parity_bad)) {
-      fail("o_underrun wrong");
+    if (dut_->o_underrun != e.underrun || (e.underrun && dut_->o_underrun_parity != e.underrun_parity)) {
+      fail("o_underrun " + std::to_string(dut_->o_underrun) + " parity " +
+           std::to_string(dut_->o_underrun_parity) + ", expected " + std::to_string(e.underrun) + " parity " +
+           std::to_string(e.underrun_parity));
     }
     if (dut_->o_underrun) underruns_seen_++;
     if (!dut_->i_rst_n && dut_->o_cw_ready) fail("o_cw_ready high in reset");
@@ -403,7 +408,10 @@ class Bench {
     dut_->eval();
     context_->timeInc(1);
 
-    if (pop) fifo_.pop_front();
+    if (pop) {
+      stale_ = pack(fifo_.front());
+      fifo_.pop_front();
+    }
     // Clear the FIFO as frame control does, and refill it at once for a go in the next cycle
     refill_ = abort || in_reset;
     if (refill_) {
@@ -452,6 +460,9 @@ class Bench {
   int64_t restart_cycle_ = -1;
   bool refill_ = false;
   int quick_restarts_ = 0;
+  int starved_gos_ = 0;
+  bool next_parity_ = false;
+  uint32_t stale_ = 0;
   int64_t reset_cycle_ = -1;
   bool rst_n_ = false;
 };
@@ -466,18 +477,17 @@ struct Tally {
   }
 };
 
-Plan plain(int words, int lane, bool parity) {
+Plan plain(int words, int lane) {
   Plan p;
   p.words = words;
   p.lane = lane;
-  p.parity = parity;
   p.rmarker_word = words > 1 ? 1 : -1;
   return p;
 }
 
 // A frame that can start as soon as its first word is in the FIFO
-Plan quick(int words, int lane, bool parity) {
-  Plan p = plain(words, lane, parity);
+Plan quick(int words, int lane) {
+  Plan p = plain(words, lane);
   p.fill = 1;
   return p;
 }
@@ -501,7 +511,7 @@ int main(int argc, char** argv) {
     std::vector<Plan> plans;
     for (int lane = 0; lane < kLanes; lane++) {
       for (int words = 1; words <= 10; words++) {
-        Plan p = plain(words, lane, (words + lane) & 1);
+        Plan p = plain(words, lane);
         p.rmarker_word = (words + lane) % words;
         plans.push_back(p);
       }
@@ -514,7 +524,7 @@ int main(int argc, char** argv) {
     std::vector<Plan> plans;
     for (int gap = 0; gap < 6; gap++) {
       for (int lane = 0; lane < kLanes; lane++) {
-        Plan p = plain(3 + gap, lane, gap & 1);
+        Plan p = plain(3 + gap, lane);
         p.gap = gap;
         plans.push_back(p);
       }
@@ -526,7 +536,7 @@ int main(int argc, char** argv) {
   {
     std::vector<Plan> plans;
     for (int i = 0; i < 6; i++) {
-      Plan p = plain(rand_int(100, 400), rand_int(0, 4), i & 1);
+      Plan p = plain(rand_int(100, 400), rand_int(0, 4));
       p.fill = rand_int(1, kFifoDepth);
       p.gap = rand_int(0, 30);
       p.rmarker_word = rand_int(0, p.words - 1);
@@ -540,7 +550,7 @@ int main(int argc, char** argv) {
   {
     std::vector<Plan> plans;
     for (int i = 0; i < 300; i++) {
-      Plan p = plain(rand_int(1, 40), rand_int(0, 4), rand_int(0, 1));
+      Plan p = plain(rand_int(1, 40), rand_int(0, 4));
       p.fill = rand_int(1, kFifoDepth);
       p.gap = rand_int(0, 3) == 0 ? rand_int(0, 20) : 0;
       p.rmarker_word = rand_int(-1, p.words - 1);
@@ -555,10 +565,10 @@ int main(int argc, char** argv) {
     std::vector<Plan> plans;
     for (int lane = 0; lane < kLanes; lane++) {
       for (int at = 0; at < 14; at++) {
-        Plan p = plain(4, lane, at & 1);
+        Plan p = plain(4, lane);
         p.abort_after = at;
         plans.push_back(p);
-        plans.push_back(quick(3, (lane + at) % kLanes, !(at & 1)));
+        plans.push_back(quick(3, (lane + at) % kLanes));
       }
     }
     int before = bench.quick_restarts();
@@ -571,11 +581,11 @@ int main(int argc, char** argv) {
   {
     std::vector<Plan> plans;
     for (int i = 0; i < 40; i++) {
-      Plan p = plain(rand_int(5, 60), rand_int(0, 4), i & 1);
+      Plan p = plain(rand_int(5, 60), rand_int(0, 4));
       p.abort_after = rand_int(0, p.words * 3);
       p.fill = rand_int(1, kFifoDepth);
       plans.push_back(p);
-      plans.push_back(quick(rand_int(1, 6), rand_int(0, 4), !(i & 1)));
+      plans.push_back(quick(rand_int(1, 6), rand_int(0, 4)));
     }
     tally.record("abort in random frames", bench.run(plans, 0, 40000));
   }
@@ -584,11 +594,11 @@ int main(int argc, char** argv) {
   {
     std::vector<Plan> plans;
     for (int i = 0; i < 30; i++) {
-      Plan p = plain(rand_int(3, 30), rand_int(0, 4), i & 1);
+      Plan p = plain(rand_int(3, 30), rand_int(0, 4));
       p.reset_after = rand_int(0, p.words * 3);
       p.reset_cycles = rand_int(1, 3);
       plans.push_back(p);
-      plans.push_back(quick(rand_int(1, 6), rand_int(0, 4), !(i & 1)));
+      plans.push_back(quick(rand_int(1, 6), rand_int(0, 4)));
     }
     int before = bench.quick_restarts();
     bool ok = bench.run(plans, 0, 40000);
@@ -602,13 +612,13 @@ int main(int argc, char** argv) {
     int underruns = 0;
     for (int lane = 0; lane < kLanes; lane++) {
       for (int word = 1; word < 5; word++) {
-        Plan p = plain(8, lane, word & 1);
+        Plan p = plain(8, lane);
         p.fill = word;
         p.stall_word = word;
         p.stall_cycles = 40;
         plans.push_back(p);
         underruns++;
-        plans.push_back(plain(3, (lane + 2) % kLanes, !(word & 1)));
+        plans.push_back(plain(3, (lane + 2) % kLanes));
       }
     }
     tally.record("underrun in mid-frame", bench.run(plans, underruns, 40000));
@@ -619,27 +629,71 @@ int main(int argc, char** argv) {
     std::vector<Plan> plans;
     int underruns = 0;
     for (int lane = 0; lane < kLanes; lane++) {
-      Plan p = plain(3, lane, lane & 1);
+      Plan p = plain(3, lane);
       p.fill = 0;
       p.stall_word = 0;
       p.stall_cycles = 5;
       plans.push_back(p);
       underruns++;
-      plans.push_back(plain(2, lane, !(lane & 1)));
+      plans.push_back(plain(2, lane));
     }
     tally.record("underrun at go", bench.run(plans, underruns, 40000));
+  }
+
+  // Starve a long frame at its go, with the previous frame's last word still showing at the FIFO
+  // head, then run two frames behind it
+  {
+    std::vector<Plan> plans;
+    int underruns = 0;
+    for (int lane = 0; lane < kLanes; lane++) {
+      plans.push_back(plain(5, (lane + 3) % kLanes));
+      Plan p = plain(12, lane);
+      p.fill = 0;
+      p.stall_word = 0;
+      p.stall_cycles = 20;
+      plans.push_back(p);
+      underruns++;
+      plans.push_back(quick(6, (lane + 1) % kLanes));
+      plans.push_back(plain(4, lane));
+    }
+    int before = bench.starved_gos();
+    bool ok = bench.run(plans, underruns, 40000);
+    printf("  %d frames started on an empty FIFO\n", bench.starved_gos() - before);
+    tally.record("underrun at go behind a stale head", ok && bench.starved_gos() - before == underruns);
+  }
+
+  // Random frames, a third of them starved at a random word
+  {
+    std::vector<Plan> plans;
+    int underruns = 0;
+    for (int i = 0; i < 90; i++) {
+      Plan p = plain(rand_int(2, 30), rand_int(0, 4));
+      p.rmarker_word = rand_int(-1, p.words - 1);
+      if (rand_int(0, 2) == 0) {
+        int word = rand_int(0, std::min(p.words - 1, kFifoDepth));
+        p.fill = word;
+        p.stall_word = word;
+        p.stall_cycles = kSlotsPerChip * kWordChips * word / kLanes + rand_int(2, 12);
+        underruns++;
+      } else {
+        p.fill = rand_int(1, kFifoDepth);
+        p.gap = rand_int(0, 3) == 0 ? rand_int(0, 10) : 0;
+      }
+      plans.push_back(p);
+    }
+    tally.record("random underruns between frames", bench.run(plans, underruns, 60000));
   }
 
   // Abort while a starved frame is being dropped
   {
     std::vector<Plan> plans;
-    Plan p = plain(12, 2, false);
+    Plan p = plain(12, 2);
     p.fill = 2;
     p.stall_word = 2;
     p.stall_cycles = 30;
     p.abort_after = 25;
     plans.push_back(p);
-    plans.push_back(plain(4, 0, true));
+    plans.push_back(plain(4, 0));
     tally.record("abort after an underrun", bench.run(plans, 1, 40000));
   }
 

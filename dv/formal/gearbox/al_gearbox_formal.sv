@@ -11,6 +11,7 @@ module al_gearbox_formal
     input logic                    i_cw_valid,
     input logic                    i_go,
     input logic       [LANE_W-1:0] i_go_lane,
+    input logic                    i_go_parity,
     input logic                    i_abort
 );
 
@@ -48,6 +49,7 @@ module al_gearbox_formal
       .o_cw_ready       (o_cw_ready),
       .i_go             (i_go),
       .i_go_lane        (i_go_lane),
+      .i_go_parity      (i_go_parity),
       .i_abort          (i_abort),
       .o_slots          (o_slots),
       .o_frame_start    (o_frame_start),
