@@ -118,6 +118,7 @@ module al_uwb_tx
   logic gear_go;
   logic [LANE_W-1:0] gear_go_lane;
   logic gear_abort;
+  logic go_parity;
 
   // Slot timer
   logic slot_enable;
@@ -328,6 +329,7 @@ module al_uwb_tx
       .o_cw               (fc_cw),
       .o_cw_valid         (fc_cw_valid),
       .i_cw_ready         (fc_cw_ready),
+      .o_go_parity        (go_parity),
       .i_frame_done       (frame_done),
       .i_frame_done_parity(frame_done_parity),
       .i_underrun         (underrun),
@@ -470,6 +472,7 @@ module al_uwb_tx
       .o_cw_ready       (cw_ready),
       .i_go             (gear_go),
       .i_go_lane        (gear_go_lane),
+      .i_go_parity      (go_parity),
       .i_abort          (gear_abort),
       .o_slots          (slots),
       .o_frame_start    (frame_start),
@@ -522,8 +525,8 @@ module al_uwb_tx
   a_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     $onehot0({pre_ready, map_ready, sts_ready}));
-  a_arm_when_idle_front :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) arm |-> desc_valid);
+  a_pop_when_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_pop |-> desc_valid);
   a_load_on_decide :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) src_start |-> $past(decide && !late));
 
