@@ -278,7 +278,7 @@ module al_uwb_tx
       .i_rst_n      (i_rst_n),
       .i_rise       (afe_rise),
       .i_afe        (ctx.afe),
-      .i_last_tap   (last_tap),
+      .i_last_tap   (frame_done),
       .i_abort      (abort),
       .i_force      (afe_force),
       .o_tx_en      (tx_en),
