@@ -912,7 +912,9 @@ then has ``T_r(k) = T_r(0) + k * TEST_REPEAT`` (modulo 2^40), where
 at-time frame with ``T_s = T_r(k)`` and no antenna delay. A repetition is
 armed only after the previous one has been decided, once that one's last
 chip has been produced if it is not late, and while no LATE record waits
-behind a frame on the air. Each repetition takes its sequence number from
+behind the record of an earlier frame. It is armed no earlier than two
+cycles after the previous decision, and never in the cycle an abort is
+applied. Each repetition takes its sequence number from
 ``SEQ_NEXT`` at its arm and gets its own SENT, LATE or ABORTED record. A late
 repetition sends nothing, and the next one is tried. Every record of a
 repetition leaves the buffer owned.

@@ -239,6 +239,8 @@ Frame control (``al_frame_ctrl``)
      - the repeat context is held; its buffer reference is dropped without a record
    * - ``o_seq_take``
      - pulse in every arm cycle, repetitions included
+   * - ``o_go_parity``
+     - parity of the next frame to start, for a gearbox start on an empty FIFO
    * - ``o_cw`` (``chip_word_t``), ``o_cw_valid``, ``i_cw_ready``
      - chip FIFO head to the gearbox
    * - ``i_frame_done``, ``i_frame_done_parity``
@@ -271,7 +273,15 @@ by frame control itself, as an at-time frame with ``T_s`` set to its
 ``T_r(k)`` and no antenna delay, and takes a new sequence number. Tags of
 repetitions carry ``repetition``, so their records carry ``keep``, except the
 last one after a stop request, which releases the buffer. When nothing is left
-to record at the stop, ``o_release`` drops the reference instead.
+to record at the stop, ``o_release`` drops the reference instead, in the
+first cycle that frame control sees the stop, and ``o_repeat_active`` stays
+high through the cycle after the release. A record stalled by a full record
+FIFO keeps the ``keep`` it was first shown with, so a stop that meets such a
+record releases the buffer by ``o_release`` one cycle after the record is
+written. The late check of the repetition arm rule is registered, and the
+decided ``T_r`` is registered before the interval is added, because that
+path runs on into the scheduler's first add. ``o_slot_pending`` is high from
+the cycle after a slot frame's arm through its decision cycle.
 
 Preamble generator (``al_preamble_gen``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,6 +345,10 @@ Gearbox (``al_gearbox``)
      - the frame's last chip is in ``o_slots``
    * - ``o_underrun``, ``o_underrun_parity``
      - pulse when a started frame needs a word and the FIFO is empty; the frame ends there, with ``o_last`` on the first missing slot
+
+``i_go_parity`` gives the parity of the frame that ``i_go`` starts. The
+gearbox reads it only when the FIFO is empty at the go, so that an underrun
+at the start cycle ends that frame and no other.
 
 ``i_go`` in cycle ``c`` puts chip 0 in ``o_slots[i_go_lane]`` in cycle
 ``c + GEARBOX_LATENCY``; every following chip is four lanes later. A frame's
