@@ -54,13 +54,28 @@ Test targets
      - both shapes, all phases, gains 0, 1, 32 and 63, worst-case patterns,
        back-to-back frames with new configurations, RMARKER and last tap
      - the bench's own output formula over the generated table
+   * - ``test-sts``
+     - AES-128 against FIPS-197 and random blocks, abort in every round;
+       the STS generator for 1, 2 and 4 segments with backpressure and
+       long stalls, abort in every part of the STS, restart under a new key,
+       reset with a start in the first cycle after it
+     - the bench's own AES and STS framing
+   * - ``test-slot``
+     - the slot sequence stepped every cycle over 10^6 slots of 100 us at
+       +200, -200 and 0 ppm with jitter at its widest across 40-bit wraps,
+       extreme periods and corrections, every jitter width, disable and
+       re-enable, reset; the slot timer's step cycle, slot starts with
+       nonzero low bits and across the wrap
+     - closed form with 128-bit integers, the bench's own LFSR
    * - ``test-model``
      - the reference model against values known from the specification
      - the specification
    * - ``test-py``
      - model RS parity against galois and reedsolo, CRC and convolutional
-       code against separate Python code, pulse spectra against SciPy
-     - galois, reedsolo, SciPy, Python
+       code against separate Python code, pulse spectra against SciPy, the
+       STS keystream against the cryptography package's AES-CTR over all
+       128 blocks for ten keys and IVs, slot starts against Python integers
+     - galois, reedsolo, SciPy, cryptography, Python
    * - ``test-pulses``
      - SQNR of each section type from the table, bandwidths, no saturation
      - NumPy double-precision pulses
@@ -68,8 +83,9 @@ Test targets
      - directed top-level cases, listed below
      - the reference model
    * - ``test-top-random``
-     - 2,000 random schedules over every mode, lane, phase, timing mode and
-       wrap, with short preambles and payloads weighted
+     - 2,000 random schedules over every mode, lane, phase, timing mode
+       (slot frames included) and wrap, every STS mode and segment count, with
+       short preambles and payloads weighted
      - the reference model
    * - ``formal-gearbox``
      - chips out in order equal chips in at their slots, 5 chips per 4
@@ -96,9 +112,25 @@ symbol, header on and off), long_payloads (330 bytes at 128-chip symbols and
 1,023 bytes with header at 512-chip symbols), code_index, preamble_lengths, afe (leads and lags
 of 0 and 4095, merged windows), reset (reset in mid-frame with a transfer in
 the last reset cycle and in the first cycle after it, while another slave
-drives ``i_hready``), sqnr_frame (a 1,000-symbol frame at full gain, dumped
-for ``make sqnr``), bus (write and read bursts on one buffer with BUSY beats)
-and irq.
+drives ``i_hready``), sqnr_frame (a 1,000-symbol frame with an STS at full
+gain, dumped for ``make sqnr``), bus (write and read bursts on one buffer
+with BUSY beats), irq, registers, record_latency and meeting_requests.
+
+The STS cases are sts_modes (each position with 1, 2 and 4 segments),
+sts_long_preamble (four segments before the PHR after 1,024 preamble
+symbols), sts_blink (an STS after a PHR-only blink), sts_wrap (a 40-bit wrap
+inside the STS), sts_lane4_phase15, sts_abort (inside a segment and inside a
+gap in both positions, then a frame under another key), sts_key_change,
+sts_back_to_back (the 2 us target after an STS after the payload, with a
+mode, shape, gain and key change queued and a 5 us lo_en lead) and
+reset_sts. The slot cases are slot_enable, slot_drift (+200 and -200 ppm
+with jitter), slot_candidates (the first slot late, then both late),
+slot_wrap and slot_refused. The test-mode cases are cw, pn (both shapes,
+two gains), repeat_on_time (an interval just above the airtime),
+repeat_late, repeat_owned_buffer, repeat_flush, repeat_abort,
+repeat_exit_armed, repeat_interval (below the airtime refused, at it
+accepted) and reset_modes (reset in CW, PN and repeated-frame mode, each
+followed by an access in the first cycle after reset).
 
 Cover points
 ------------
@@ -117,9 +149,9 @@ Cover points
    * - a final RS block of one symbol (42-byte PSDU)
      - ``test-top``: psdu_shapes; ``test-coding``
    * - an abort during the STS
-     - not covered: the STS generator is not built
+     - ``test-top``: sts_abort; ``test-sts``; ``test-fctrl``
    * - exit from repeated-frame mode with a repeat armed
-     - not covered: test modes are not built
+     - ``test-top``: repeat_exit_armed; ``test-fctrl``
 
 Measured targets
 ----------------
@@ -132,9 +164,9 @@ Measured targets
    * - every RMARKER exact over 2,000 random schedules, timestamp equal
      - ``test-top-random``
    * - 10^6 slot starts bit for bit at +/-200 ppm
-     - not measured: the slot timer is not built
+     - ``test-slot``
    * - a frame 2 us after the previous frame's last pulse starts on time with
        a mode, shape and key change queued
-     - ``test-top``: back_to_back (mode and shape; the key waits for the STS)
+     - ``test-top``: sts_back_to_back
    * - SQNR of at least 40 dB at full gain over a 1,000-symbol frame
      - ``sqnr`` after ``test-top``
