@@ -2,9 +2,10 @@ Design review
 =============
 
 The plan was reviewed twice before design work, by reviewers who had only the
-requirements and the plan. Each row below is a fault they could show with a
-concrete case, the change that answers it, and the test or run that covers
-it. Test names are make targets, with the case name of the top-level
+requirements and the plan, and its STS, slot-timer and test-mode sections
+were reviewed once more before those were built. Each row below is a fault
+they could show with a concrete case, the change that answers it, and the
+test or run that covers it. Test names are make targets, with the case name of the top-level
 testbench after a colon.
 
 .. list-table::
@@ -38,14 +39,16 @@ testbench after a colon.
      - critical
      - The late rule charges only the part of an enable's lead that it has not
        already covered by being high (see the second-review row on aborts).
-     - ``test-top``: back_to_back_long_lead (after a 512-chip payload; the
-       STS case waits for the STS generator); ``test-sched``
+     - ``test-top``: back_to_back_long_lead (after a 512-chip payload),
+       sts_back_to_back (after an STS after the payload, 5 us lo_en lead);
+       ``test-sched``
    * - Repeated-frame mode writes a record per repetition, so the first record
        releases the buffer while later repetitions still read it, and the
        reference count goes below zero.
      - major
      - A repeated descriptor holds its one reference until the mode is left.
-     - Not covered: repeated-frame mode is not built in this release.
+     - ``test-top``: repeat_owned_buffer, repeat_exit_armed; ``test-fctrl``;
+       ``test-host``
    * - With HREADYOUT high in reset, a DESC_PUSH presented in the last reset
        cycle completes its address phase unseen and then OKAY, so the push is
        lost.
@@ -59,7 +62,8 @@ testbench after a colon.
      - The slot timer is a slot sequence stepped once per slot and a
        comparator against the system time, and its testbench steps the
        sequence every cycle.
-     - Not covered: the slot timer is not built in this release.
+     - ``test-slot`` (10^6 slots at +200, -200 and 0 ppm, about 0.5 s
+       each); ``test-top``: slot_drift, slot_candidates, slot_wrap
    * - 2,000 random schedules with full preamble and PSDU ranges need about
        2.3 x 10^9 cycles, far beyond the CI budget.
      - major
@@ -112,7 +116,28 @@ testbench after a colon.
      - major
      - Exit is a stop request taken at any time. No further repeat is armed,
        the frames already armed finish or are aborted, and only then is the
-       mode left and the buffer released. The rule stands in the interface
-       specification, section Test modes.
-     - Not covered: test modes are not built in this release; the case is in
-       the test plan.
+       mode left and the buffer released.
+     - ``test-top``: repeat_exit_armed, repeat_abort; ``test-fctrl``
+   * - Third review: repeated-frame mode keeps descriptor D (buffer 0) at the
+       queue head with E (buffer 1) queued behind it. A flush drops D with a
+       FLUSHED record while a repetition still reads buffer 0, the host then
+       writes the payload in mid-frame, and the release at the end of the
+       mode drives the count below zero.
+     - critical
+     - D moves at its arm into a repeat context outside the queue and keeps
+       its one reference. Flush touches only the queue. Repetitions' records
+       keep the buffer, and it is released once, with the last record after
+       the mode is left. An abort in the mode aborts the armed repetitions
+       and is a stop request.
+     - ``test-top``: repeat_flush, repeat_abort, repeat_exit_armed;
+       ``test-fctrl``
+   * - Third review: a 50 us frame repeats every 10 us. Each late try takes a
+       few cycles and its LATE record waits behind the frame on the air, so
+       about nine tags need a tag FIFO of five, and records are lost or carry
+       the wrong sequence number and timestamp.
+     - major
+     - A repetition is armed only after the previous one is decided and
+       while no LATE record waits behind an earlier record. A push whose
+       interval is below the frame's airtime is refused.
+     - ``test-top``: repeat_on_time, repeat_late, repeat_interval;
+       ``test-host`` (airtime at every PSDU length); ``test-fctrl``
