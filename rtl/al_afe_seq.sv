@@ -12,6 +12,7 @@ module al_afe_seq
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   i_last_tap,
     input  logic                                   i_abort,
+    input  logic                                   i_force,
     output logic                                   o_tx_en,
     output logic                                   o_pa_en,
     output logic                                   o_lo_en,
@@ -113,7 +114,7 @@ module al_afe_seq
         end
       end
 
-      en_nxt[e] = (open_nxt[e] != '0) || (tail_nxt[e] != '0);
+      en_nxt[e] = (open_nxt[e] != '0) || (tail_nxt[e] != '0) || i_force;
       if (!en_nxt[e]) begin
         high_cycles_nxt[e] = '0;
       end else if (high_cycles_r[e] == HIGH_MAX) begin
@@ -163,10 +164,19 @@ module al_afe_seq
     a_last_open :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) last_tap |-> open_r[e] != '0);
 
-    // Output follows the windows, and its count follows the output
+    // Output follows the windows and the force, and its count follows the output
     a_en_windows :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        en_r[e] == (open_r[e] != '0 || tail_r[e] != '0));
+        (open_r[e] != '0 || tail_r[e] != '0) |-> en_r[e]);
+
+    a_en_forced :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        en_r[e] && open_r[e] == '0 && tail_r[e] == '0 |-> $past(
+        i_force
+    ));
+
+    a_force_on :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_force |=> en_r[e]);
 
     a_count_low :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !en_r[e] |-> high_cycles_r[e] == '0);

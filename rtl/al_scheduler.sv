@@ -5,25 +5,26 @@ module al_scheduler
 #(
     parameter int LEAD_FIXED_CYCLES = LEAD_FIXED
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
-    input  logic  [ TIME_W-1:0]                i_time,
-    input  logic                               i_arm,
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic       [ TIME_W-1:0]                i_time,
+    input  logic                                    i_arm,
     // The scheduler reads only the timing fields of the descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  desc_t                              i_arm_desc,
+    input  desc_t                                   i_arm_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [  AFE_N-1:0]                i_afe_high,
-    input  logic  [  AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
-    input  logic                               i_abort,
-    output logic                               o_decide,
-    output logic                               o_late,
-    output logic  [ TIME_W-1:0]                o_t_r,
-    output logic  [PHASE_W-1:0]                o_phase,
-    output logic                               o_busy,
-    output logic                               o_go,
-    output logic  [ LANE_W-1:0]                o_go_lane,
-    output logic  [  AFE_N-1:0]                o_afe_rise
+    input  slot_cand_t [        1:0]                i_slot_cand,
+    input  logic       [  AFE_N-1:0]                i_afe_high,
+    input  logic       [  AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
+    input  logic                                    i_abort,
+    output logic                                    o_decide,
+    output logic                                    o_late,
+    output logic       [ TIME_W-1:0]                o_t_r,
+    output logic       [PHASE_W-1:0]                o_phase,
+    output logic                                    o_busy,
+    output logic                                    o_go,
+    output logic       [ LANE_W-1:0]                o_go_lane,
+    output logic       [  AFE_N-1:0]                o_afe_rise
 );
 
   // Widths of the short threshold arithmetic
@@ -34,6 +35,12 @@ module al_scheduler
   localparam int R8_W = PREAMBLE_W;
   localparam int SPAN_SHIFT_HI = 15;
   localparam int SPAN_SHIFT_LO = 8;
+  localparam int ADDEND_W = SLOT_OFFSET_W + 2;
+
+  // Slot candidates, the first one also carrying an at-time frame
+  localparam int CANDIDATES = 2;
+  localparam int CAND_A = 0;
+  localparam int CAND_B = 1;
 
   // Short constants
   localparam logic [R8_W-1:0] SFD_LEN = R8_W'(SFD_SYMBOLS);
@@ -65,66 +72,77 @@ module al_scheduler
   endfunction
 
   // Arm stage valid bits, one per cycle up to the decision
-  logic [DECIDE_LATENCY-1:0]             stage_r;
-  logic [DECIDE_LATENCY-1:0]             stage_nxt;
-  logic                                  arm_take;
-  logic                                  dec_valid;
+  logic [DECIDE_LATENCY-1:0]               stage_r;
+  logic [DECIDE_LATENCY-1:0]               stage_nxt;
+  logic                                    arm_take;
+  logic                                    dec_valid;
 
   // Descriptor fields held from arm
-  logic                                  immediate_r;
-  logic [        TIME_W-1:0]             sched_time_r;
-  logic [        ANTD_W-1:0]             antd_r;
-  logic [          R8_W-1:0]             r8_r;
-  logic [         AFE_N-1:0][NEED_W-1:0] lead_r;
-  logic [        TIME_W-1:0]             t_dec_r;
+  logic                                    immediate_r;
+  logic                                    slot_r;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] start_nxt;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] start_r;
+  logic [    CANDIDATES-1:0][JITTER_W-1:0] jitter_nxt;
+  logic [    CANDIDATES-1:0][JITTER_W-1:0] jitter_r;
+  logic [ SLOT_OFFSET_W-1:0]               offset_r;
+  logic [        ANTD_W-1:0]               antd_r;
+  logic [          R8_W-1:0]               r8_r;
+  logic [         AFE_N-1:0][  NEED_W-1:0] lead_r;
+  logic [        TIME_W-1:0]               t_dec_r;
 
   // Stage 1 results
-  logic [        TIME_W-1:0]             t_r_r;
-  logic [        SPAN_W-1:0]             span_r;
-  logic [        TIME_W-1:0]             imm_first_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] thr_low_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] lead_units_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] rise_lo_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] rise_hi_r;
-  logic [         AFE_N-1:0][  NEED_W:0] rise_need_r;
+  logic [    CANDIDATES-1:0][ADDEND_W-1:0] addend_r;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] start_rel_r;
+  logic [        SPAN_W-1:0]               span_r;
+  logic [        TIME_W-1:0]               imm_first_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] thr_low_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] lead_units_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] rise_lo_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] rise_hi_r;
+  logic [         AFE_N-1:0][    NEED_W:0] rise_need_r;
 
   // Stage 2 results
-  logic [        TIME_W-1:0]             diff_r;
-  logic [        TIME_W-1:0]             imm_base_r;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] t_r_r;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] diff_r;
+  logic [        TIME_W-1:0]               imm_base_r;
 
   // Stage 3 results
-  logic [        TIME_W-1:0]             d_dec_r;
-  logic [  TIME_W-LOW_W-1:0]             imm_hi_inc_r;
-  logic [         AFE_N-1:0][NEED_W-1:0] need_high_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] need_high_units_r;
-  logic [         AFE_N-1:0][ THR_W-1:0] thr_high_r;
-  logic [         AFE_N-1:0][NEED_W-1:0] need_high_nxt;
-  logic [         AFE_N-1:0][ THR_W-1:0] need_high_units_nxt;
-  logic [         AFE_N-1:0][ THR_W-1:0] thr_high_nxt;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] d_dec_r;
+  logic [  TIME_W-LOW_W-1:0]               imm_hi_inc_r;
+  logic [         AFE_N-1:0][  NEED_W-1:0] need_high_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] need_high_units_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] thr_high_r;
+  logic [         AFE_N-1:0][  NEED_W-1:0] need_high_nxt;
+  logic [         AFE_N-1:0][   THR_W-1:0] need_high_units_nxt;
+  logic [         AFE_N-1:0][   THR_W-1:0] thr_high_nxt;
 
   // Decision cycle
-  logic [         AFE_N-1:0][NEED_W-1:0] need_sel;
-  logic [         AFE_N-1:0][ THR_W-1:0] need_units_sel;
-  logic [        NEED_W-1:0]             need_max;
-  logic [         THR_W-1:0]             need_max_units;
-  logic [           LOW_W:0]             imm_low;
-  logic [        TIME_W-1:0]             imm_t_r;
-  logic [         THR_W-1:0]             imm_start;
-  logic [         AFE_N-1:0]             late_e;
-  logic [         AFE_N-1:0]             rise_now;
-  logic                                  late;
-  logic                                  start_count;
-  logic [        TIME_W-1:0]             d_start;
+  logic [         AFE_N-1:0][  NEED_W-1:0] need_sel;
+  logic [         AFE_N-1:0][   THR_W-1:0] need_units_sel;
+  logic [        NEED_W-1:0]               need_max;
+  logic [         THR_W-1:0]               need_max_units;
+  logic [           LOW_W:0]               imm_low;
+  logic [        TIME_W-1:0]               imm_t_r;
+  logic [         THR_W-1:0]               imm_start;
+  logic [    CANDIDATES-1:0][   AFE_N-1:0] late_e;
+  logic [    CANDIDATES-1:0][   AFE_N-1:0] rise_at;
+  logic [    CANDIDATES-1:0]               late_cand;
+  logic [    CANDIDATES-1:0][  TIME_W-1:0] d_less;
+  logic                                    pick;
+  logic [         AFE_N-1:0]               rise_now;
+  logic                                    late;
+  logic                                    start_count;
+  logic [        TIME_W-1:0]               d_start;
 
   // Countdown
-  logic                                  count_r;
-  logic                                  count_nxt;
-  logic [        TIME_W-1:0]             d_r;
-  logic [        TIME_W-1:0]             d_nxt;
-  logic                                  go_hit;
-  logic                                  end_hit;
-  logic [         AFE_N-1:0]             rise_hit;
-  logic [         THR_W-1:0]             lane_offset;
+  logic                                    count_r;
+  logic                                    count_nxt;
+  logic [        TIME_W-1:0]               d_r;
+  logic [        TIME_W-1:0]               d_nxt;
+  logic                                    go_hit;
+  logic                                    end_hit;
+  logic [         AFE_N-1:0]               rise_hit;
+  logic [         THR_W-1:0]               lane_offset;
 
   // Arm pipeline
   assign arm_take  = i_arm && !i_abort;
@@ -145,24 +163,43 @@ module al_scheduler
     end
   end
 
-  // Capture the descriptor, the decision time and R + 8
+  // Take the slot starts, or the scheduled time twice with no jitter
+  always_comb begin
+    for (int x = 0; x < CANDIDATES; x++) begin
+      if (i_arm_desc.timing == TIMING_AT_SLOT) begin
+        start_nxt[x]  = i_slot_cand[x].start;
+        jitter_nxt[x] = i_slot_cand[x].jitter;
+      end else begin
+        start_nxt[x]  = i_arm_desc.sched_time;
+        jitter_nxt[x] = '0;
+      end
+    end
+  end
+
+  // Capture the descriptor, the candidates, the decision time and R + 8
   always_ff @(posedge i_clk) begin
     if (i_arm) begin
-      immediate_r  <= (i_arm_desc.timing == TIMING_IMMEDIATE);
-      sched_time_r <= i_arm_desc.sched_time;
-      antd_r       <= i_arm_desc.antd;
-      r8_r         <= i_arm_desc.preamble_len + SFD_LEN;
-      t_dec_r      <= i_time + DECIDE_UNITS;
+      immediate_r <= (i_arm_desc.timing == TIMING_IMMEDIATE);
+      slot_r      <= (i_arm_desc.timing == TIMING_AT_SLOT);
+      start_r     <= start_nxt;
+      jitter_r    <= jitter_nxt;
+      offset_r    <= (i_arm_desc.timing == TIMING_AT_SLOT) ? i_arm_desc.slot_offset : '0;
+      antd_r      <= i_arm_desc.antd;
+      r8_r        <= i_arm_desc.preamble_len + SFD_LEN;
+      t_dec_r     <= i_time + DECIDE_UNITS;
       for (int e = 0; e < AFE_N; e++) begin
         lead_r[e] <= i_arm_desc.afe[e].lead;
       end
     end
   end
 
-  // Stage 1: RMARKER time, preamble span and fixed thresholds
+  // Stage 1: short sums, starts against the decision time, span and fixed thresholds
   always_ff @(posedge i_clk) begin
     if (stage_r[0]) begin
-      t_r_r       <= sched_time_r + TIME_W'(antd_r);
+      for (int x = 0; x < CANDIDATES; x++) begin
+        addend_r[x] <= ADDEND_W'(offset_r) + ADDEND_W'(jitter_r[x]) + ADDEND_W'(antd_r);
+        start_rel_r[x] <= start_r[x] - t_dec_r;
+      end
       span_r      <= (SPAN_W'(r8_r) << SPAN_SHIFT_HI) - (SPAN_W'(r8_r) << SPAN_SHIFT_LO);
       imm_first_r <= t_dec_r + FIXED_UNITS;
       for (int e = 0; e < AFE_N; e++) begin
@@ -175,10 +212,13 @@ module al_scheduler
     end
   end
 
-  // Stage 2: distance to RMARKER and immediate base
+  // Stage 2: RMARKER times, their distances and the immediate base
   always_ff @(posedge i_clk) begin
     if (stage_r[1]) begin
-      diff_r     <= t_r_r - t_dec_r;
+      for (int x = 0; x < CANDIDATES; x++) begin
+        t_r_r[x]  <= start_r[x] + TIME_W'(addend_r[x]);
+        diff_r[x] <= start_rel_r[x] + TIME_W'(addend_r[x]);
+      end
       imm_base_r <= imm_first_r + TIME_W'(span_r);
     end
   end
@@ -204,10 +244,12 @@ module al_scheduler
     end
   end
 
-  // Stage 3: distance to the first chip and candidate needs
+  // Stage 3: distances to the first chip and the needs of high enables
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
-      d_dec_r           <= diff_r - TIME_W'(span_r);
+      for (int x = 0; x < CANDIDATES; x++) begin
+        d_dec_r[x] <= diff_r[x] - TIME_W'(span_r);
+      end
       imm_hi_inc_r      <= imm_base_r[TIME_W-1:LOW_W] + 1'b1;
       need_high_r       <= need_high_nxt;
       need_high_units_r <= need_high_units_nxt;
@@ -248,28 +290,42 @@ module al_scheduler
   assign imm_t_r = {imm_low[LOW_W] ? imm_hi_inc_r : imm_base_r[TIME_W-1:LOW_W], imm_low[LOW_W-1:0]};
   assign imm_start = START_THR + need_max_units;
 
-  // Late rule and rises due at the decision
+  // Late rule and rises due at the decision, for both candidates in parallel
+  always_comb begin
+    for (int x = 0; x < CANDIDATES; x++) begin
+      for (int e = 0; e < AFE_N; e++) begin
+        late_e[x][e] = i_afe_high[e] ? below(d_dec_r[x], thr_high_r[e]) :
+            below(d_dec_r[x], thr_low_r[e]);
+        rise_at[x][e] = below(d_dec_r[x], rise_hi_r[e]);
+      end
+      late_cand[x] = d_dec_r[x][TIME_W-1] || (|late_e[x]);
+      d_less[x]    = d_dec_r[x] - CYCLE_UNITS;
+    end
+  end
+
+  // Take the second slot candidate when the first is late
+  assign pick = slot_r && late_cand[CAND_A];
+  assign late = !immediate_r && late_cand[CAND_A] && (!slot_r || late_cand[CAND_B]);
+
   always_comb begin
     for (int e = 0; e < AFE_N; e++) begin
-      late_e[e] = i_afe_high[e] ? below(d_dec_r, thr_high_r[e]) : below(d_dec_r, thr_low_r[e]);
       if (immediate_r) begin
         rise_now[e] = $signed({1'b0, need_max}) < $signed(rise_need_r[e]);
       end else begin
-        rise_now[e] = below(d_dec_r, rise_hi_r[e]);
+        rise_now[e] = rise_at[pick][e];
       end
     end
-    late = !immediate_r && (d_dec_r[TIME_W-1] || (|late_e));
   end
 
   // Decision outputs
   assign o_decide    = dec_valid;
   assign o_late      = late;
-  assign o_t_r       = immediate_r ? imm_t_r : t_r_r;
-  assign o_phase     = immediate_r ? '0 : t_r_r[PHASE_W-1:0];
+  assign o_t_r       = immediate_r ? imm_t_r : t_r_r[pick];
+  assign o_phase     = immediate_r ? '0 : t_r_r[pick][PHASE_W-1:0];
 
   // Countdown from the cycle after the decision
   assign start_count = dec_valid && !late;
-  assign d_start     = immediate_r ? TIME_W'(imm_start) : d_dec_r - CYCLE_UNITS;
+  assign d_start     = immediate_r ? TIME_W'(imm_start) : d_less[pick];
   assign go_hit      = count_r && !below(d_r, GO_LO) && below(d_r, GO_HI);
   assign end_hit     = count_r && below(d_r, END_HI);
   assign lane_offset = d_r[THR_W-1:0] - GO_LO;
@@ -331,9 +387,9 @@ module al_scheduler
       shadow_live_r    <= 1'b0;
       shadow_go_seen_r <= 1'b0;
     end else if (o_decide) begin
-      shadow_live_r    <= !o_late;
+      shadow_live_r <= !o_late;
       shadow_go_seen_r <= 1'b0;
-      shadow_d_r       <= (immediate_r ? TIME_W'(imm_start) + CYCLE_UNITS : d_dec_r) - CYCLE_UNITS;
+      shadow_d_r <= (immediate_r ? TIME_W'(imm_start) + CYCLE_UNITS : d_dec_r[pick]) - CYCLE_UNITS;
     end else begin
       shadow_d_r <= shadow_d_r - CYCLE_UNITS;
       if (o_go) begin
@@ -341,6 +397,22 @@ module al_scheduler
       end
       if (shadow_live_r && shadow_d_r < CYCLE_UNITS) begin
         shadow_live_r <= 1'b0;
+      end
+    end
+  end
+
+  // Candidate RMARKER times in plain 40-bit arithmetic
+  logic [CANDIDATES-1:0][TIME_W-1:0] shadow_t_r_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_arm) begin
+      for (int x = 0; x < CANDIDATES; x++) begin
+        if (i_arm_desc.timing == TIMING_AT_SLOT) begin
+          shadow_t_r_r[x] <= i_slot_cand[x].start + TIME_W'(i_arm_desc.slot_offset) +
+              TIME_W'(i_slot_cand[x].jitter) + TIME_W'(i_arm_desc.antd);
+        end else begin
+          shadow_t_r_r[x] <= i_arm_desc.sched_time + TIME_W'(i_arm_desc.antd);
+        end
       end
     end
   end
@@ -371,6 +443,24 @@ module al_scheduler
   a_go_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_go |-> o_go_lane < LANE_COUNT && o_go_lane == LANE_W'(shadow_go_d >> 4));
+
+  // Timestamp of the candidate taken, the second one for a late slot frame
+  a_t_r_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide && !immediate_r && !pick |-> o_t_r == shadow_t_r_r[CAND_A]);
+
+  a_t_r_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide && pick |-> slot_r && o_t_r == shadow_t_r_r[CAND_B]);
+
+  a_late_slot_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide && o_late && slot_r |-> pick);
+
+  // A timed frame that starts has its first chip at least LEAD_FIXED ahead
+  a_start_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide && !o_late && !immediate_r |->
+      !d_dec_r[pick][TIME_W-1] && d_dec_r[pick] >= FIXED_UNITS);
 
   // Rises only for a frame that is not late
   a_rise_not_late :

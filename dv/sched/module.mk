@@ -14,14 +14,15 @@ $(SCHED_BIN): $(SCHED_RTL) dv/sched/al_sched_tb.sv dv/sched/sched_tb.cpp
 test-sched: $(SCHED_BIN)
 	$(SCHED_BIN) +verilator+rand+reset+2 +verilator+seed+7
 
-# Bounded proof of the late rule, then its cover points
+# Bounded proofs of the late rule without and with slot frames, then the cover points
 SCHED_FORMAL := $(abspath $(BUILD))/sched/formal
 
 formal-late:
 	rm -rf $(SCHED_FORMAL)
 	mkdir -p $(SCHED_FORMAL)
 	@pass=0; fail=0; \
-	for task in bmc cover; do \
+	for task in bmc slot cover; do \
+	  echo "late rule: task $$task"; \
 	  if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$$task late_rule.sby $$task); then \
 	    pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
 	done; \

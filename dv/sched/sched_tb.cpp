@@ -32,10 +32,14 @@ constexpr int64_t kOpen = INT64_MAX;
 constexpr int kEnables = 3;
 constexpr int64_t kWatchdog = 400000;
 
-// Descriptor fields that reach the scheduler
+// Descriptor fields that reach the scheduler, with the slot starts offered at its arm
 struct Desc {
   bool immediate = false;
+  bool slot = false;
   uint64_t sched_time = 0;
+  uint32_t slot_offset = 0;
+  std::array<uint64_t, 2> slot_start{};
+  std::array<uint16_t, 2> jitter{};
   uint16_t antd = 0;
   int preamble = 16;
   std::array<int, kEnables> lead{};
@@ -49,6 +53,7 @@ struct Frame {
   int64_t c_dec = 0;
   bool decided = false;
   bool late = false;
+  int taken = 0;
   bool cancelled = false;
   uint64_t t_r = 0;
   int phase = 0;
@@ -105,6 +110,7 @@ class Bench {
     }
     for (auto& list : windows_) list.clear();
     high_.fill(0);
+    forced_last_ = false;
     mask_until_ = -1;
     time = 0;
     for (auto& f : frames) f.tail_done = true;
@@ -112,6 +118,7 @@ class Bench {
 
   // The model's view of an enable in the current cycle
   bool enable(int e) const {
+    if (forced_last_) return true;
     for (const auto& w : windows_[e]) {
       if (w.start <= cycle && cycle <= w.end) return true;
     }
@@ -146,6 +153,7 @@ class Bench {
     pending_length_ = length;
   }
   void abort() { pending_abort_ = true; }
+  void force(bool on) { force_ = on; }
   void load(uint64_t value) {
     pending_load_ = true;
     pending_load_value_ = value & kMask;
@@ -166,10 +174,26 @@ class Bench {
     d->i_load = pending_load_;
     d->i_load_value = pending_load_value_;
     d->i_abort = abort_now;
+    d->i_force = force_;
     d->i_arm = pending_arm_;
     const Desc& a = pending_desc_;
-    d->i_timing = a.immediate ? 0 : 1;
+    d->i_timing = a.immediate ? 0 : (a.slot ? 2 : 1);
     d->i_sched_time = a.sched_time;
+
+    // Slot starts of a slot arm, noise in every other cycle
+    if (pending_arm_ && a.slot) {
+      d->i_slot_offset = a.slot_offset;
+      d->i_slot_start_a = a.slot_start[0];
+      d->i_slot_start_b = a.slot_start[1];
+      d->i_slot_jitter_a = a.jitter[0];
+      d->i_slot_jitter_b = a.jitter[1];
+    } else {
+      d->i_slot_offset = uint32_t(noise());
+      d->i_slot_start_a = noise() & kMask;
+      d->i_slot_start_b = noise() & kMask;
+      d->i_slot_jitter_a = uint16_t(noise());
+      d->i_slot_jitter_b = uint16_t(noise());
+    }
     d->i_antd = a.antd;
     d->i_preamble_len = a.preamble;
     d->i_lead_tx = a.lead[0];
@@ -316,6 +340,7 @@ class Bench {
     pending_arm_ = false;
     pending_abort_ = false;
     pending_load_ = false;
+    forced_last_ = force_;
     prune();
   }
 
@@ -358,6 +383,7 @@ class Bench {
   bool lane_seen(int l) const { return lanes_seen_[l]; }
   int high(int e) const { return high_[e]; }
   bool enable_now(int e) const { return enable(e); }
+  int slot_outcomes(int kind) const { return slot_outcomes_[kind]; }
 
  private:
   // Late rule, timestamp, start cycle and rises
@@ -370,11 +396,27 @@ class Bench {
       need = std::max(need, n);
     }
     const uint64_t min_d = uint64_t(kLeadFixed + need) * kUnits;
+    const uint64_t span = span_units(f.desc.preamble);
     uint64_t t_first;
     if (f.desc.immediate) {
       t_first = (t_dec + min_d) & kMask;
       f.t_r = (t_first + span_units(f.desc.preamble)) & kMask;
       f.late = false;
+    } else if (f.desc.slot) {
+      // First candidate that is not late, else LATE with the second one's time
+      f.late = true;
+      for (int x = 0; x < 2; x++) {
+        f.taken = x;
+        const uint64_t sum = f.desc.slot_start[x] + f.desc.slot_offset + f.desc.jitter[x];
+        f.t_r = (sum + f.desc.antd) & kMask;
+        const uint64_t dist = (f.t_r - span - t_dec) & kMask;
+        if (dist < kHalf && dist >= min_d) {
+          f.late = false;
+          break;
+        }
+      }
+      t_first = (f.t_r - span) & kMask;
+      slot_outcomes_[f.late ? 2 : f.taken]++;
     } else {
       f.t_r = (f.desc.sched_time + f.desc.antd) & kMask;
       t_first = (f.t_r - span_units(f.desc.preamble)) & kMask;
@@ -403,6 +445,7 @@ class Bench {
     d->i_rst_n = 0;
     d->i_arm = 0;
     d->i_abort = 0;
+    d->i_force = force_;
     d->i_load = 0;
     d->i_last_tap = 0;
     d->i_clk = 0;
@@ -424,6 +467,15 @@ class Bench {
       errors += context_->errorCount() - assert_errors_;
       assert_errors_ = context_->errorCount();
     }
+  }
+
+  // Free-running values for inputs that must be ignored
+  uint64_t noise() {
+    noise_ += 0x9E3779B97F4A7C15ull;
+    uint64_t z = noise_;
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
   }
 
   void prune() {
@@ -448,7 +500,11 @@ class Bench {
   bool pending_abort_ = false;
   bool pending_load_ = false;
   uint64_t pending_load_value_ = 0;
+  bool force_ = false;
+  bool forced_last_ = false;
+  uint64_t noise_ = 0;
   std::array<bool, 5> lanes_seen_{};
+  std::array<int, 3> slot_outcomes_{};
 };
 
 // At-time descriptor whose first chip lies `cycles` after the decision, on a lane and phase
@@ -471,6 +527,46 @@ Desc at_distance(const Bench& b, uint64_t dist, int preamble, uint16_t antd) {
   const uint64_t t_first = (b.decision_time() + dist) & kMask;
   d.sched_time = (t_first + span_units(preamble) - antd) & kMask;
   return d;
+}
+
+// Slot descriptor from explicit starts, offset, jitters and antenna delay
+Desc at_slot_raw(const std::array<uint64_t, 2>& start, uint32_t offset,
+                 const std::array<uint16_t, 2>& jitter, int preamble, uint16_t antd) {
+  Desc d;
+  d.slot = true;
+  d.preamble = preamble;
+  d.antd = antd;
+  d.slot_offset = offset;
+  d.jitter = jitter;
+  for (int x = 0; x < 2; x++) d.slot_start[x] = start[x] & kMask;
+  return d;
+}
+
+// First-chip time of one slot candidate
+uint64_t slot_first(const Desc& d, int x) {
+  return (d.slot_start[x] + d.slot_offset + d.jitter[x] + d.antd - span_units(d.preamble)) & kMask;
+}
+
+// Slot descriptor whose candidates have their first chips dist_a and dist_b after the decision time
+Desc at_slot(const Bench& b, uint64_t dist_a, uint64_t dist_b, int preamble, uint16_t antd,
+             uint32_t offset, uint16_t jitter_a, uint16_t jitter_b) {
+  const std::array<uint64_t, 2> dist = {dist_a, dist_b};
+  const std::array<uint16_t, 2> jitter = {jitter_a, jitter_b};
+  std::array<uint64_t, 2> start{};
+  for (int x = 0; x < 2; x++) {
+    start[x] = b.decision_time() + dist[x] + span_units(preamble) - offset - jitter[x] - antd;
+  }
+  return at_slot_raw(start, offset, jitter, preamble, antd);
+}
+
+// Load the time so that a frame armed next has the given decision time
+void load_for_decision(Bench& b, uint64_t t_dec) {
+  b.load((t_dec - kDecide * kUnits) & kMask);
+  b.run(1);
+  if (b.decision_time() != (t_dec & kMask)) {
+    std::printf("  decision time %" PRIu64 " is not on the cycle grid\n", t_dec);
+    b.errors++;
+  }
 }
 
 void set_enables(Desc& d, int lead_tx, int lead_pa, int lead_lo, int lag_tx, int lag_pa,
@@ -497,6 +593,23 @@ void expect_late(Bench& b, bool late, const char* what) {
   if (!f.decided || f.late != late) {
     std::printf("  %s: model decision %s, expected %s\n", what, f.late ? "late" : "on time",
                 late ? "late" : "on time");
+    b.errors++;
+  }
+}
+
+// Expect a slot decision: 0 first candidate, 1 second, 2 late
+void expect_slot(Bench& b, int outcome, const char* what) {
+  static const char* const kNames[] = {"first", "second", "late"};
+  if (b.frames.empty() || !b.last().desc.slot) {
+    std::printf("  %s: no slot frame armed\n", what);
+    b.errors++;
+    return;
+  }
+  const Frame& f = b.last();
+  const int got = !f.decided ? -1 : (f.late ? 2 : f.taken);
+  if (got != outcome) {
+    std::printf("  %s: model took %s, expected %s\n", what, got < 0 ? "nothing" : kNames[got],
+                kNames[outcome]);
     b.errors++;
   }
 }
@@ -774,6 +887,239 @@ void reset_mid_countdown(Bench& b, std::mt19937_64& rng) {
   }
 }
 
+void slot_lanes_and_phases(Bench& b, std::mt19937_64& rng) {
+  // Every lane and phase on the first candidate, then on the second behind a late first
+  for (int second = 0; second < 2; second++) {
+    for (int lane = 0; lane < 5; lane++) {
+      for (int phase = 0; phase < 16; phase++) {
+        const uint64_t on_time = uint64_t(140 + rng() % 60) * kUnits + 16 * lane + phase;
+        uint64_t dist_a = on_time;
+        uint64_t dist_b = on_time + 65536 + rng() % (uint64_t{1} << 22);
+        if (second) {
+          dist_a = (rng() % 2) ? kMask - rng() % 100000 : rng() % uint64_t(kLeadFixed * kUnits);
+          dist_b = on_time;
+        }
+        Desc d = at_slot(b, dist_a, dist_b, 16 + int(rng() % 1009), uint16_t(rng()),
+                         uint32_t(rng()), uint16_t(rng()), uint16_t(rng()));
+        set_enables(d, int(rng() % 8), int(rng() % 8), int(rng() % 8), int(rng() % 8),
+                    int(rng() % 8), int(rng() % 8));
+        b.arm(d, 10 + int64_t(rng() % 20));
+        b.wait_idle();
+        expect_slot(b, second, "lane and phase");
+        if (b.last().lane != lane || b.last().phase != phase) {
+          std::printf("  bench placed lane %d phase %d, wanted %d %d\n", b.last().lane,
+                      b.last().phase, lane, phase);
+          b.errors++;
+        }
+        b.drain();
+      }
+    }
+  }
+  for (int lane = 0; lane < 5; lane++) {
+    if (!b.lane_seen(lane)) {
+      std::printf("  lane %d never started\n", lane);
+      b.errors++;
+    }
+  }
+}
+
+void slot_boundaries(Bench& b, std::mt19937_64& rng) {
+  // Late-rule limits of both candidates with a low lo_en lead of 300
+  const uint64_t limit = uint64_t(kLeadFixed + 300) * kUnits;
+  struct Case {
+    uint64_t dist_a;
+    uint64_t dist_b;
+    int outcome;
+    bool far;
+    const char* what;
+  };
+  const Case cases[] = {
+      {limit, limit + 80 * 500, 0, false, "first at the limit"},
+      {limit - 1, limit, 1, false, "first short by one unit, second at the limit"},
+      {limit - 1, limit - 1, 2, false, "both short by one unit"},
+      {limit + 80 * 40, limit - 1, 0, false, "first on time, second short"},
+      {kMask, limit + 5, 1, false, "first one unit in the past"},
+      {0, limit + 80 * 3 + 17, 1, false, "first at the decision time"},
+      {kHalf, limit + 7, 1, false, "first at the half range"},
+      {kMask, kMask - 80 * 3, 2, false, "both in the past"},
+      {limit - 1, kHalf, 2, false, "second at the half range"},
+      {kHalf - 16, limit, 0, true, "first just inside the half range"},
+      {limit - 1, kHalf - 1, 1, true, "second just inside the half range"},
+  };
+  for (const Case& c : cases) {
+    Desc d = at_slot(b, c.dist_a, c.dist_b, 16 + int(rng() % 1009), uint16_t(rng()),
+                     uint32_t(rng()), uint16_t(rng()), uint16_t(rng()));
+    set_enables(d, 20, 0, 300, 10, 10, 10);
+    b.arm(d, 30);
+    if (c.far) {
+      b.run(50);
+      expect_slot(b, c.outcome, c.what);
+      b.abort();
+    } else {
+      b.drain();
+      expect_slot(b, c.outcome, c.what);
+    }
+    b.drain();
+  }
+
+  // Limits with a lead partly covered by lo_en held high from the previous frame
+  for (int k = 0; k < 3; k++) {
+    Desc a = at_time(b, 200, 0, 0, 16, 0);
+    set_enables(a, 5, 5, 5, 0, 0, 3000);
+    b.arm(a, 20);
+    b.wait_idle();
+    b.run(30);
+    const uint64_t waived = uint64_t(kLeadFixed + 1000 - (b.high(2) + 5)) * kUnits;
+    const uint64_t dist_a = k == 0 ? waived : waived - 1;
+    const uint64_t dist_b = k == 2 ? waived - 1 : waived;
+    Desc d = at_slot(b, dist_a, dist_b, 16, 0, uint32_t(rng()), uint16_t(rng()), 0);
+    set_enables(d, 0, 0, 1000, 0, 0, 0);
+    b.arm(d, 20);
+    b.run(6);
+    expect_slot(b, k, "waived lead limit");
+    b.drain();
+  }
+}
+
+void slot_wrap(Bench& b, std::mt19937_64& rng) {
+  // Starts on either side of the wrap, with T_r or T_first carried across it
+  for (int k = 0; k < 12; k++) {
+    const int preamble = 16 + int(rng() % 1009);
+    const uint64_t span = span_units(preamble);
+    const uint64_t start_a = (kMask + 1 - 2000 - rng() % 50000) & kMask;
+    const uint64_t start_b = (start_a + 3200000 + rng() % 1000) & kMask;
+    uint32_t offset = uint32_t(rng() % 100000);
+    uint16_t antd = uint16_t(rng());
+    std::array<uint16_t, 2> jitter = {uint16_t(rng()), uint16_t(rng())};
+    if (k % 4 == 0) {
+      offset = 0xFFFFFFFFu;
+      antd = 0xFFFF;
+      jitter = {0xFFFF, 0xFFFF};
+    } else if (k % 4 == 1) {
+      offset = uint32_t(span + 5000 + rng() % 1000);
+    }
+    Desc d = at_slot_raw({start_a, start_b}, offset, jitter, preamble, antd);
+    set_enables(d, int(rng() % 50), int(rng() % 50), int(rng() % 50), 3, 2, 1);
+    const int outcome = k % 3;
+    const uint64_t limit = uint64_t(kLeadFixed + 50) * kUnits;
+    const uint64_t target = slot_first(d, outcome == 0 ? 0 : 1);
+    uint64_t dist = limit + 80 * (rng() % 20) + 16 * (rng() % 5) + (target & 15);
+    if (outcome == 2) {
+      dist = (rng() % 2) ? (limit - 80 * 50 - 1 - rng() % 4000) : kMask - rng() % 8000;
+    }
+    dist = (dist & ~uint64_t{15}) | (target & 15);
+    load_for_decision(b, target - dist);
+    b.arm(d, 30);
+    b.drain();
+    expect_slot(b, outcome, "across the wrap");
+  }
+}
+
+void slot_jitter(Bench& b, std::mt19937_64& rng) {
+  // Candidates set just short of the limit without jitter, so that the jitter decides
+  const uint64_t limit = uint64_t(kLeadFixed + 40) * kUnits;
+  for (int n = 0; n < 68; n++) {
+    const int width = n % 17;
+    const uint64_t mask = (uint64_t{1} << width) - 1;
+    const std::array<uint16_t, 2> jitter = {uint16_t(rng() & mask), uint16_t(rng() & mask)};
+    const int preamble = 16 + int(rng() % 1009);
+    const uint32_t offset = uint32_t(rng());
+    const uint16_t antd = uint16_t(rng());
+    std::array<uint64_t, 2> start{};
+    for (int x = 0; x < 2; x++) {
+      const uint64_t bare = limit - 1 - rng() % (mask + 1);
+      start[x] = b.decision_time() + bare + span_units(preamble) - offset - antd;
+    }
+    Desc d = at_slot_raw(start, offset, jitter, preamble, antd);
+    set_enables(d, 40, int(rng() % 41), int(rng() % 41), 4, 5, 6);
+    b.arm(d, 25);
+    b.drain();
+  }
+  for (int kind = 0; kind < 3; kind++) {
+    if (b.slot_outcomes(kind) == 0) {
+      std::printf("  jitter never gave outcome %d\n", kind);
+      b.errors++;
+    }
+  }
+}
+
+void force_windows(Bench& b, std::mt19937_64& rng) {
+  // Lone windows, one past the count's saturation
+  const int64_t lengths[] = {1, 2, 37, 4200};
+  for (int64_t n : lengths) {
+    b.force(true);
+    b.run(n);
+    if (!b.enable_now(0) || b.high(0) != int(std::min<int64_t>(n - 1, 4095))) {
+      std::printf("  model not forced after %" PRId64 " cycles\n", n);
+      b.errors++;
+    }
+    b.force(false);
+    b.run(3 + int64_t(rng() % 5));
+  }
+
+  // Force in a frame's lead, over its first chip and into its lag tails
+  Desc a = at_time(b, 600, 2, 6, 16, 0);
+  set_enables(a, 200, 50, 400, 30, 300, 10);
+  b.arm(a, 100);
+  b.run(kDecide + 300);
+  b.force(true);
+  b.run(150);
+  b.force(false);
+  b.wait_idle();
+  b.run(90);
+  b.force(true);
+  b.run(60);
+  b.force(false);
+  b.drain();
+
+  // Forced cycles count toward h: the limit exactly and one unit short
+  for (int shortfall = 0; shortfall < 2; shortfall++) {
+    b.force(true);
+    b.run(300);
+    const uint64_t waived = uint64_t(kLeadFixed + 1000 - (b.high(2) + 5)) * kUnits;
+    Desc d = at_distance(b, waived - shortfall, 16, 0);
+    set_enables(d, 0, 0, 1000, 0, 0, 0);
+    b.arm(d, 30);
+    b.run(5);
+    b.force(false);
+    expect_late(b, shortfall != 0, "forced lead");
+    b.drain();
+  }
+
+  // The same limit for a slot frame falling back to its second candidate
+  b.run(3);
+  b.force(true);
+  b.run(700);
+  const uint64_t waived = uint64_t(kLeadFixed + 1000 - (b.high(2) + 5)) * kUnits;
+  Desc s = at_slot(b, waived - 1, waived, 40, 9, uint32_t(rng()), uint16_t(rng()), 0);
+  set_enables(s, 0, 0, 1000, 0, 0, 0);
+  b.arm(s, 30);
+  b.run(5);
+  expect_slot(b, 1, "forced lead, slot");
+  b.run(20);
+  b.force(false);
+  b.drain();
+
+  // Force in the abort cycle and through the abort tail
+  a = at_time(b, 300, 1, 1, 16, 0);
+  set_enables(a, 20, 20, 20, 100, 100, 100);
+  b.arm(a, 40);
+  b.run(kDecide + 300);
+  b.force(true);
+  b.abort();
+  b.run(10);
+  b.force(false);
+  b.drain();
+
+  // Force held through a reset
+  b.force(true);
+  b.run(10);
+  b.reset(2);
+  b.run(5);
+  b.force(false);
+  b.drain();
+}
+
 // Random frames, aborts and resets on one seed
 void random_traffic(Bench& b, std::mt19937_64& rng) {
   int immediate = 0;
@@ -842,6 +1188,74 @@ void random_traffic(Bench& b, std::mt19937_64& rng) {
 
 }  // namespace
 
+// Random timing modes, slot frames near both limits, force bursts, aborts and resets
+void random_slot_traffic(Bench& b, std::mt19937_64& rng) {
+  int bursts = 0;
+  for (int n = 0; n < 150; n++) {
+    if (rng() % 100 < 3) {
+      b.load(rng());
+      b.run(1);
+    }
+    const int64_t length = 20 + int64_t(rng() % 400);
+    int lead[3];
+    int lag[3];
+    for (int e = 0; e < 3; e++) {
+      lead[e] = int(rng() % ((rng() % 4 == 0) ? 4096 : 200));
+      lag[e] = int(rng() % ((rng() % 4 == 0) ? 4096 : 200));
+    }
+    const int64_t want = kLeadFixed + (rng() % 2 ? 0 : std::max({lead[0], lead[1], lead[2]}));
+    auto near_limit = [&]() {
+      if (rng() % 10 == 0) return kHalf + rng() % kHalf;
+      return (uint64_t(want + int64_t(rng() % 600) - 50) * kUnits + rng() % 80) & kMask;
+    };
+    Desc d;
+    const int kind = int(rng() % 4);
+    if (kind == 0) {
+      d.immediate = true;
+      d.preamble = 16 + int(rng() % 1009);
+    } else if (kind == 1) {
+      d = at_distance(b, near_limit(), 16 + int(rng() % 1009), uint16_t(rng()));
+    } else {
+      const uint64_t dist_a = near_limit();
+      const uint64_t dist_b = (rng() % 2) ? dist_a + 65536 + rng() % 4000000 : near_limit();
+      const uint64_t mask = (uint64_t{1} << (rng() % 17)) - 1;
+      d = at_slot(b, dist_a, dist_b & kMask, 16 + int(rng() % 1009), uint16_t(rng()),
+                  uint32_t(rng()), uint16_t(rng() & mask), uint16_t(rng() & mask));
+    }
+    set_enables(d, lead[0], lead[1], lead[2], lag[0], lag[1], lag[2]);
+    b.arm(d, length);
+
+    if (rng() % 5 == 0) {
+      b.run(int64_t(rng() % 300));
+      b.force(true);
+      b.run(1 + int64_t(rng() % 200));
+      b.force(false);
+      bursts++;
+    }
+
+    const int event = int(rng() % 100);
+    if (event < 8) {
+      b.run(int64_t(rng() % 300));
+      b.abort();
+      b.run(16 + int64_t(rng() % 20));
+    } else if (event < 11) {
+      b.run(int64_t(rng() % 300));
+      b.reset(1 + int(rng() % 2));
+    } else {
+      b.wait_idle();
+      const Frame& f = b.last();
+      if (!f.cancelled && !f.late) {
+        const int64_t next = f.c31 - 32 + int64_t(rng() % 64);
+        if (next > b.cycle) b.run(next - b.cycle);
+      }
+    }
+  }
+  b.drain();
+  std::printf("  %zu frames, slot outcomes %d first, %d second, %d late, %d force bursts\n",
+              b.frames.size(), b.slot_outcomes(0), b.slot_outcomes(1), b.slot_outcomes(2),
+              bursts);
+}
+
 int main(int argc, char** argv) {
 
   struct Entry {
@@ -862,9 +1276,17 @@ int main(int argc, char** argv) {
       {"abort points", abort_points, 10},
       {"reset in mid-countdown", reset_mid_countdown, 11},
       {"abort with two open windows", abort_two_windows, 12},
+      {"slot frames on every lane and phase", slot_lanes_and_phases, 13},
+      {"slot late-rule limits", slot_boundaries, 14},
+      {"slot candidates across the wrap", slot_wrap, 15},
+      {"slot jitter", slot_jitter, 16},
+      {"forced enables", force_windows, 17},
   };
   for (uint64_t seed = 101; seed <= 106; seed++) {
     entries.push_back({"random traffic", random_traffic, seed});
+  }
+  for (uint64_t seed = 201; seed <= 204; seed++) {
+    entries.push_back({"random slot and force traffic", random_slot_traffic, seed});
   }
 
   Outcome total;

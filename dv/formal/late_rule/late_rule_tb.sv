@@ -3,28 +3,35 @@
 module late_rule_tb
   import al_pkg::*;
 #(
-    parameter int LEAD_FIXED_CYCLES = 8
+    parameter int LEAD_FIXED_CYCLES = 8,
+    // Frames armed: 0 immediate and at time, 1 at slot, 2 all
+    parameter int FRAME_SET = 2
 ) (
-    input logic                                 i_clk,
-    input logic                                 i_load,
-    input logic [    TIME_W-1:0]                i_load_value,
-    input logic                                 i_arm,
-    input logic                                 i_immediate,
-    input logic [    TIME_W-1:0]                i_sched_time,
-    input logic [    ANTD_W-1:0]                i_antd,
-    input logic [PREAMBLE_W-1:0]                i_preamble_len,
-    input logic [     AFE_N-1:0][AFE_CNT_W-1:0] i_lead,
-    input logic [     AFE_N-1:0]                i_afe_high,
-    input logic [     AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
-    input logic                                 i_abort
+    input logic                                    i_clk,
+    input logic                                    i_load,
+    input logic [       TIME_W-1:0]                i_load_value,
+    input logic                                    i_arm,
+    input logic [              1:0]                i_timing,
+    input logic [       TIME_W-1:0]                i_sched_time,
+    input logic [SLOT_OFFSET_W-1:0]                i_slot_offset,
+    input logic [              1:0][   TIME_W-1:0] i_slot_start,
+    input logic [              1:0][ JITTER_W-1:0] i_slot_jitter,
+    input logic [       ANTD_W-1:0]                i_antd,
+    input logic [   PREAMBLE_W-1:0]                i_preamble_len,
+    input logic [        AFE_N-1:0][AFE_CNT_W-1:0] i_lead,
+    input logic [        AFE_N-1:0]                i_afe_high,
+    input logic [        AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
+    input logic                                    i_abort
 );
 
   localparam logic [TIME_W-1:0] CYCLE = TIME_W'(UNITS_PER_CYCLE);
   localparam logic [TIME_W-1:0] PIPE_UNITS = TIME_W'(PIPE * UNITS_PER_CYCLE);
   localparam logic [TIME_W-1:0] HALF = TIME_W'(1) << (TIME_W - 1);
   localparam logic [AFE_CNT_W-1:0] HIGH_MAX = '1;
+  localparam int FRAMES_TIMED = 0;
+  localparam int FRAMES_SLOT = 1;
   localparam int NEAR_W = 27;
-  localparam int ARM_LAST = 4;
+  localparam int ARM_LAST = (FRAME_SET == FRAMES_SLOT) ? 2 : 4;
   localparam logic [AFE_CNT_W-1:0] LEAD_LIMIT = AFE_CNT_W'(31);
 
   // Reset in the first cycle only
@@ -48,25 +55,31 @@ module late_rule_tb
   assign rst_n = !init_r;
 
   // Design under proof
-  desc_t               arm_desc;
-  logic  [ TIME_W-1:0] sys_time;
-  logic                decide;
-  logic                late;
-  logic  [ TIME_W-1:0] t_r;
-  logic  [PHASE_W-1:0] phase;
-  logic                busy;
-  logic                go;
-  logic  [ LANE_W-1:0] go_lane;
-  logic  [  AFE_N-1:0] rise;
+  desc_t                    arm_desc;
+  slot_cand_t [        1:0] slot_cand;
+  logic       [ TIME_W-1:0] sys_time;
+  logic                     decide;
+  logic                     late;
+  logic       [ TIME_W-1:0] t_r;
+  logic       [PHASE_W-1:0] phase;
+  logic                     busy;
+  logic                     go;
+  logic       [ LANE_W-1:0] go_lane;
+  logic       [  AFE_N-1:0] rise;
 
   always_comb begin
     arm_desc              = '0;
-    arm_desc.timing       = i_immediate ? TIMING_IMMEDIATE : TIMING_AT_TIME;
+    arm_desc.timing       = timing_mode_e'(i_timing);
     arm_desc.sched_time   = i_sched_time;
+    arm_desc.slot_offset  = i_slot_offset;
     arm_desc.antd         = i_antd;
     arm_desc.preamble_len = i_preamble_len;
     for (int e = 0; e < AFE_N; e++) begin
       arm_desc.afe[e].lead = i_lead[e];
+    end
+    for (int x = 0; x < 2; x++) begin
+      slot_cand[x].start  = i_slot_start[x];
+      slot_cand[x].jitter = i_slot_jitter[x];
     end
   end
 
@@ -86,6 +99,7 @@ module late_rule_tb
       .i_time           (sys_time),
       .i_arm            (i_arm),
       .i_arm_desc       (arm_desc),
+      .i_slot_cand      (slot_cand),
       .i_afe_high       (i_afe_high),
       .i_afe_high_cycles(i_afe_high_cycles),
       .i_abort          (i_abort),
@@ -102,12 +116,17 @@ module late_rule_tb
   // Reference state: arm pipeline, descriptor and the live countdown
   logic [DECIDE_LATENCY-1:0]                pend_r = '0;
   logic                                     ref_immediate_r;
+  logic                                     ref_slot_r;
   logic [        TIME_W-1:0]                ref_sched_time_r;
+  logic [ SLOT_OFFSET_W-1:0]                ref_offset_r;
+  logic [               1:0][   TIME_W-1:0] ref_start_r;
+  logic [               1:0][ JITTER_W-1:0] ref_jitter_r;
   logic [        ANTD_W-1:0]                ref_antd_r;
   logic [    PREAMBLE_W-1:0]                ref_preamble_r;
   logic [         AFE_N-1:0][AFE_CNT_W-1:0] ref_lead_r;
   logic                                     live_r = 1'b0;
   logic                                     decided_high_r = 1'b0;
+  logic                                     decided_second_r = 1'b0;
   logic                                     go_seen_r = 1'b0;
   logic [        TIME_W-1:0]                distance_r;
   logic [         AFE_N-1:0][AFE_CNT_W-1:0] prev_cycles_r = '0;
@@ -121,6 +140,11 @@ module late_rule_tb
   logic [        TIME_W-1:0]                t_first;
   logic [        TIME_W-1:0]                distance;
   logic                                     want_late;
+  logic [               1:0][   TIME_W-1:0] cand_t_r;
+  logic [               1:0][   TIME_W-1:0] cand_first;
+  logic [               1:0]                cand_late;
+  logic                                     second;
+  logic [        TIME_W-1:0]                min_units;
   logic [         AFE_N-1:0]                want_rise;
   logic                                     want_go;
   logic [        TIME_W-1:0]                go_offset;
@@ -145,17 +169,38 @@ module late_rule_tb
     end
   end
 
+  // Judge both slot candidates. Sum the short terms first, because the solver is slow to
+  // prove that addition reassociates and the order does not change the result.
+  always_comb begin
+    min_units = TIME_W'(LEAD_FIXED_CYCLES + 32'(need)) * CYCLE;
+    for (int x = 0; x < 2; x++) begin
+      cand_t_r[x] = ref_start_r[x] + (TIME_W'(ref_offset_r) + TIME_W'(ref_jitter_r[x]) +
+          TIME_W'(ref_antd_r));
+      cand_first[x] = cand_t_r[x] - span;
+      cand_late[x] = (cand_first[x] - sys_time) >= HALF || (cand_first[x] - sys_time) < min_units;
+    end
+    second = cand_late[0];
+  end
+
   always_comb begin
     if (ref_immediate_r) begin
-      t_first  = sys_time + TIME_W'(LEAD_FIXED_CYCLES + 32'(need)) * CYCLE;
+      t_first  = sys_time + min_units;
       want_t_r = t_first + span;
+    end else if (ref_slot_r) begin
+      want_t_r = cand_t_r[second];
+      t_first  = cand_first[second];
     end else begin
       want_t_r = ref_sched_time_r + TIME_W'(ref_antd_r);
       t_first  = want_t_r - span;
     end
     distance = t_first - sys_time;
-    want_late = !ref_immediate_r &&
-        (distance >= HALF || distance < TIME_W'(LEAD_FIXED_CYCLES + 32'(need)) * CYCLE);
+    if (ref_immediate_r) begin
+      want_late = 1'b0;
+    end else if (ref_slot_r) begin
+      want_late = cand_late[0] && cand_late[1];
+    end else begin
+      want_late = distance >= HALF || distance < min_units;
+    end
   end
 
   // Go and rises due in this cycle
@@ -186,8 +231,12 @@ module late_rule_tb
     end else begin
       pend_r <= {pend_r[DECIDE_LATENCY-2:0], i_arm};
       if (i_arm) begin
-        ref_immediate_r  <= i_immediate;
+        ref_immediate_r  <= i_timing == TIMING_IMMEDIATE;
+        ref_slot_r       <= i_timing == TIMING_AT_SLOT;
         ref_sched_time_r <= i_sched_time;
+        ref_offset_r     <= i_slot_offset;
+        ref_start_r      <= i_slot_start;
+        ref_jitter_r     <= i_slot_jitter;
         ref_antd_r       <= i_antd;
         ref_preamble_r   <= i_preamble_len;
         ref_lead_r       <= i_lead;
@@ -195,6 +244,7 @@ module late_rule_tb
       if (want_decide) begin
         live_r    <= !want_late;
         decided_high_r <= sys_time[TIME_W-1:NEAR_W] == '1;
+        decided_second_r <= ref_slot_r && second;
         go_seen_r <= 1'b0;
         distance_r    <= distance - CYCLE;
       end else if (live_r) begin
@@ -225,6 +275,14 @@ module late_rule_tb
     // Keep the times within 2^NEAR_W units of zero, on either side of the wrap
     assume (i_load_value[TIME_W-1:NEAR_W] == '0 || i_load_value[TIME_W-1:NEAR_W] == '1);
     assume (i_sched_time[TIME_W-1:NEAR_W] == '0 || i_sched_time[TIME_W-1:NEAR_W] == '1);
+    case (FRAME_SET)
+      FRAMES_TIMED: assume (i_timing == TIMING_IMMEDIATE || i_timing == TIMING_AT_TIME);
+      FRAMES_SLOT: assume (i_timing == TIMING_AT_SLOT);
+      default: assume (i_timing != 2'd3);
+    endcase
+    for (int x = 0; x < 2; x++) begin
+      assume (i_slot_start[x][TIME_W-1:NEAR_W] == '0 || i_slot_start[x][TIME_W-1:NEAR_W] == '1);
+    end
     assume (!i_arm || (pend_r == '0 && !live_r));
     assume (!i_load || (pend_r == '0 && !i_arm));
     for (int e = 0; e < AFE_N; e++) begin
@@ -262,14 +320,20 @@ module late_rule_tb
     end
   end
 
-  // Reachability of the cases above
+  // Reachability of the cases above, out of reset only because the first state is free
   always_comb begin
-    cover (want_decide && want_late && distance >= HALF);
-    cover (want_decide && want_late && distance < HALF);
-    cover (go && go_lane == LANE_W'(LANES - 1) && ref_immediate_r == 1'b0);
-    cover (go && ref_immediate_r);
-    cover (go && decided_high_r && sys_time[TIME_W-1:NEAR_W] == '0);
-    cover (rise != '0 && want_decide);
+    if (rst_n) begin
+      cover (want_decide && want_late && distance >= HALF);
+      cover (want_decide && want_late && distance < HALF);
+      cover (go && go_lane == LANE_W'(LANES - 1) && ref_immediate_r == 1'b0);
+      cover (go && ref_immediate_r);
+      cover (go && decided_high_r && sys_time[TIME_W-1:NEAR_W] == '0);
+      cover (rise != '0 && want_decide);
+      cover (want_decide && ref_slot_r && !want_late && !second);
+      cover (want_decide && ref_slot_r && !want_late && second);
+      cover (want_decide && ref_slot_r && want_late);
+      cover (go && ref_slot_r && decided_second_r);
+    end
   end
 
 endmodule
