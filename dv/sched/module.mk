@@ -17,17 +17,21 @@ test-sched: $(SCHED_BIN)
 # Bounded proofs of the late rule without and with slot frames, then the cover points
 SCHED_FORMAL := $(abspath $(BUILD))/sched/formal
 
-formal-late:
-	rm -rf $(SCHED_FORMAL)
+# Each task is a target of its own, so the runner can take them in parallel
+LATE_TASKS := bmc slot cover
+
+.PHONY: $(addprefix formal-late-,$(LATE_TASKS))
+formal-late: $(addprefix formal-late-,$(LATE_TASKS))
+
+$(addprefix formal-late-,$(LATE_TASKS)): formal-late-%:
+	rm -rf $(SCHED_FORMAL)/$*
 	mkdir -p $(SCHED_FORMAL)
-	@pass=0; fail=0; \
-	for task in bmc slot cover; do \
-	  echo "late rule: task $$task"; \
-	  if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$$task late_rule.sby $$task); then \
-	    pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
-	done; \
-	echo "late rule: $$pass passed, $$fail failed"; \
-	test $$fail -eq 0
+	@echo "late rule: task $*"
+	@if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$* late_rule.sby $*); then \
+	  echo "late rule $*: 1 passed, 0 failed"; \
+	else \
+	  echo "late rule $*: 0 passed, 1 failed"; exit 1; \
+	fi
 
 TESTS += test-sched
-FORMAL += formal-late
+FORMAL += $(addprefix formal-late-,$(LATE_TASKS))
