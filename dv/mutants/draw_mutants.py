@@ -150,7 +150,7 @@ def main():
 
     rows = []
     need = {"control": args.control, "data": args.data}
-    next_id = len(existing) + 1
+    next_id = max((int(row[0][1:]) for row in existing), default=0) + 1
     for key in order:
         if key in taken or not any(need.values()):
             continue
