@@ -172,6 +172,15 @@ it against precomputed thresholds: ``o_go`` when ``d - PIPE*80`` lies in
 lies in ``[(lead_e + 1)*80, (lead_e + 2)*80)``, or in ``c_dec`` when that
 point has passed. ``(R + 8) * 32512`` is ``((R + 8) << 15) - ((R + 8) << 8)``.
 
+Both slot candidates run through the arm pipeline side by side, and an
+at-time frame uses the same path with its scheduled time as both starts and
+no jitter. The arm cycle only registers the starts, jitters, offset and
+antenna delay. Stage 1 forms the 34-bit sum of offset, jitter and antenna
+delay and each start minus the decision time, stage 2 each ``T_r`` and its
+distance, and stage 3 each distance minus the preamble span. The decision
+cycle applies the late rule to both candidates with one need ``N``, and the
+chosen candidate drives ``o_t_r``, ``o_phase``, the countdown and the rises.
+
 AFE sequencer (``al_afe_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -28,7 +28,9 @@ Test targets
    * - ``test-sched``
      - late rule and its boundary, lead need with high enables, go cycle and
        lane for every lane and phase, 40-bit wrap, AFE windows and merges,
-       abort in the lead, reset in the countdown
+       abort in the lead, reset in the countdown, slot frames on both
+       candidates at the exact boundary and across the wrap with every
+       jitter width, forced enables
      - the bench's own model of the timing rules
    * - ``test-fctrl``
      - arm, tags, records in arm order, abort in every phase of a frame,
@@ -92,7 +94,9 @@ Test targets
        cycles, first chip on its lane
      - proof
    * - ``formal-late``
-     - a frame is emitted at exactly its time or not at all
+     - a frame is emitted at exactly its time or not at all (tasks
+       ``formal-late-bmc`` for immediate and at-time frames,
+       ``formal-late-slot`` for slot frames, ``formal-late-cover``)
      - proof
 
 Top-level cases
