@@ -50,6 +50,9 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, const std::string& name)
 Bench::~Bench() {
   al_coverage_dump(top_->contextp(), "top");
   top_->final();
+
+  // The next bench builds its model at time 0
+  top_->contextp()->time(0);
 }
 
 void Bench::fail(const char* format, ...) {
@@ -90,6 +93,9 @@ void Bench::tick() {
   top_->i_clk = 1;
   top_->eval();
   cycle_++;
+
+  // Assertion messages from the design then carry the bench cycle
+  top_->contextp()->time(cycle_);
 }
 
 void Bench::monitor() {
@@ -185,12 +191,17 @@ void Bench::reset(int cycles) {
   top_->i_rst_n = 0;
   idle(static_cast<uint64_t>(cycles));
   top_->i_rst_n = 1;
+  reset_bookkeeping();
+}
 
-  // Frames still without a record are cut by the reset
+// Frames still without a record are cut by the reset, which also stops the slot timer
+void Bench::reset_bookkeeping() {
   for (auto& f : frames_) {
-    if (!f.have_record && f.expect != Expect::kCut) f.expect = Expect::kCut;
+    if (!f.have_record) f.expect = Expect::kCut;
   }
-  if (!frames_.empty() && !cut_) {
+  bool extras = !extra_samples_.empty();
+  for (const auto& list : extra_windows_) extras = extras || !list.empty();
+  if ((!frames_.empty() || extras) && !cut_) {
     cut_ = true;
     cut_cycle_ = reset_start_;
   }
@@ -201,6 +212,9 @@ void Bench::reset(int cycles) {
     seq_reset_pending_ = true;
   }
   abort_seen_ = false;
+  slot_on_ = false;
+  queue_held_ = false;
+  push_waits_ = 0;
 }
 
 void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
@@ -211,21 +225,7 @@ void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
   if (release_after_accepts_ != -1) fail("address phase in the last reset cycle was not taken");
   release_after_accepts_ = -1;
   top_->i_rst_n = 1;
-
-  for (auto& f : frames_) {
-    if (!f.have_record) f.expect = Expect::kCut;
-  }
-  if (!frames_.empty() && !cut_) {
-    cut_ = true;
-    cut_cycle_ = reset_start_;
-  }
-  if (frames_.empty()) {
-    seq_next_ = 0;
-  } else {
-    seq_after_reset_ = 0;
-    seq_reset_pending_ = true;
-  }
-  abort_seen_ = false;
+  reset_bookkeeping();
 }
 
 uint64_t Bench::time_at(uint64_t cycle) const {
@@ -293,9 +293,12 @@ void Bench::transfer(std::vector<Beat>& beats) {
       if (b.sel && !data_in_reset) {
         bool active = b.trans == kNonSeq || b.trans == kSeq;
         bool buffer = (b.addr & 0xFFF) >= 0x800;
+        int allowed = b.write && (b.addr & 0xFFF) == reg::kDescPush ? push_waits_ : 0;
         if (!active && (b.waits != 0 || b.error)) fail("IDLE or BUSY beat got waits or ERROR");
-        if (active && b.error && b.waits != 1) fail("ERROR response took %d low cycles", b.waits);
-        if (active && !b.error && !buffer && b.waits != 0) fail("register access 0x%03x took %d wait states", b.addr, b.waits);
+        if (active && b.error && b.waits != 1 + allowed)
+          fail("ERROR response to 0x%03x took %d low cycles, expected %d", b.addr, b.waits, 1 + allowed);
+        if (active && !b.error && !buffer && b.waits != allowed)
+          fail("register access 0x%03x took %d wait states, expected %d", b.addr, b.waits, allowed);
         if (active && !b.error && buffer && b.write && b.size < 2 && b.waits != 1)
           fail("sub-word buffer write took %d wait states, not 1", b.waits);
         if (active && !b.error && buffer && b.waits > 1) fail("buffer access took %d wait states", b.waits);
@@ -359,7 +362,10 @@ void Bench::stage(const al::Desc& d) {
   ok &= write(reg::kDPhy, static_cast<uint32_t>(d.sym_len) | (static_cast<uint32_t>(d.burst_mode) << 4) |
                               (static_cast<uint32_t>(d.code_index) << 8) | (static_cast<uint32_t>(d.sfd) << 16));
   ok &= write(reg::kDPreamble, static_cast<uint32_t>(d.preamble_len));
+  ok &= write(reg::kDSlotOffset, d.slot_offset);
   ok &= write(reg::kDSts, static_cast<uint32_t>(d.sts_mode) | (static_cast<uint32_t>(d.sts_segments) << 4));
+  for (uint32_t k = 0; k < 4; k++) ok &= write(reg::kDStsKey0 + 4 * k, d.sts_key[k]);
+  for (uint32_t k = 0; k < 3; k++) ok &= write(reg::kDStsIv0 + 4 * k, d.sts_iv[k]);
   ok &= write(reg::kDShape, static_cast<uint32_t>(d.shape) | (static_cast<uint32_t>(d.gain) << 8));
   ok &= write(reg::kDAntd, d.antd);
   ok &= write(reg::kDTag, d.tag_id);
@@ -398,6 +404,8 @@ int Bench::push_staged(const al::Desc& d, bool expect_error) {
   f.idle_armed = idle_now;
   f.epoch_cycle = epoch_cycle_;
   f.epoch_time = epoch_time_;
+  f.order = static_cast<uint64_t>(frames_.size()) << 16;
+  if (d.timing == al::kAtSlot && slot_on_) f.slot_run = slot_current_;
   frames_.push_back(f);
   return static_cast<int>(frames_.size()) - 1;
 }
@@ -417,8 +425,40 @@ int Bench::push_staged_with(const al::Desc& d, std::vector<Beat>& beats) {
   f.idle_armed = idle_now;
   f.epoch_cycle = epoch_cycle_;
   f.epoch_time = epoch_time_;
+  f.order = static_cast<uint64_t>(frames_.size()) << 16;
+  if (d.timing == al::kAtSlot && slot_on_) f.slot_run = slot_current_;
   frames_.push_back(f);
   return static_cast<int>(frames_.size()) - 1;
+}
+
+// Repetition k >= 1 of a repeated descriptor: an at-time frame at T_r(k) with no antenna delay
+int Bench::add_repetition(int base, uint64_t t_r, Expect expect) {
+  const Frame& first = frames_.at(static_cast<size_t>(base));
+  uint64_t count = 0;
+  for (const auto& f : frames_) count += f.repetition && f.order > first.order && f.order < first.order + 0x10000;
+  Frame f = first;
+  f.d.timing = al::kAtTime;
+  f.d.sched_time = t_r & kTimeMask;
+  f.d.antd = 0;
+  f.repetition = true;
+  f.idle_armed = false;
+  f.expect = expect;
+  f.have_record = false;
+  f.record = Record();
+  f.seq = -1;
+  f.slot_run = -1;
+  f.arm_lo = -1;
+  f.arm_hi = -1;
+  f.order = first.order + count + 1;
+  frames_.push_back(f);
+  return static_cast<int>(frames_.size()) - 1;
+}
+
+std::vector<size_t> Bench::arm_order() const {
+  std::vector<size_t> order(frames_.size());
+  for (size_t i = 0; i < order.size(); i++) order[i] = i;
+  std::stable_sort(order.begin(), order.end(), [&](size_t a, size_t b) { return frames_[a].order < frames_[b].order; });
+  return order;
 }
 
 void Bench::note_abort(uint64_t cycle) {
@@ -428,6 +468,7 @@ void Bench::note_abort(uint64_t cycle) {
 }
 
 bool Bench::bench_idle() const {
+  if (queue_held_) return false;
   if (abort_seen_ && cycle_ < abort_cycle_ + kAbortHold + 2) return false;
   for (const auto& f : frames_) {
     if (!f.have_record && f.expect != Expect::kCut && f.expect != Expect::kDropped) return false;
@@ -538,7 +579,8 @@ void Bench::drain_records() {
 
     // Attach the record to the next frame of its kind
     bool flushed = r.status == al::kFlushed;
-    for (auto& f : frames_) {
+    for (size_t i : arm_order()) {
+      Frame& f = frames_[i];
       if (f.have_record || f.expect == Expect::kCut || f.expect == Expect::kDropped) continue;
       if ((f.expect == Expect::kFlushed) != flushed) continue;
       f.have_record = true;
@@ -546,6 +588,105 @@ void Bench::drain_records() {
       break;
     }
   }
+}
+
+// Slot timer
+
+uint64_t SlotRun::reach_cycle(uint64_t k) const {
+  while (reach.size() <= k) {
+    uint64_t distance = (al::slot_start(config, reach.size()) - enable_time) & kTimeMask;
+    reach.push_back(enable_cycle + (distance + 79) / 80);
+  }
+  return reach[k];
+}
+
+uint64_t SlotRun::offered(uint64_t cycle) const {
+  if (cycle < enable_cycle + kSlotStepLatency) return 0;
+  uint64_t limit = cycle - kSlotStepLatency;
+  while (reach.empty() || reach.back() <= limit) reach_cycle(reach.size());
+  return static_cast<uint64_t>(std::upper_bound(reach.begin(), reach.end(), limit) - reach.begin());
+}
+
+uint32_t Bench::slot_ctrl_value(const al::SlotConfig& config) const {
+  return reg::kSlotEnable | (config.jitter ? reg::kSlotJitter : 0u) | (static_cast<uint32_t>(config.jitter_width) << 8);
+}
+
+// Enable with S_0 this many units after the time in the enabling write's data phase
+bool Bench::slot_enable(al::SlotConfig& config, int64_t ahead, bool expect_taken) {
+  uint64_t planned = cycle_ + 11;
+  config.start = (time_at(planned) + static_cast<uint64_t>(ahead)) & kTimeMask;
+  bool taken = slot_enable_at(config, expect_taken);
+  if (taken && last_beat_.data_cycle != planned)
+    fail("SLOT_CTRL data phase in cycle %llu, planned %llu", static_cast<unsigned long long>(last_beat_.data_cycle),
+         static_cast<unsigned long long>(planned));
+  return taken;
+}
+
+// Five configuration writes, then SLOT_CTRL
+bool Bench::slot_enable_at(al::SlotConfig& config, bool expect_taken) {
+  bool ok = write(reg::kSlotPeriod, config.period);
+  ok &= write(reg::kSlotCorr, static_cast<uint32_t>(config.corr));
+  ok &= write(reg::kSlotJitterSeed, config.jitter_seed);
+  ok &= write(reg::kSlotStartLo, static_cast<uint32_t>(config.start));
+  ok &= write(reg::kSlotStartHi, static_cast<uint32_t>(config.start >> 32) & 0xFF);
+  if (!ok) fail("slot configuration write got ERROR");
+  bool taken = write(reg::kSlotCtrl, slot_ctrl_value(config));
+  if (taken != expect_taken)
+    fail("slot timer enable with S_0 0x%010llx, period %u: expected %s, got %s",
+         static_cast<unsigned long long>(config.start), config.period, expect_taken ? "OKAY" : "ERROR",
+         taken ? "OKAY" : "ERROR");
+  if (!taken) return false;
+  SlotRun run;
+  run.config = config;
+  run.enable_cycle = last_beat_.data_cycle;
+  run.enable_time = time_at(run.enable_cycle);
+  slot_runs_.push_back(run);
+  slot_current_ = static_cast<int>(slot_runs_.size()) - 1;
+  slot_on_ = true;
+  return true;
+}
+
+bool Bench::slot_disable(bool expect_taken) {
+  bool taken = write(reg::kSlotCtrl, 0);
+  if (taken != expect_taken)
+    fail("slot timer disable: expected %s, got %s", expect_taken ? "OKAY" : "ERROR", taken ? "OKAY" : "ERROR");
+  if (taken) slot_on_ = false;
+  return taken;
+}
+
+// SLOT_NEXT against the pair offered in the address or the data phase
+void Bench::check_slot_next(const char* what) {
+  bool error_lo = false;
+  bool error_hi = false;
+  uint32_t lo = read(reg::kSlotNextLo, &error_lo);
+  uint64_t at = last_beat_.data_cycle;
+  uint32_t hi = read(reg::kSlotNextHi, &error_hi);
+  if (error_lo || error_hi) fail("%s: SLOT_NEXT read got ERROR", what);
+  if (!slot_on_) {
+    if (lo != 0 || hi != 0) fail("%s: SLOT_NEXT reads 0x%08x 0x%08x with the timer off", what, hi, lo);
+    return;
+  }
+  const SlotRun& run = slot_run();
+
+  // What SLOT_NEXT reads before the timer offers its first pair is not specified, so 0 is taken too
+  if (lo == 0 && hi == 0 && at < run.enable_cycle + kSlotReadyLatency) return;
+  for (uint64_t cycle : {at, at - 1}) {
+    uint64_t k = run.offered(cycle);
+    uint64_t start = al::slot_start(run.config, k);
+    if (lo == static_cast<uint32_t>(start) && (hi & 0xFF) == ((start >> 32) & 0xFF) && (hi >> 8) == (k & 0xFFFFFF)) return;
+  }
+  uint64_t k = run.offered(at);
+  fail("%s: SLOT_NEXT reads start 0x%02x%08x index %u, expected S_%llu = 0x%010llx", what, hi & 0xFF, lo, hi >> 8,
+       static_cast<unsigned long long>(k), static_cast<unsigned long long>(al::slot_start(run.config, k)));
+}
+
+void Bench::expect_samples(const std::vector<std::pair<int64_t, int8_t>>& samples) {
+  for (const auto& s : samples)
+    if (s.second != 0) extra_samples_.push_back(s);
+}
+
+void Bench::expect_window(int e, int64_t start, int64_t end) {
+  extra_windows_[static_cast<size_t>(e)].push_back({start, end, start});
 }
 
 bool Bench::enable_at(int e, uint64_t cycle) const {
@@ -621,11 +762,30 @@ struct Placement {
   int64_t g_rmarker = 0;
 };
 
+// The at-time frame with a given T_r, which is how a slot frame or a repetition is judged and placed
+al::Desc timed_view(const al::Desc& d, uint64_t t_r) {
+  al::Desc view = d;
+  view.timing = al::kAtTime;
+  view.sched_time = (t_r - d.antd) & kTimeMask;
+  return view;
+}
+
+std::string hex_bytes(const uint8_t* bytes, size_t n) {
+  std::string text;
+  char digits[3];
+  for (size_t k = 0; k < n; k++) {
+    std::snprintf(digits, sizeof digits, "%02x", bytes[k]);
+    text += digits;
+  }
+  return text;
+}
+
 }  // namespace
 
 void Bench::check_batch() {
   uint64_t end = cut_ ? cut_cycle_ : cycle_;
   int before = failures_;
+  std::vector<size_t> order = arm_order();
 
   // Records against arm order
   int seq = seq_next_;
@@ -633,7 +793,7 @@ void Bench::check_batch() {
   int flushed_frames = 0;
   int flushed_records = 0;
   for (const auto& r : records_) flushed_records += r.status == al::kFlushed;
-  for (size_t i = 0; i < frames_.size(); i++) {
+  for (size_t i : order) {
     Frame& f = frames_[i];
     if (f.expect == Expect::kFlushed) {
       flushed_frames++;
@@ -669,24 +829,91 @@ void Bench::check_batch() {
   std::array<std::vector<Window>, 3> windows;
   int64_t next_lo = -1;
   int64_t next_hi = -1;
-  for (size_t i = 0; i < frames_.size(); i++) {
+  int64_t on_air_c31 = -1;
+  int64_t late_wait = -1;
+  for (size_t i : order) {
     Frame& f = frames_[i];
     if (f.expect == Expect::kFlushed || f.expect == Expect::kDropped) continue;
     bool cut = f.expect == Expect::kCut && !f.have_record;
     if (!f.have_record && !cut) continue;
-    const al::Desc& d = f.d;
+    al::Desc d = f.d;
     int status = cut ? -1 : f.record.status;
+    bool immediate = d.timing == al::kImmediate;
+    bool slot = d.timing == al::kAtSlot;
     bool at_time = d.timing == al::kAtTime;
     uint64_t span = al::frame_span_units(d);
-    uint64_t t_r_sched = al::t_r_at_time(d);
     auto time_of = [&](int64_t c) { return (f.epoch_time + 80 * (static_cast<uint64_t>(c) - f.epoch_cycle)) & kTimeMask; };
+    const SlotRun* run = slot && f.slot_run >= 0 ? &slot_runs_[static_cast<size_t>(f.slot_run)] : nullptr;
 
     // Decision cycle, exact on an idle transmitter, else bounded by the predecessor
     int64_t earliest = static_cast<int64_t>(f.push_cycle) + kArmLatency + kDecideLatency;
+    if (run) earliest = std::max(earliest, static_cast<int64_t>(run->enable_cycle) + kSlotReadyLatency + kDecideLatency);
     int64_t lo = std::max(earliest, next_lo);
     int64_t hi = std::max(earliest, next_hi);
     if (f.idle_armed) lo = hi = earliest;
+
+    // A repetition waits while a LATE record is held behind a frame on the air
+    if (f.repetition && late_wait >= 0) {
+      lo = std::max(lo, late_wait + kDecideLatency);
+      hi = std::max(hi, late_wait + kRecordLatency + 16 + kDecideLatency);
+    }
+    if (f.arm_lo >= 0) {
+      lo = std::max(lo, f.arm_lo + kDecideLatency);
+      hi = std::max({lo, hi, f.arm_hi + kDecideLatency});
+    }
     int64_t c_dec = lo == hi ? lo : -1;
+
+    // A slot frame takes the pair offered in its arm cycle
+    if (slot) {
+      if (!run) {
+        fail("slot frame %zu was accepted with the slot timer off", i);
+        continue;
+      }
+      struct Outcome {
+        bool late;
+        uint64_t t_r;
+        uint64_t k;
+      };
+      std::vector<Outcome> outcomes;
+      if (hi - lo < 400) {
+        for (int64_t c = lo; c <= hi; c++) {
+          uint64_t k = run->offered(static_cast<uint64_t>(c - kDecideLatency));
+          al::AfeState s = afe_state(static_cast<uint64_t>(c));
+          uint64_t t_a = al::t_r_slot(d, al::slot_start(run->config, k), al::slot_jitter(run->config, k));
+          uint64_t t_b = al::t_r_slot(d, al::slot_start(run->config, k + 1), al::slot_jitter(run->config, k + 1));
+          bool late_a = al::is_late(timed_view(d, t_a), time_of(c), s);
+          bool late_b = al::is_late(timed_view(d, t_b), time_of(c), s);
+          outcomes.push_back({late_a && late_b, late_a ? t_b : t_a, k});
+        }
+      }
+      bool known = false;
+      uint64_t t_r = 0;
+      if (!cut && (status == al::kSent || status == al::kLate)) {
+        bool match = outcomes.empty();
+        for (const auto& o : outcomes) match = match || (o.late == (status == al::kLate) && o.t_r == f.record.ts);
+        if (!match) {
+          const Outcome& o = outcomes.front();
+          fail("slot frame %zu %s with T_r 0x%010llx; the pair S_%llu, S_%llu offered at arm (decision cycles %lld to %lld) gives %s with T_r 0x%010llx",
+               i, status_name(status), static_cast<unsigned long long>(f.record.ts), static_cast<unsigned long long>(o.k),
+               static_cast<unsigned long long>(o.k + 1), static_cast<long long>(lo), static_cast<long long>(hi),
+               o.late ? "LATE" : "SENT", static_cast<unsigned long long>(o.t_r));
+        }
+        known = true;
+        t_r = f.record.ts;
+      } else if (!cut && status == al::kAborted && f.record.ts != 0) {
+        known = true;
+        t_r = f.record.ts;
+      } else if (cut && c_dec >= 0 && outcomes.size() == 1 && !outcomes[0].late) {
+        known = true;
+        t_r = outcomes[0].t_r;
+      }
+      if (known) {
+        d = timed_view(d, t_r);
+        at_time = true;
+      }
+    }
+    uint64_t t_r_sched = al::t_r_at_time(d);
+
     al::AfeState dec_state;
     uint64_t t_dec = 0;
     if (c_dec >= 0) {
@@ -711,10 +938,10 @@ void Bench::check_batch() {
       if (f.expect == Expect::kAny && status != al::kSent && status != al::kLate && status != al::kAborted)
         fail("frame %zu expected SENT, LATE or ABORTED, got %s", i, status_name(status));
       if (status == al::kAborted && !abort_in_batch_) fail("frame %zu ABORTED without an abort", i);
-      if (!at_time && status == al::kLate) fail("immediate frame %zu got LATE", i);
+      if (immediate && status == al::kLate) fail("immediate frame %zu got LATE", i);
       bool after_abort = abort_seen_ && static_cast<uint64_t>(lo) + 40 >= abort_cycle_ &&
                          static_cast<uint64_t>(hi) <= abort_cycle_ + 40;
-      if (at_time && (status == al::kSent || status == al::kLate) && !after_abort && hi - lo < 200) {
+      if (at_time && !slot && (status == al::kSent || status == al::kLate) && !after_abort && hi - lo < 200) {
         // The model's verdict over every possible decision cycle
         int lates = 0;
         for (int64_t c = lo; c <= hi; c++) lates += al::is_late(d, time_of(c), afe_state(static_cast<uint64_t>(c)));
@@ -735,7 +962,15 @@ void Bench::check_batch() {
       if (at_time && c_dec >= 0 && static_cast<uint64_t>(c_dec) < end && !al::is_late(d, t_dec, dec_state)) {
         p.t_first = al::t_first_from_t_r(d, t_r_sched);
         placed = true;
-      } else if (!at_time && c_dec >= 0 && static_cast<uint64_t>(c_dec) < end) {
+      } else if (at_time && c_dec < 0 && static_cast<uint64_t>(hi) < end && hi - lo < 400) {
+        // Decided before the reset at some cycle of the bounds, on time at each of them
+        bool on_time = true;
+        for (int64_t c = lo; c <= hi; c++) on_time = on_time && !al::is_late(d, time_of(c), afe_state(static_cast<uint64_t>(c)));
+        if (on_time) {
+          p.t_first = al::t_first_from_t_r(d, t_r_sched);
+          placed = true;
+        }
+      } else if (immediate && c_dec >= 0 && static_cast<uint64_t>(c_dec) < end) {
         p.t_first = al::t_first_immediate(d, t_dec, dec_state);
         placed = true;
       }
@@ -743,7 +978,7 @@ void Bench::check_batch() {
       uint64_t t_r = at_time ? t_r_sched : f.record.ts;
       p.t_first = (t_r - span) & kTimeMask;
       placed = true;
-      if (!at_time) {
+      if (immediate) {
         // Immediate: on a cycle boundary, LEAD_FIXED plus the need after the decision cycle
         if (((p.t_first - f.epoch_time) & kTimeMask) % 80 != 0)
           fail("immediate frame %zu T_first 0x%010llx is not on a cycle boundary", i,
@@ -782,6 +1017,7 @@ void Bench::check_batch() {
     if (status == al::kLate) {
       next_lo = lo + 1 + kDecideLatency;
       next_hi = hi + 12;
+      late_wait = on_air_c31 > hi ? on_air_c31 : -1;
     } else if (status == al::kAborted) {
       next_lo = static_cast<int64_t>(abort_cycle_) + kAbortHold + kDecideLatency;
       next_hi = next_lo + 12;
@@ -800,12 +1036,14 @@ void Bench::check_batch() {
       if (status == al::kSent || cut) {
         next_lo = c_last - 60;
         next_hi = c_last - 1;
+        on_air_c31 = p.c31;
+        late_wait = -1;
       }
 
       // An aborted frame emits only if its decision found it on time
       if (status == al::kAborted) {
         bool never = p.c0 < earliest + al::kLeadFixed;
-        if (c_dec >= 0 && at_time && al::is_late(d, t_dec, dec_state)) never = true;
+        if (c_dec >= 0 && at_time && !slot && al::is_late(d, t_dec, dec_state)) never = true;
         if (never) continue;
       }
       size_t rm = al::rmarker_chip_index(d);
@@ -865,6 +1103,10 @@ void Bench::check_batch() {
           std::fprintf(out, "# tag_id=%u\n# sym_len=%d\n# burst_mode=%d\n# preamble_len=%d\n# code_index=%d\n", d.tag_id,
                        d.sym_len, d.burst_mode, d.preamble_len, d.code_index);
           std::fprintf(out, "# sfd=%u\n# antd=%u\n# scr_seed=%u\n# seq=%d\n", d.sfd, d.antd, d.scr_seed, f.seq);
+          auto key = al::sts_key_bytes(d);
+          auto iv = al::sts_iv_bytes(d);
+          std::fprintf(out, "# sts_mode=%d\n# sts_segments=%d\n# sts_key=%s\n# sts_iv=%s\n", d.sts_mode, d.sts_segments,
+                       hex_bytes(key.data(), key.size()).c_str(), hex_bytes(iv.data(), iv.size()).c_str());
           std::fprintf(out, "# txbuf=");
           for (int k = 0; k < std::max(0, d.psdu_len - 2 - (d.auto_hdr ? 3 : 0)); k++)
             std::fprintf(out, "%02x", f.txbuf[static_cast<size_t>(k)]);
@@ -885,11 +1127,21 @@ void Bench::check_batch() {
     }
   }
 
+  // Output that belongs to no frame
+  for (const auto& sample : extra_samples_)
+    if (!cut_ || sample.first < static_cast<int64_t>(end * 5)) expected.push_back(sample);
+  for (int e = 0; e < 3; e++) {
+    for (Window w : extra_windows_[static_cast<size_t>(e)]) {
+      if (cut_) w.end = std::min<int64_t>(w.end, static_cast<int64_t>(end) - 1);
+      if (w.end >= w.start) windows[static_cast<size_t>(e)].push_back(w);
+    }
+  }
+
   // Lane bus, every sample of the batch
   std::sort(expected.begin(), expected.end());
   for (size_t k = 1; k < expected.size(); k++) {
     if (expected[k].first == expected[k - 1].first) {
-      fail("two frames expected on sample slot %lld", static_cast<long long>(expected[k].first));
+      fail("two sources expected on sample slot %lld", static_cast<long long>(expected[k].first));
       break;
     }
   }
@@ -994,6 +1246,8 @@ void Bench::check_batch() {
   abort_in_batch_ = false;
   dump_id_ = -1;
   dump_path_.clear();
+  extra_samples_.clear();
+  for (auto& list : extra_windows_) list.clear();
   if (!quiet_)
     std::printf("  checked %zu frames, %zu records, %zu nonzero samples expected, %zu seen, %zu RMARKERs: %s\n", frames_count,
                 records_count, expected_count, seen_count, rm_count, failures_ > before ? "FAILED" : "ok");

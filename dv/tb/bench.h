@@ -28,6 +28,18 @@ constexpr uint32_t kTimeLoadLo = 0x028;
 constexpr uint32_t kTimeLoadHi = 0x02C;
 constexpr uint32_t kTimeLoad = 0x030;
 constexpr uint32_t kSeqNext = 0x034;
+constexpr uint32_t kSlotCtrl = 0x040;
+constexpr uint32_t kSlotStartLo = 0x044;
+constexpr uint32_t kSlotStartHi = 0x048;
+constexpr uint32_t kSlotPeriod = 0x04C;
+constexpr uint32_t kSlotCorr = 0x050;
+constexpr uint32_t kSlotJitterSeed = 0x054;
+constexpr uint32_t kSlotNextLo = 0x058;
+constexpr uint32_t kSlotNextHi = 0x05C;
+constexpr uint32_t kTestCtrl = 0x060;
+constexpr uint32_t kTestCw = 0x064;
+constexpr uint32_t kTestPn = 0x068;
+constexpr uint32_t kTestRepeat = 0x06C;
 constexpr uint32_t kDTiming = 0x100;
 constexpr uint32_t kDTimeLo = 0x104;
 constexpr uint32_t kDTimeHi = 0x108;
@@ -38,6 +50,7 @@ constexpr uint32_t kDPreamble = 0x118;
 constexpr uint32_t kDSts = 0x11C;
 constexpr uint32_t kDStsKey0 = 0x120;
 constexpr uint32_t kDStsIv0 = 0x130;
+constexpr uint32_t kDStsIv2 = 0x138;
 constexpr uint32_t kDShape = 0x140;
 constexpr uint32_t kDAntd = 0x144;
 constexpr uint32_t kDTag = 0x148;
@@ -56,6 +69,13 @@ constexpr uint32_t kTxBuf1 = 0xC00;
 constexpr uint32_t kStatusBusy = 1u << 0;
 constexpr uint32_t kStatusBuf0 = 1u << 11;
 constexpr uint32_t kStatusBuf1 = 1u << 12;
+constexpr uint32_t kStatusSlotOn = 1u << 13;
+constexpr uint32_t kStatusTestActive = 1u << 14;
+
+// SLOT_CTRL and TEST_CTRL fields
+constexpr uint32_t kSlotEnable = 1u << 0;
+constexpr uint32_t kSlotJitter = 1u << 1;
+constexpr uint32_t kTestActive = 1u << 4;
 
 // ERROR bits
 constexpr uint32_t kErrPushInvalid = 1u << 0;
@@ -65,6 +85,9 @@ constexpr uint32_t kErrBufOwned = 1u << 3;
 constexpr uint32_t kErrBadAccess = 1u << 4;
 constexpr uint32_t kErrRecordOvf = 1u << 5;
 constexpr uint32_t kErrUnderrun = 1u << 6;
+constexpr uint32_t kErrSlotRefused = 1u << 7;
+constexpr uint32_t kErrModeRefused = 1u << 8;
+constexpr uint32_t kErrAll = 0x1FF;
 }  // namespace reg
 
 constexpr uint64_t kSampleMask = (uint64_t{1} << 36) - 1;
@@ -74,6 +97,14 @@ constexpr int kDecideLatency = 4;
 constexpr int kAbortTail = 12;
 constexpr int kAbortHold = 16;
 constexpr int kRecordLatency = 4;
+constexpr uint32_t kSlotPeriodMin = 65536;
+constexpr int kSlotEnableLead = 64;
+constexpr int kSlotReadyLatency = 40;
+constexpr int kSlotStepLatency = 2;
+constexpr int kCwLatency = 2;
+constexpr int kPnStartDelay = 32;
+constexpr int kPnStopBound = 24;
+constexpr int kRepeatPushWait = 4;
 
 enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
 
@@ -110,6 +141,11 @@ struct Frame {
   uint64_t epoch_time = 0;
   Expect expect = Expect::kSent;
   int seq = -1;
+  uint64_t order = 0;       // arm order, with repetitions right behind their descriptor
+  bool repetition = false;  // repetition k >= 1 of a repeated descriptor, timed as an at-time frame
+  int slot_run = -1;        // slot timer run in force at push
+  int64_t arm_lo = -1;      // bounds on the arm cycle while a test mode holds the queue
+  int64_t arm_hi = -1;
   // Filled by the scoreboard
   bool have_record = false;
   Record record;
@@ -119,6 +155,17 @@ struct Window {
   int64_t start;
   int64_t end;
   int64_t fuzzy_from;  // start may lie anywhere in [fuzzy_from, start]
+};
+
+// One enabled stretch of the slot timer
+struct SlotRun {
+  al::SlotConfig config;
+  uint64_t enable_cycle = 0;  // data phase of the enabling write
+  uint64_t enable_time = 0;   // system time in that cycle
+  mutable std::vector<uint64_t> reach;
+
+  uint64_t reach_cycle(uint64_t k) const;  // first cycle whose time is at or past S_k
+  uint64_t offered(uint64_t cycle) const;  // index of the first start offered in a cycle
 };
 
 class Bench {
@@ -163,6 +210,22 @@ class Bench {
   void flush();
   void drain_records();
   uint32_t status();
+  void set_push_waits(int waits) { push_waits_ = waits; }
+  void set_queue_held(bool held) { queue_held_ = held; }
+  int add_repetition(int base, uint64_t t_r, Expect expect);
+
+  // Slot timer
+  bool slot_enable(al::SlotConfig& config, int64_t ahead, bool expect_taken);
+  bool slot_enable_at(al::SlotConfig& config, bool expect_taken);
+  bool slot_disable(bool expect_taken);
+  bool slot_on() const { return slot_on_; }
+  const SlotRun& slot_run() const { return slot_runs_.at(static_cast<size_t>(slot_current_)); }
+  uint32_t slot_ctrl_value(const al::SlotConfig& config) const;
+  void check_slot_next(const char* what);
+
+  // Samples and enable windows that belong to no frame, such as CW and PN output
+  void expect_samples(const std::vector<std::pair<int64_t, int8_t>>& samples);
+  void expect_window(int e, int64_t start, int64_t end);
 
   // Scoreboard
   void wait_quiet(uint64_t limit);
@@ -200,6 +263,8 @@ class Bench {
  private:
   void monitor();
   void check_protocol();
+  void reset_bookkeeping();
+  std::vector<size_t> arm_order() const;
 
   std::unique_ptr<Val_uwb_tx> top_;
   std::string name_;
@@ -221,6 +286,7 @@ class Bench {
   bool other_ready_ = true;
   bool hready_ = true;
   int release_after_accepts_ = -1;
+  int push_waits_ = 0;
   Beat last_beat_;
 
   // Observations
@@ -247,4 +313,12 @@ class Bench {
   bool cut_ = false;
   int dump_id_ = -1;
   std::string dump_path_;
+  bool queue_held_ = false;
+  std::vector<std::pair<int64_t, int8_t>> extra_samples_;
+  std::array<std::vector<Window>, 3> extra_windows_;
+
+  // Slot timer runs, kept across batches
+  std::vector<SlotRun> slot_runs_;
+  int slot_current_ = -1;
+  bool slot_on_ = false;
 };

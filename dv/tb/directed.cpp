@@ -11,78 +11,7 @@
 
 namespace {
 
-constexpr uint64_t kMask = al::kTimeMask;
-constexpr uint64_t kTwoMicroseconds = 63898;  // 2 us in time units, rounded up
-
-al::Desc base_desc() {
-  al::Desc d;
-  d.timing = al::kAtTime;
-  d.sym_len = al::kSym32;
-  d.burst_mode = al::kPrf62;
-  d.preamble_len = 16;
-  d.code_index = 3;
-  d.sfd = 0x5A;
-  d.psdu_len = 12;
-  d.buffer = 0;
-  d.auto_hdr = false;
-  d.tag_id = 0xBEEF;
-  d.shape = 0;
-  d.gain = 40;
-  d.scr_seed = 0x1ACE;
-  d.lead = {8, 4, 20};
-  d.lag = {4, 2, 10};
-  return d;
-}
-
-uint64_t frame_chip_count(const al::Desc& d) {
-  auto s = al::section_chips(d);
-  return s[0] + s[1] + s[2] + s[3];
-}
-
-int max_lead(const al::Desc& d) { return std::max({d.lead[0], d.lead[1], d.lead[2]}); }
-
-void set_first(al::Desc& d, uint64_t t_first) {
-  d.sched_time = (t_first + al::frame_span_units(d) - d.antd) & kMask;
-}
-
-uint64_t first_of(const al::Desc& d) { return al::t_first_from_t_r(d, al::t_r_at_time(d)); }
-
-// Push an at-time frame on an idle transmitter, d units after its decision time
-int push_exact(Bench& b, al::Desc d, int64_t distance) {
-  if (!b.bench_idle()) b.fail("exact push on a busy transmitter");
-  b.stage(d);
-  uint64_t data_cycle = b.cycle() + 5;
-  uint64_t c_dec = data_cycle + kArmLatency + kDecideLatency;
-  uint64_t t_first = (b.time_at(c_dec) + static_cast<uint64_t>(distance)) & kMask;
-  set_first(d, t_first);
-  b.write(reg::kDTimeLo, static_cast<uint32_t>(d.sched_time));
-  b.write(reg::kDTimeHi, static_cast<uint32_t>(d.sched_time >> 32));
-  int id = b.push_staged(d);
-  if (id >= 0 && b.frame(id).push_cycle != data_cycle)
-    b.fail("DESC_PUSH data phase in cycle %llu, planned %llu", static_cast<unsigned long long>(b.frame(id).push_cycle),
-           static_cast<unsigned long long>(data_cycle));
-  return id;
-}
-
-// Distance for an exact lane, phase and number of whole cycles past the lead
-int64_t distance_for(const al::Desc& d, int extra_cycles, int lane, int phase) {
-  return static_cast<int64_t>(al::kLeadFixed + max_lead(d) + extra_cycles) * 80 + 16 * lane + phase;
-}
-
-void fill_buffer(Bench& b, int buffer, uint32_t seed) {
-  std::vector<uint8_t> bytes(1024);
-  uint32_t x = seed;
-  for (auto& v : bytes) {
-    x = x * 1664525u + 1013904223u;
-    v = static_cast<uint8_t>(x >> 24);
-  }
-  b.write_buffer(buffer, bytes);
-}
-
-void settle(Bench& b, uint64_t limit = 3000000) {
-  b.wait_quiet(limit);
-  b.check_batch();
-}
+using namespace tb;
 
 // Tests
 
@@ -334,7 +263,7 @@ void test_queue_full_and_invalid(Bench& b) {
   if (!(err & reg::kErrPushFull) || (err & reg::kErrPushInvalid)) b.fail("ERROR 0x%02x after a full push", err);
   count = b.expect_read(reg::kQueueStatus, false, "QUEUE_STATUS") & 7;
   if (count != 4) b.fail("queue holds %u descriptors after a refused push, expected 4", count);
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
   settle(b);
 
   // Every invalid field, one at a time
@@ -350,8 +279,8 @@ void test_queue_full_and_invalid(Bench& b) {
       {"SFD 0", [](al::Desc& d) { d.sfd = 0; }},
       {"preamble 15", [](al::Desc& d) { d.preamble_len = 15; }},
       {"preamble 1025", [](al::Desc& d) { d.preamble_len = 1025; }},
-      {"STS before PHR", [](al::Desc& d) { d.sts_mode = 1; }},
-      {"STS after payload", [](al::Desc& d) { d.sts_mode = 2; }},
+      {"STS mode 3", [](al::Desc& d) { d.sts_mode = 3; }},
+      {"STS segment code 3", [](al::Desc& d) { d.sts_mode = 1; d.sts_segments = 3; }},
       {"scrambler 0", [](al::Desc& d) { d.scr_seed = 0; }},
   };
   for (auto& [what, change] : cases) {
@@ -365,7 +294,7 @@ void test_queue_full_and_invalid(Bench& b) {
     if (err != reg::kErrPushInvalid) b.fail("%s: ERROR 0x%02x, expected PUSH_INVALID alone", what, err);
     count = b.expect_read(reg::kQueueStatus, false, "QUEUE_STATUS") & 7;
     if (count != 0) b.fail("%s: queue holds %u after a refused push", what, count);
-    b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+    b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
   }
   settle(b);
 }
@@ -387,7 +316,7 @@ void test_owned_buffer(Bench& b) {
   if (b.write(reg::kTxBuf0 + 0x3FE, 0xFFFF, 1)) b.fail("owned halfword write got OKAY");
   uint32_t err = b.expect_read(reg::kError, false, "ERROR");
   if (err != reg::kErrBufOwned) b.fail("ERROR 0x%02x, expected BUF_OWNED alone", err);
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
 
   // The other buffer stays open
   std::printf("  the free buffer while the other is owned\n");
@@ -407,8 +336,8 @@ void test_owned_buffer(Bench& b) {
 
   // Bad accesses
   std::printf("  unmapped, unaligned, oversized and narrow register accesses\n");
-  b.expect_read(0x040, true, "slot timer range");
-  b.expect_read(0x060, true, "test mode range");
+  b.expect_read(0x03C, true, "gap before the slot registers");
+  b.expect_read(0x070, true, "gap after the test registers");
   b.expect_read(0x7FC, true, "unmapped register");
   b.expect_read(0x002, true, "unaligned word");
   if (b.write(reg::kSeqNext, 0x33, 0)) b.fail("byte write to a register got OKAY");
@@ -421,7 +350,7 @@ void test_owned_buffer(Bench& b) {
   if (err != reg::kErrBadAccess) b.fail("ERROR 0x%02x, expected BAD_ACCESS alone", err);
   uint32_t seq = b.expect_read(reg::kSeqNext, false, "SEQ_NEXT");
   if (seq != static_cast<uint32_t>(b.seq_next())) b.fail("SEQ_NEXT 0x%02x changed by a refused write", seq);
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
 }
 
 void test_time_load_busy(Bench& b) {
@@ -434,7 +363,7 @@ void test_time_load_busy(Bench& b) {
   b.load_time(0x12345670, false);
   uint32_t err = b.expect_read(reg::kError, false, "ERROR");
   if (err != reg::kErrTimeLoadBusy) b.fail("ERROR 0x%02x, expected TIME_LOAD_BUSY alone", err);
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
   settle(b);
 }
 
@@ -697,10 +626,11 @@ void test_sqnr_frame(Bench& b, const std::string& dump) {
   fill_buffer(b, 0, 39);
   al::Desc d = base_desc();
   d.sym_len = al::kSym128;
-  d.psdu_len = 106;  // 142 data and 24 parity symbols, 1002 data symbols with the tail
+  d.psdu_len = 96;  // 128 data and 24 parity symbols, 918 data symbols with the tail, 996 with the PHR
   d.gain = 63;
   d.preamble_len = 64;
-  std::printf("  1002-symbol payload at gain 63\n");
+  set_sts(d, al::kStsBeforePhr, 0, 39);
+  std::printf("  996 data symbols and a one-segment STS at gain 63\n");
   int id = push_exact(b, d, distance_for(d, 7, 2, 13));
   b.dump_frame(id, dump);
   settle(b);
@@ -709,7 +639,7 @@ void test_sqnr_frame(Bench& b, const std::string& dump) {
 void test_bus(Bench& b) {
   std::printf("  ID, VERSION and reset values\n");
   if (b.expect_read(reg::kId, false, "ID") != 0x414C5558) b.fail("ID reads wrong");
-  if (b.expect_read(reg::kVersion, false, "VERSION") != 0x00010000) b.fail("VERSION reads wrong");
+  if (b.expect_read(reg::kVersion, false, "VERSION") != 0x00010001) b.fail("VERSION reads wrong");
   for (uint32_t r : {reg::kStatus, reg::kIrqStatus, reg::kError, reg::kQueueStatus, reg::kRecStatus, reg::kDTiming})
     if (b.expect_read(r, false, "reset value") != 0) b.fail("register 0x%03x not 0 after reset", r);
   for (uint8_t size : {uint8_t{0}, uint8_t{1}}) {
@@ -856,12 +786,12 @@ void test_irq(Bench& b) {
   int id = push_exact(b, d, -800);
   b.frame(id).expect = Expect::kLate;
   b.wait_quiet(100000);
-  b.expect_read(0x044, true, "unmapped");
+  b.expect_read(0x070, true, "unmapped");
   irq = b.expect_read(reg::kIrqStatus, false, "IRQ_STATUS");
   if (irq != 7) b.fail("IRQ_STATUS 0x%x, expected 7", irq);
   b.expect_write(reg::kIrqEnable, 0, false, "IRQ_ENABLE");
   b.expect_write(reg::kIrqStatus, 7, false, "IRQ_STATUS clear");
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
   b.check_batch();
 }
 
@@ -962,8 +892,627 @@ void test_meeting_requests(Bench& b) {
   uint32_t st = b.status();
   if (((st >> 4) & 15) != 8) b.fail("STATUS record count %u, expected 8", (st >> 4) & 15);
   if (st & (reg::kStatusBuf0 | reg::kStatusBuf1)) b.fail("buffer owned after the dropped record (STATUS 0x%08x)", st);
-  b.expect_write(reg::kError, 0x7F, false, "ERROR clear");
+  b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
   settle(b);
+}
+
+
+// Slot-timer, test-mode and STS registers
+
+void test_registers(Bench& b) {
+  std::printf("  reset values of the slot-timer, test-mode and STS registers\n");
+  for (uint32_t r : {reg::kSlotCtrl, reg::kSlotStartLo, reg::kSlotStartHi, reg::kSlotPeriod, reg::kSlotCorr,
+                     reg::kSlotJitterSeed, reg::kSlotNextLo, reg::kSlotNextHi, reg::kTestCtrl, reg::kTestCw, reg::kTestPn,
+                     reg::kTestRepeat, reg::kDSlotOffset, reg::kDSts}) {
+    uint32_t value = b.expect_read(r, false, "reset value");
+    if (value != 0) b.fail("register 0x%03x reads 0x%08x after reset, expected 0", r, value);
+  }
+
+  std::printf("  read-back with reserved bits written as ones\n");
+  struct Field {
+    uint32_t addr;
+    uint32_t mask;
+  };
+  const Field fields[] = {{reg::kSlotStartLo, 0xFFFFFFFF}, {reg::kSlotStartHi, 0xFF},        {reg::kSlotPeriod, 0xFFFFFFFF},
+                          {reg::kSlotCorr, 0xFFFFFFFF},    {reg::kSlotJitterSeed, 0xFFFF},    {reg::kTestCw, 0xFF},
+                          {reg::kTestPn, 0x3F017FFF},      {reg::kTestRepeat, 0xFFFFFFFF},    {reg::kDSlotOffset, 0xFFFFFFFF},
+                          {reg::kDSts, 0x33},              {reg::kDStsIv0, 0xFFFFFFFF},       {reg::kDStsIv0 + 4, 0xFFFFFFFF},
+                          {reg::kDStsIv2, 0xFFFFFFFF}};
+  for (uint32_t pattern : {0xFFFFFFFFu, 0xA5C35A3Cu, 0u}) {
+    for (const Field& field : fields) {
+      b.expect_write(field.addr, pattern, false, "register write");
+      uint32_t value = b.expect_read(field.addr, false, "register read");
+      if (value != (pattern & field.mask))
+        b.fail("register 0x%03x reads 0x%08x after writing 0x%08x, expected 0x%08x", field.addr, value, pattern,
+               pattern & field.mask);
+    }
+  }
+
+  // Write the jitter fields of SLOT_CTRL with ENABLE clear
+  b.expect_write(reg::kSlotCtrl, 0xFFFFFFFEu, false, "SLOT_CTRL");
+  uint32_t ctrl = b.expect_read(reg::kSlotCtrl, false, "SLOT_CTRL");
+  if (ctrl != 0x1F02) b.fail("SLOT_CTRL reads 0x%08x, expected 0x00001f02", ctrl);
+  b.expect_write(reg::kSlotCtrl, 0, false, "SLOT_CTRL");
+
+  // Write mode 0 with every other bit set
+  b.expect_write(reg::kTestCtrl, 0xFFFFFFFCu, false, "TEST_CTRL");
+  ctrl = b.expect_read(reg::kTestCtrl, false, "TEST_CTRL");
+  if (ctrl != 0) b.fail("TEST_CTRL reads 0x%08x after a write of mode 0 with the other bits set", ctrl);
+
+  std::printf("  STS key registers are write-only and read 0\n");
+  for (uint32_t k = 0; k < 4; k++) {
+    b.expect_write(reg::kDStsKey0 + 4 * k, 0x01234567u * (k + 3), false, "key write");
+    uint32_t value = b.expect_read(reg::kDStsKey0 + 4 * k, false, "key read");
+    if (value != 0) b.fail("D_STS_KEY%u reads 0x%08x, expected 0", k, value);
+  }
+
+  std::printf("  ERROR bits 7 and 8, STATUS bit 13\n");
+  al::SlotConfig c;
+  c.period = kSlotPeriodMin - 1;
+  b.slot_enable(c, 1000 * 80, false);
+  expect_errors(b, reg::kErrSlotRefused, "slot enable with a short period");
+  uint32_t irq = b.expect_read(reg::kIrqStatus, false, "IRQ_STATUS");
+  if (irq != 4) b.fail("IRQ_STATUS 0x%x after SLOT_REFUSED, expected the ERROR bit alone", irq);
+  b.expect_write(reg::kIrqStatus, 7, false, "IRQ_STATUS clear");
+  b.expect_write(reg::kTestPn, 0x3F000000u, false, "TEST_PN");
+  b.expect_write(reg::kTestCtrl, al::kTestPn, true, "PN entry with seed 0");
+  expect_errors(b, reg::kErrModeRefused, "PN entry with seed 0");
+  irq = b.expect_read(reg::kIrqStatus, false, "IRQ_STATUS");
+  if (irq != 4) b.fail("IRQ_STATUS 0x%x after MODE_REFUSED, expected the ERROR bit alone", irq);
+  b.expect_write(reg::kIrqStatus, 7, false, "IRQ_STATUS clear");
+  ctrl = b.expect_read(reg::kTestCtrl, false, "TEST_CTRL");
+  if (ctrl != 0) b.fail("TEST_CTRL reads 0x%08x after a refused entry", ctrl);
+  c.period = kSlotPeriodMin;
+  b.slot_enable(c, 1000 * 80, true);
+  uint32_t st = b.status();
+  if (st != reg::kStatusSlotOn) b.fail("STATUS 0x%08x with the slot timer on, expected 0x%08x", st, reg::kStatusSlotOn);
+  ctrl = b.expect_read(reg::kSlotCtrl, false, "SLOT_CTRL");
+  if (ctrl != reg::kSlotEnable) b.fail("SLOT_CTRL reads 0x%08x with the timer on, expected 1", ctrl);
+  b.slot_disable(true);
+  st = b.status();
+  if (st != 0) b.fail("STATUS 0x%08x after the slot timer is off, expected 0", st);
+  b.check_batch();
+}
+
+// STS
+
+void test_sts_modes(Bench& b) {
+  fill_buffer(b, 0, 50);
+  for (int mode : {al::kStsBeforePhr, al::kStsAfterPayload}) {
+    for (int segments = 0; segments < 3; segments++) {
+      al::Desc d = base_desc();
+      set_sts(d, mode, segments, static_cast<uint32_t>(100 + 10 * mode + segments));
+      d.psdu_len = 10 + 3 * segments;
+      d.sym_len = segments == 1 ? al::kSym128 : al::kSym32;
+      d.burst_mode = mode == al::kStsAfterPayload ? al::kPrf124 : al::kPrf62;
+      d.shape = segments & 1;
+      d.gain = 30 + 10 * segments + mode;
+      std::printf("  STS %s, %d segments\n", mode == al::kStsBeforePhr ? "before the PHR" : "after the payload", 1 << segments);
+      push_exact(b, d, distance_for(d, 4, segments + mode, 3 * segments + mode));
+      settle(b);
+    }
+  }
+}
+
+void test_sts_long_preamble(Bench& b) {
+  fill_buffer(b, 0, 51);
+  al::Desc d = base_desc();
+  set_sts(d, al::kStsBeforePhr, 2, 51);
+  d.preamble_len = 1024;
+  d.psdu_len = 7;
+  d.gain = 63;
+  std::printf("  four segments before the PHR behind a 1024-symbol preamble (%llu chips)\n",
+              static_cast<unsigned long long>(frame_chip_count(d)));
+  push_exact(b, d, distance_for(d, 6, 2, 11));
+  settle(b, 5000000);
+}
+
+void test_sts_blink(Bench& b) {
+  al::Desc d = base_desc();
+  set_sts(d, al::kStsAfterPayload, 1, 52);
+  d.psdu_len = 0;
+  d.sym_len = al::kSym128;
+  std::printf("  PHR-only blink followed by a two-segment STS\n");
+  push_exact(b, d, distance_for(d, 8, 1, 4));
+  settle(b);
+}
+
+void test_sts_wrap(Bench& b) {
+  fill_buffer(b, 0, 53);
+  al::Desc d = base_desc();
+  set_sts(d, al::kStsBeforePhr, 0, 53);
+  d.psdu_len = 6;
+
+  // Load a time that puts the wrap about 10,000 chips into the STS, with some slack for the cycles up to the decision
+  uint64_t into = al::frame_span_units(d) + 10000 * 64 + static_cast<uint64_t>(al::kLeadFixed + max_lead(d) + 100) * 80;
+  uint64_t start = ((uint64_t{1} << 40) - into) & ~uint64_t{0xF};
+  b.load_time(start, true);
+  int id = push_exact(b, d, distance_for(d, 30, 3, 9));
+  uint64_t sts_start = (first_of(b.frame(id).d) + sts_first_chip(d) * 64) & kMask;
+  uint64_t sts_end = (sts_start + al::sts_chip_count(d) * 64) & kMask;
+  std::printf("  STS from 0x%010llx to 0x%010llx\n", static_cast<unsigned long long>(sts_start),
+              static_cast<unsigned long long>(sts_end));
+  if (sts_end > sts_start) b.fail("the STS does not cross the 40-bit wrap");
+  settle(b);
+}
+
+void test_sts_lane4_phase15(Bench& b) {
+  fill_buffer(b, 0, 54);
+  for (int mode : {al::kStsBeforePhr, al::kStsAfterPayload}) {
+    al::Desc d = base_desc();
+    set_sts(d, mode, 0, static_cast<uint32_t>(54 + mode));
+    d.shape = mode - 1;
+    std::printf("  lane 4, phase 15, STS %s\n", mode == al::kStsBeforePhr ? "before the PHR" : "after the payload");
+    push_exact(b, d, distance_for(d, 3, 4, 15));
+    settle(b);
+  }
+}
+
+void test_sts_abort(Bench& b) {
+  fill_buffer(b, 0, 55);
+  fill_buffer(b, 1, 56);
+  for (int mode : {al::kStsBeforePhr, al::kStsAfterPayload}) {
+    for (int in_gap = 0; in_gap < 2; in_gap++) {
+      al::Desc a = base_desc();
+      set_sts(a, mode, 1, static_cast<uint32_t>(560 + 2 * mode + in_gap));
+      a.psdu_len = 8;
+      a.lag = {6, 3, 40};
+      int lane = 1 + in_gap;
+      int id = push_exact(b, a, distance_for(a, 25, lane, 5 + mode));
+      uint64_t chip = sts_first_chip(a) + (in_gap ? 512 + 32768 + 300 : 512 + 12345);
+      uint64_t abort_at = chip_cycle(b.frame(id), 25, lane, chip);
+      b.frame(id).expect = Expect::kAborted;
+
+      // Queue a frame under another key, whose keystream must restart at block 0
+      al::Desc next = base_desc();
+      set_sts(next, mode, 0, static_cast<uint32_t>(570 + 2 * mode + in_gap));
+      next.buffer = 1;
+      set_first(next, b.time_at(abort_at + 600));
+      b.frame(b.push(next)).expect = Expect::kSent;
+      std::printf("  abort %s of a two-segment STS %s, then a frame under another key\n",
+                  in_gap ? "in the gap between the segments" : "inside the first segment",
+                  mode == al::kStsBeforePhr ? "before the PHR" : "after the payload");
+      b.run_until(abort_at - 2);
+      b.abort();
+      if (b.abort_cycle() != abort_at)
+        b.fail("abort applied in cycle %llu, planned %llu", static_cast<unsigned long long>(b.abort_cycle()),
+               static_cast<unsigned long long>(abort_at));
+      settle(b);
+    }
+  }
+}
+
+void test_sts_back_to_back(Bench& b) {
+  fill_buffer(b, 0, 57);
+  fill_buffer(b, 1, 58);
+  constexpr uint16_t kLoLead = 1997;  // 5 us
+  al::Desc a = base_desc();
+  set_sts(a, al::kStsAfterPayload, 0, 57);
+  a.sym_len = al::kSym128;
+  a.psdu_len = 10;
+  a.lead = {20, 10, kLoLead};
+  a.lag = {5, 5, 1000};
+  int id = push_exact(b, a, distance_for(a, 5, 3, 6));
+  int seq = b.seq_next();
+
+  // Last pulse of the first frame, from the model
+  std::vector<int8_t> chips = al::frame_chips(b.frame(id).d, b.frame(id).txbuf.data(), static_cast<uint8_t>(seq));
+  size_t last = chips.size();
+  while (last > 0 && chips[last - 1] == 0) last--;
+  uint64_t t_last = first_of(b.frame(id).d) + 64 * (last - 1);
+
+  // Change mode, shape, gain, STS position and key
+  al::Desc n = base_desc();
+  set_sts(n, al::kStsBeforePhr, 1, 58);
+  n.buffer = 1;
+  n.sym_len = al::kSym32;
+  n.burst_mode = al::kPrf124;
+  n.shape = 1;
+  n.gain = 63;
+  n.antd = 77;
+  n.lead = {20, 10, kLoLead};
+  n.lag = {5, 5, 30};
+  set_first(n, (t_last + kTwoMicroseconds + 5) & kMask);
+  uint64_t gap_cycles = ((first_of(n) - (first_of(b.frame(id).d) + 64 * chips.size())) & kMask) / 80;
+  std::printf("  frame 2 us after the last STS pulse (%zu zero chips after it, %llu cycles from the last chip), "
+              "lo_en lead %d, lag %d\n",
+              chips.size() - last, static_cast<unsigned long long>(gap_cycles), kLoLead, a.lag[2]);
+  if (a.lag[2] <= gap_cycles) b.fail("the lo_en lag does not bridge the gap");
+  b.frame(b.push(n)).expect = Expect::kSent;
+  settle(b);
+}
+
+void test_sts_key_change(Bench& b) {
+  fill_buffer(b, 0, 59);
+  al::Desc a = base_desc();
+  set_sts(a, al::kStsAfterPayload, 0, 59);
+  a.psdu_len = 4;
+  int id = push_exact(b, a, distance_for(a, 10, 0, 2));
+
+  // Write a new key, IV and STS mode in mid-STS, which only the next push may take
+  uint64_t mid_sts = chip_cycle(b.frame(id), 10, 0, sts_first_chip(a) + 9000);
+  b.run_until(mid_sts);
+  al::Desc n = a;
+  set_sts(n, al::kStsBeforePhr, 0, 60);
+  n.buffer = 0;
+  std::printf("  key, IV and STS mode written in the middle of the STS\n");
+  for (uint32_t k = 0; k < 4; k++) b.expect_write(reg::kDStsKey0 + 4 * k, n.sts_key[k], false, "key write");
+  for (uint32_t k = 0; k < 3; k++) b.expect_write(reg::kDStsIv0 + 4 * k, n.sts_iv[k], false, "IV write");
+  b.expect_write(reg::kDSts, static_cast<uint32_t>(n.sts_mode), false, "D_STS write");
+  uint32_t st = b.status();
+  if (!(st & reg::kStatusBusy) || !b.enable_at(0, b.cycle() - 1)) b.fail("the first frame is not on the air any more");
+  set_first(n, (first_of(b.frame(id).d) + frame_chip_count(a) * 64 + 3000 * 80) & kMask);
+  b.write(reg::kDTimeLo, static_cast<uint32_t>(n.sched_time));
+  b.write(reg::kDTimeHi, static_cast<uint32_t>(n.sched_time >> 32));
+  b.push_staged(n);
+  settle(b);
+}
+
+void test_reset_sts(Bench& b) {
+  fill_buffer(b, 0, 61);
+  al::SlotConfig c;
+  c.period = 3194880;
+  c.corr = 858993;
+  b.slot_enable(c, 5000 * 80, true);
+  al::Desc a = base_desc();
+  set_sts(a, al::kStsBeforePhr, 1, 61);
+  int id = push_exact(b, a, distance_for(a, 12, 2, 7));
+  uint64_t mid_sts = chip_cycle(b.frame(id), 12, 2, sts_first_chip(a) + 40000);
+  b.run_until(mid_sts);
+
+  std::printf("  reset in the second STS segment with the slot timer on, reads in the last reset cycle and the first after\n");
+  std::vector<Beat> beats(2);
+  beats[0].addr = reg::kSlotCtrl;
+  beats[1].addr = reg::kStatus;
+  b.reset_with_transfers(5, beats);
+  if (beats[0].error || beats[0].rdata != 0) b.fail("SLOT_CTRL read over reset gives 0x%08x", beats[0].rdata);
+  if (beats[1].error || beats[1].rdata != 0) b.fail("STATUS read in the first cycle after reset gives 0x%08x", beats[1].rdata);
+  b.check_batch();
+  b.check_slot_next("after reset");
+  al::Desc slot = base_desc();
+  slot.timing = al::kAtSlot;
+  b.push(slot, true);
+  expect_errors(b, reg::kErrPushInvalid, "slot push after reset");
+
+  // Send a frame under another key after the reset
+  al::Desc n = base_desc();
+  set_sts(n, al::kStsBeforePhr, 0, 62);
+  push_exact(b, n, distance_for(n, 5, 4, 0));
+  settle(b);
+}
+
+// TDMA slot timer
+
+constexpr uint32_t kPeriod100us = 3194880;
+constexpr int32_t kPpm200 = 858993;  // 200e-6 * 2^32
+
+// Offset that puts candidate k's first chip distance units after the decision time
+uint32_t offset_for(const SlotRun& run, uint64_t k, const al::Desc& d, uint64_t t_dec, int64_t distance) {
+  uint64_t slot = al::slot_start(run.config, k) + al::slot_jitter(run.config, k);
+  uint64_t value = (t_dec + static_cast<uint64_t>(distance) + al::frame_span_units(d) - slot - d.antd) & kMask;
+  return static_cast<uint32_t>(value);
+}
+
+// Push a slot frame with its DESC_PUSH data phase in a given cycle
+int push_slot_at(Bench& b, const al::Desc& d, uint64_t data_cycle) {
+  if (b.cycle() + 1 > data_cycle) {
+    b.fail("slot push planned for cycle %llu, which has passed", static_cast<unsigned long long>(data_cycle));
+    return -1;
+  }
+  b.run_until(data_cycle - 1);
+  int id = b.push_staged(d);
+  if (id >= 0 && b.frame(id).push_cycle != data_cycle)
+    b.fail("DESC_PUSH data phase in cycle %llu, planned %llu", static_cast<unsigned long long>(b.frame(id).push_cycle),
+           static_cast<unsigned long long>(data_cycle));
+  return id;
+}
+
+// The record's T_r is candidate k's, or k+1's when second is set
+void expect_slot_ts(Bench& b, int id, const SlotRun& run, uint64_t k, bool second, const char* what) {
+  const Frame& f = b.frame(id);
+  uint64_t n = k + (second ? 1 : 0);
+  uint64_t want = al::t_r_slot(f.d, al::slot_start(run.config, n), al::slot_jitter(run.config, n));
+  if (!f.have_record) return;
+  if (f.record.ts != want)
+    b.fail("%s: T_r 0x%010llx, expected slot %llu's 0x%010llx", what, static_cast<unsigned long long>(f.record.ts),
+           static_cast<unsigned long long>(n), static_cast<unsigned long long>(want));
+}
+
+al::Desc slot_desc() {
+  al::Desc d = base_desc();
+  d.timing = al::kAtSlot;
+  d.psdu_len = 0;
+  return d;
+}
+
+void test_slot_enable(Bench& b) {
+  b.check_slot_next("timer off");
+
+  // Stage a slot frame first, so that its push can follow the enabling write at once
+  al::SlotConfig c;
+  c.period = 100003;
+  c.corr = kPpm200;
+  al::Desc d = slot_desc();
+  d.antd = 0x321;
+  b.stage(d);
+  uint64_t enable_cycle = b.cycle() + 2 + 11;
+  int64_t ahead = kSlotEnableLead * 80;
+  uint64_t s0 = (b.time_at(enable_cycle) + static_cast<uint64_t>(ahead)) & kMask;
+  uint64_t c_dec = enable_cycle + kSlotReadyLatency + kDecideLatency;
+  int64_t boundary = static_cast<int64_t>(al::kLeadFixed + max_lead(d)) * 80;
+  al::SlotConfig probe = c;
+  probe.start = s0;
+  SlotRun planned;
+  planned.config = probe;
+  d.slot_offset = offset_for(planned, 0, d, b.time_at(c_dec), boundary);
+  b.write(reg::kDSlotOffset, d.slot_offset);
+
+  std::printf("  enable with S_0 exactly SLOT_ENABLE_LEAD ahead, push in the next cycle\n");
+  if (!b.slot_enable(c, ahead, true)) return;
+  if (b.slot_run().enable_cycle != enable_cycle) b.fail("enabling write off its planned cycle");
+  int id = b.push_staged(d);
+  uint32_t st = b.status();
+  if (!(st & reg::kStatusSlotOn)) b.fail("STATUS 0x%08x without SLOT_ON", st);
+  b.check_slot_next("just after enable");
+
+  // Read SLOT_NEXT as slots pass. The offset puts S_0 exactly on the late boundary for an arm SLOT_READY_LATENCY
+  // after the enable, so a later arm would move the frame to S_1.
+  const SlotRun& run = b.slot_run();
+  b.run_until(run.reach_cycle(0) + 5);
+  b.check_slot_next("after S_0");
+  b.run_until(run.reach_cycle(4) + 9);
+  b.check_slot_next("after S_4");
+  b.wait_quiet(3000000);
+  std::printf("  first frame armed SLOT_READY_LATENCY after the enable, on S_0 at the late boundary\n");
+  expect_slot_ts(b, id, run, 0, false, "frame pushed at enable");
+  b.check_batch();
+
+  // Arm one and two cycles after the time reaches a slot start
+  for (int arm_after = 1; arm_after <= 2; arm_after++) {
+    uint64_t k = run.offered(b.cycle()) + 3;
+    uint64_t c_arm = run.reach_cycle(k) + static_cast<uint64_t>(arm_after);
+    uint64_t pair = run.offered(c_arm);
+    al::Desc e = slot_desc();
+    e.antd = static_cast<uint16_t>(0x100 * arm_after + 5);
+    b.stage(e);
+    // After the step, also a start one period earlier would be on time, so a late step shows in T_r
+    int64_t margin = 7 * 80 + 3 * arm_after + (arm_after >= kSlotStepLatency ? static_cast<int64_t>(c.period) + 200 : 0);
+    e.slot_offset = offset_for(run, pair, e, b.time_at(c_arm + kDecideLatency), boundary + margin);
+    b.write(reg::kDSlotOffset, e.slot_offset);
+    std::printf("  arm %d cycle%s after the time reaches S_%llu: the pair starts at S_%llu\n", arm_after,
+                arm_after > 1 ? "s" : "", static_cast<unsigned long long>(k), static_cast<unsigned long long>(pair));
+    if (pair != (arm_after < kSlotStepLatency ? k : k + 1)) b.fail("bench slot model disagrees with SLOT_STEP_LATENCY");
+    int eid = push_slot_at(b, e, c_arm - kArmLatency);
+    b.wait_quiet(3000000);
+    expect_slot_ts(b, eid, run, pair, false, "frame armed at a slot step");
+    b.check_batch();
+    b.check_slot_next("after the frame");
+  }
+  b.slot_disable(true);
+  b.check_slot_next("timer off again");
+}
+
+void test_slot_drift(Bench& b) {
+  struct Phase {
+    const char* what;
+    uint32_t period;
+    int32_t corr;
+    bool jitter;
+    int width;
+    uint16_t seed;
+    int frames;
+    uint64_t pause;
+  };
+  const Phase phases[] = {
+      {"100 us at +200 ppm, 12-bit jitter", kPeriod100us + 1237, kPpm200, true, 12, 0xACE1, 3, 0},
+      {"100 us at -200 ppm, 16-bit jitter", kPeriod100us - 777, -kPpm200, true, 16, 0x1234, 3, 0},
+      {"minimum period at -200 ppm, 5-bit jitter", kSlotPeriodMin, -kPpm200, true, 5, 0x0001, 4, 15000},
+      {"odd short period at +200 ppm, no jitter", kSlotPeriodMin + 4321, kPpm200, false, 0, 0, 4, 9000},
+  };
+  std::mt19937_64& rng = b.rng();
+  for (const Phase& phase : phases) {
+    al::SlotConfig c;
+    c.period = phase.period;
+    c.corr = phase.corr;
+    c.jitter = phase.jitter;
+    c.jitter_width = phase.width;
+    c.jitter_seed = phase.seed;
+    std::printf("  %s\n", phase.what);
+    if (!b.slot_enable(c, 3000 * 80, true)) return;
+    const SlotRun& run = b.slot_run();
+    for (int k = 0; k < phase.frames; k++) {
+      if (phase.pause) b.idle(phase.pause + rng() % 1000);
+      al::Desc d = slot_desc();
+      d.psdu_len = k == 1 ? 9 : 0;
+      d.auto_hdr = k == 1;
+      d.antd = static_cast<uint16_t>(rng());
+      d.shape = k & 1;
+
+      // A long period leaves room for a plain offset; a short one needs the frame span on top
+      uint64_t spread = phase.period < 1000000 ? 3 * uint64_t{phase.period} : uint64_t{phase.period} / 2;
+      uint64_t floor = phase.period < 1000000 ? al::frame_span_units(d) + 400 * 80 : 0;
+      d.slot_offset = static_cast<uint32_t>(floor + rng() % spread);
+      b.stage(d);
+      uint64_t c_arm = b.cycle() + 1 + kArmLatency;
+      uint64_t pair = run.offered(c_arm);
+      int id = b.push_staged(d);
+      b.wait_quiet(3000000);
+      const Frame& f = b.frame(id);
+      uint64_t first = al::t_r_slot(d, al::slot_start(run.config, pair), al::slot_jitter(run.config, pair));
+      if (f.have_record)
+        std::printf("    pair S_%llu, S_%llu at arm, T_r 0x%010llx from the %s, %s\n", static_cast<unsigned long long>(pair),
+                    static_cast<unsigned long long>(pair + 1), static_cast<unsigned long long>(f.record.ts),
+                    f.record.ts == first ? "first" : "second", f.record.status == al::kSent ? "SENT" : "not sent");
+      b.check_batch();
+      b.check_slot_next("between slot frames");
+    }
+    b.slot_disable(true);
+  }
+}
+
+void test_slot_candidates(Bench& b) {
+  al::SlotConfig c;
+  c.period = 400000;
+  c.corr = 500000;
+  c.jitter = true;
+  c.jitter_width = 10;
+  c.jitter_seed = 0x5EED;
+  if (!b.slot_enable(c, 2000 * 80, true)) return;
+  const SlotRun& run = b.slot_run();
+  b.idle(kSlotReadyLatency);
+
+  struct Case {
+    const char* what;
+    bool against_second;
+    int64_t past_boundary;
+    Expect expect;
+    bool second;
+  };
+  const Case cases[] = {
+      {"first candidate exactly on the boundary", false, 0, Expect::kSent, false},
+      {"first candidate one unit late, second taken", false, -1, Expect::kSent, true},
+      {"first candidate 5000 units late, second taken", false, -5000, Expect::kSent, true},
+      {"both candidates late, LATE with the second's T_r", true, -1, Expect::kLate, true},
+  };
+  for (const Case& t : cases) {
+    al::Desc d = slot_desc();
+    d.preamble_len = t.expect == Expect::kLate ? 64 : 16;
+    d.antd = 0x0777;
+    d.lead = {30, 5, 60};
+    int64_t boundary = static_cast<int64_t>(al::kLeadFixed + max_lead(d)) * 80;
+    b.stage(d);
+    uint64_t c_arm = b.cycle() + 1 + kArmLatency + 2;
+    uint64_t pair = run.offered(c_arm);
+    uint64_t t_dec = b.time_at(c_arm + kDecideLatency);
+    d.slot_offset = offset_for(run, pair + (t.against_second ? 1 : 0), d, t_dec, boundary + t.past_boundary);
+    if (d.slot_offset >= 0x80000000u) b.fail("%s: the slot is too far ahead for a positive offset", t.what);
+    b.write(reg::kDSlotOffset, d.slot_offset);
+    std::printf("  %s\n", t.what);
+    int id = push_slot_at(b, d, c_arm - kArmLatency);
+    if (id < 0) continue;
+    b.frame(id).expect = t.expect;
+    b.wait_quiet(3000000);
+    expect_slot_ts(b, id, run, pair, t.second, t.what);
+    b.check_batch();
+  }
+  b.slot_disable(true);
+}
+
+void test_slot_wrap(Bench& b) {
+  b.load_time((uint64_t{1} << 40) - 30000 * 80, true);
+  al::SlotConfig c;
+  c.period = kPeriod100us;
+  c.corr = -kPpm200;
+  c.jitter = true;
+  c.jitter_width = 8;
+  c.jitter_seed = 0x00F0;
+  if (!b.slot_enable(c, 6000 * 80, true)) return;
+  const SlotRun& run = b.slot_run();
+  uint64_t s1 = al::slot_start(run.config, 1);
+  std::printf("  S_0 0x%010llx, S_1 0x%010llx across the wrap\n", static_cast<unsigned long long>(run.config.start),
+              static_cast<unsigned long long>(s1));
+  if (s1 > run.config.start) b.fail("S_1 does not wrap");
+  b.check_slot_next("before the wrap");
+
+  // S_0 is too close for the frame span, so the frame takes S_1 after the wrap
+  al::Desc d = slot_desc();
+  d.slot_offset = 0;
+  b.stage(d);
+  uint64_t pair = run.offered(b.cycle() + 1 + kArmLatency);
+  int id = b.push_staged(d);
+  b.wait_quiet(3000000);
+  expect_slot_ts(b, id, run, pair, true, "frame in the wrapped slot");
+  b.check_batch();
+  b.check_slot_next("after the wrap");
+
+  al::Desc e = slot_desc();
+  e.slot_offset = 12345;
+  e.psdu_len = 20;
+  b.push(e);
+  settle(b);
+  b.slot_disable(true);
+}
+
+void test_slot_refused(Bench& b) {
+  fill_buffer(b, 0, 63);
+  fill_buffer(b, 1, 64);
+  al::SlotConfig good;
+  good.period = 200000;
+  good.corr = -12345;
+
+  // Refuse enabling writes
+  auto refused = [&](const char* what, al::SlotConfig c, int64_t ahead) {
+    std::printf("  enable refused: %s\n", what);
+    b.slot_enable(c, ahead, false);
+    expect_errors(b, reg::kErrSlotRefused, what);
+    uint32_t st = b.status();
+    if (st & reg::kStatusSlotOn) b.fail("%s: STATUS 0x%08x shows SLOT_ON", what, st);
+    b.check_slot_next(what);
+  };
+  refused("S_0 one unit short of SLOT_ENABLE_LEAD", good, kSlotEnableLead * 80 - 1);
+  refused("S_0 in the past", good, -80);
+  refused("S_0 2^39 ahead", good, int64_t{1} << 39);
+  al::SlotConfig c = good;
+  c.period = kSlotPeriodMin - 1;
+  refused("period 65535", c, 10000 * 80);
+  c = good;
+  c.jitter = true;
+  c.jitter_width = 4;
+  c.jitter_seed = 0;
+  refused("jitter seed 0", c, 10000 * 80);
+  c.jitter_seed = 1;
+  c.jitter_width = 17;
+  refused("jitter width 17", c, 10000 * 80);
+
+  std::printf("  configuration writes while the timer runs\n");
+  good.jitter = true;
+  good.jitter_width = 3;
+  good.jitter_seed = 0x4321;
+  b.slot_enable(good, 10000 * 80, true);
+  const uint32_t config_regs[] = {reg::kSlotStartLo, reg::kSlotStartHi, reg::kSlotPeriod, reg::kSlotCorr, reg::kSlotJitterSeed};
+  for (uint32_t r : config_regs) {
+    uint32_t before = b.expect_read(r, false, "slot register");
+    b.expect_write(r, before ^ 0x5A, true, "slot register write while on");
+    expect_errors(b, reg::kErrSlotRefused, "slot register write while on");
+    uint32_t after = b.expect_read(r, false, "slot register");
+    if (after != before) b.fail("slot register 0x%03x changed from 0x%08x to 0x%08x while on", r, before, after);
+  }
+  uint32_t ctrl = b.slot_ctrl_value(good);
+  b.expect_write(reg::kSlotCtrl, ctrl, false, "SLOT_CTRL rewrite with the same jitter");
+  expect_errors(b, 0, "SLOT_CTRL rewrite with the same jitter");
+  b.expect_write(reg::kSlotCtrl, ctrl ^ (1u << 8), true, "SLOT_CTRL with another jitter width");
+  expect_errors(b, reg::kErrSlotRefused, "SLOT_CTRL with another jitter width");
+  b.expect_write(reg::kSlotCtrl, ctrl & ~reg::kSlotJitter, true, "SLOT_CTRL with the jitter cleared");
+  expect_errors(b, reg::kErrSlotRefused, "SLOT_CTRL with the jitter cleared");
+  if (b.expect_read(reg::kSlotCtrl, false, "SLOT_CTRL") != ctrl) b.fail("SLOT_CTRL changed by a refused write");
+  b.check_slot_next("after refused writes");
+
+  std::printf("  TIME_LOAD while the timer runs and the transmitter is idle\n");
+  b.load_time(0x123456780, false);
+  expect_errors(b, reg::kErrTimeLoadBusy, "TIME_LOAD with the slot timer on");
+
+  // Queue a slot frame behind an at-time frame, which holds the timer on until it is decided
+  std::printf("  disable with a slot frame queued, then once it is decided\n");
+  al::Desc a = base_desc();
+  a.psdu_len = 20;
+  int first = push_exact(b, a, distance_for(a, 200, 0, 0));
+  al::Desc s = slot_desc();
+  s.buffer = 1;
+  uint64_t a_chips = frame_chip_count(a);
+  s.slot_offset = static_cast<uint32_t>((a_chips + 2500 * 5 / 4) * 64 + al::frame_span_units(s) + 2 * 200000);
+  b.push(s);
+  b.slot_disable(false);
+  expect_errors(b, reg::kErrSlotRefused, "disable with a slot frame queued");
+  if (!(b.status() & reg::kStatusSlotOn)) b.fail("refused disable turned the timer off");
+  b.run_until(chip_cycle(b.frame(first), 200, 0, a_chips - 1) + 100);
+  b.slot_disable(true);
+  b.check_slot_next("after disable");
+  if (b.status() & reg::kStatusSlotOn) b.fail("STATUS shows SLOT_ON after disable");
+  settle(b);
+
+  std::printf("  slot push with the timer off\n");
+  b.push(slot_desc(), true);
+  expect_errors(b, reg::kErrPushInvalid, "slot push with the timer off");
 }
 
 }  // namespace
@@ -997,5 +1546,20 @@ std::vector<Test> directed_tests(const std::string& build) {
       {"irq", test_irq, ""},
       {"record_latency", test_record_latency, ""},
       {"meeting_requests", test_meeting_requests, ""},
+      {"registers", test_registers, ""},
+      {"sts_modes", test_sts_modes, ""},
+      {"sts_long_preamble", test_sts_long_preamble, ""},
+      {"sts_blink", test_sts_blink, ""},
+      {"sts_wrap", test_sts_wrap, ""},
+      {"sts_lane4_phase15", test_sts_lane4_phase15, ""},
+      {"sts_abort", test_sts_abort, ""},
+      {"sts_back_to_back", test_sts_back_to_back, "design review row 3"},
+      {"sts_key_change", test_sts_key_change, ""},
+      {"reset_sts", test_reset_sts, "design review row 5"},
+      {"slot_enable", test_slot_enable, ""},
+      {"slot_drift", test_slot_drift, "design review row 6"},
+      {"slot_candidates", test_slot_candidates, ""},
+      {"slot_wrap", test_slot_wrap, ""},
+      {"slot_refused", test_slot_refused, ""},
   };
 }

@@ -1,8 +1,674 @@
 // Test-mode top-level cases
 
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "bench.h"
 #include "tests.h"
+
+namespace {
+
+using namespace tb;
+
+using Trace = std::vector<std::pair<uint64_t, uint32_t>>;
+
+// Write once and read in the following cycles, returning the write's data-phase cycle
+uint64_t write_then_trace(Bench& b, uint32_t addr, uint32_t data, uint32_t trace_addr, int reads, bool expect_error,
+                          Trace& trace) {
+  std::vector<Beat> beats(static_cast<size_t>(reads) + 1);
+  beats[0].addr = addr;
+  beats[0].write = true;
+  beats[0].wdata = data;
+  for (int k = 1; k <= reads; k++) beats[static_cast<size_t>(k)].addr = trace_addr;
+  b.transfer(beats);
+  if (beats[0].error != expect_error)
+    b.fail("write 0x%08x to 0x%03x: expected %s, got %s", data, addr, expect_error ? "ERROR" : "OKAY",
+           beats[0].error ? "ERROR" : "OKAY");
+  trace.clear();
+  for (int k = 1; k <= reads; k++) {
+    const Beat& r = beats[static_cast<size_t>(k)];
+    if (r.error) b.fail("read of 0x%03x got ERROR", trace_addr);
+    trace.push_back({r.data_cycle, r.rdata});
+  }
+  return beats[0].data_cycle;
+}
+
+// Each read shows the register as it was in its data-phase cycle or the cycle before
+void check_trace(Bench& b, const Trace& trace, uint32_t mask, const std::function<uint32_t(uint64_t)>& expected,
+                 const char* what) {
+  for (const auto& [cycle, value] : trace) {
+    uint32_t seen = value & mask;
+    if (seen != expected(cycle) && seen != expected(cycle - 1)) {
+      b.fail("%s: read in cycle %llu gives 0x%08x, expected 0x%08x", what, static_cast<unsigned long long>(cycle), seen,
+             expected(cycle));
+      return;
+    }
+  }
+}
+
+uint32_t mode_value(int mode, bool active) { return static_cast<uint32_t>(mode) | (active ? reg::kTestActive : 0u); }
+
+// Enter a mode and check that ACTIVE rises in the next cycle
+uint64_t enter_mode(Bench& b, int mode) {
+  Trace trace;
+  uint64_t c_w = write_then_trace(b, reg::kTestCtrl, static_cast<uint32_t>(mode), reg::kTestCtrl, 3, false, trace);
+  check_trace(b, trace, 0x13, [&](uint64_t c) { return c >= c_w + 1 ? mode_value(mode, true) : 0u; }, "TEST_CTRL at entry");
+  return c_w;
+}
+
+// Push a descriptor that a test mode holds in the queue
+int push_held(Bench& b, al::Desc d, uint64_t t_first) {
+  set_first(d, t_first & kMask);
+  b.set_queue_held(true);
+  int id = b.push(d);
+  b.set_queue_held(false);
+  return id;
+}
+
+// Release a held frame for arming in a window of cycles
+void release_held(Bench& b, int id, uint64_t from, uint64_t to) {
+  if (id < 0) return;
+  b.frame(id).arm_lo = static_cast<int64_t>(from);
+  b.frame(id).arm_hi = static_cast<int64_t>(to);
+}
+
+uint32_t queue_count(Bench& b) { return b.expect_read(reg::kQueueStatus, false, "QUEUE_STATUS") & 7; }
+
+// CW
+
+void cw_burst(Bench& b, int8_t value, int cycles) {
+  b.expect_write(reg::kTestCw, static_cast<uint8_t>(value), false, "TEST_CW");
+  uint64_t c_w = enter_mode(b, al::kTestCw);
+  b.idle(static_cast<uint64_t>(cycles));
+  Trace trace;
+  uint64_t c_l = write_then_trace(b, reg::kTestCtrl, 0, reg::kTestCtrl, 4, false, trace);
+  check_trace(b, trace, reg::kTestActive, [&](uint64_t c) { return c <= c_l + 1 ? reg::kTestActive : 0u; },
+              "TEST_CTRL.ACTIVE at CW exit");
+
+  std::vector<std::pair<int64_t, int8_t>> samples;
+  for (uint64_t c = c_w + kCwLatency; c <= c_l + kCwLatency - 1; c++)
+    for (int l = 0; l < 5; l++) samples.push_back({static_cast<int64_t>(c * 5 + static_cast<uint64_t>(l)), value});
+  b.expect_samples(samples);
+  for (int e = 0; e < 3; e++)
+    b.expect_window(e, static_cast<int64_t>(c_w + kCwLatency), static_cast<int64_t>(c_l + kCwLatency - 1));
+  std::printf("  CW %d from cycle %llu to %llu\n", value, static_cast<unsigned long long>(c_w + kCwLatency),
+              static_cast<unsigned long long>(c_l + kCwLatency - 1));
+}
+
+void test_cw(Bench& b) {
+  fill_buffer(b, 0, 70);
+  for (int8_t value : {int8_t{0x35}, int8_t{-128}, int8_t{127}, int8_t{-1}}) {
+    cw_burst(b, value, 40 + (value & 7));
+    settle(b);
+  }
+
+  std::printf("  entry refused while a frame is armed\n");
+  al::Desc d = base_desc();
+  int id = push_exact(b, d, distance_for(d, 600, 2, 2));
+  b.expect_write(reg::kTestCw, 0x44, false, "TEST_CW");
+  b.expect_write(reg::kTestCtrl, al::kTestCw, true, "CW entry while busy");
+  expect_errors(b, reg::kErrModeRefused, "CW entry while busy");
+  if (b.expect_read(reg::kTestCtrl, false, "TEST_CTRL") != 0) b.fail("TEST_CTRL changed by a refused entry");
+  b.frame(id).expect = Expect::kSent;
+  settle(b);
+
+  // Send other requests while CW runs
+  std::printf("  in CW: another mode, the same mode, a new TEST_CW, an abort, a time load and a push\n");
+  b.expect_write(reg::kTestCw, 0x66, false, "TEST_CW");
+  uint64_t c_w = enter_mode(b, al::kTestCw);
+  b.expect_write(reg::kTestCtrl, al::kTestPn, true, "PN entry during CW");
+  expect_errors(b, reg::kErrModeRefused, "PN entry during CW");
+  b.expect_write(reg::kTestCtrl, al::kTestCw, false, "CW written again");
+  expect_errors(b, 0, "CW written again");
+  b.expect_write(reg::kTestCw, 0x12, false, "TEST_CW during CW");
+  b.expect_write(reg::kCtrl, 1, false, "CTRL.ABORT during CW");
+  b.load_time(0x1000000, false);
+  expect_errors(b, reg::kErrTimeLoadBusy, "TIME_LOAD during CW");
+  int held = push_held(b, base_desc(), b.now_time() + 2000 * 80);
+  b.idle(100);
+  if (queue_count(b) != 1) b.fail("a push during CW was not held in the queue");
+  uint32_t st = b.status();
+  if (!(st & reg::kStatusTestActive) || !(st & reg::kStatusBusy)) b.fail("STATUS 0x%08x in CW", st);
+  Trace trace;
+  uint64_t c_l = write_then_trace(b, reg::kTestCtrl, 0, reg::kTestCtrl, 4, false, trace);
+  std::vector<std::pair<int64_t, int8_t>> samples;
+  for (uint64_t c = c_w + kCwLatency; c <= c_l + kCwLatency - 1; c++)
+    for (int l = 0; l < 5; l++) samples.push_back({static_cast<int64_t>(c * 5 + static_cast<uint64_t>(l)), 0x66});
+  b.expect_samples(samples);
+  for (int e = 0; e < 3; e++)
+    b.expect_window(e, static_cast<int64_t>(c_w + kCwLatency), static_cast<int64_t>(c_l + kCwLatency - 1));
+  release_held(b, held, c_l + kCwLatency, c_l + kCwLatency + 16);
+  settle(b);
+}
+
+// PN
+
+struct PnRun {
+  uint64_t c_w = 0;
+  uint64_t c_l = 0;
+  uint64_t c31 = 0;
+  int words = 0;
+};
+
+// Samples of the first 4K PN chips from the start cycle on
+std::vector<std::pair<int64_t, int8_t>> pn_samples(uint16_t seed, int shape, int gain, size_t chips, uint64_t c_s) {
+  std::vector<int8_t> samples = al::shape_frame(al::pn_chips(seed, chips), 0, shape, gain);
+  std::vector<std::pair<int64_t, int8_t>> out;
+  for (size_t k = 0; k < samples.size(); k++)
+    if (samples[k] != 0) out.push_back({static_cast<int64_t>(c_s * 5 + k), samples[k]});
+  return out;
+}
+
+// Run PN from entry to exit. A push made while it runs is held and armed once ACTIVE falls.
+PnRun pn_burst(Bench& b, uint16_t seed, int shape, int gain, uint64_t leave_after,
+               const std::function<int()>& during = nullptr) {
+  PnRun run;
+  uint32_t pn = seed | (static_cast<uint32_t>(shape) << 16) | (static_cast<uint32_t>(gain) << 24);
+  b.expect_write(reg::kTestPn, pn, false, "TEST_PN");
+  run.c_w = enter_mode(b, al::kTestPn);
+  uint64_t c_s = run.c_w + kPnStartDelay;
+  b.expect_write(reg::kTestPn, pn ^ 0x3F017FFF, false, "TEST_PN during PN");
+  int held = during ? during() : -1;
+  if (held >= 0 && queue_count(b) != 1) b.fail("a push during PN was not held in the queue");
+  b.run_until(run.c_w + leave_after - 1);
+  Trace trace;
+  run.c_l = write_then_trace(b, reg::kTestCtrl, 0, reg::kTestCtrl, 64, false, trace);
+  b.idle(20);
+
+  // Bound the word count by the chips already on the bus at the stop and by PN_STOP_BOUND
+  auto tap0_cycle = [&](uint64_t i) { return (c_s * 5 + 4 * i) / 5; };
+  uint64_t bound = std::max(c_s, run.c_l + kPnStopBound);
+  int k_hi = 1;
+  while (tap0_cycle(4 * static_cast<uint64_t>(k_hi + 1) - 4) <= bound) k_hi++;
+  uint64_t needed = 0;
+  while (tap0_cycle(needed) < run.c_l) needed++;
+  int k_lo = std::max<int>(1, static_cast<int>((needed + 3) / 4));
+
+  // Pick the word count that the lane bus shows
+  const auto& seen = b.seen();
+  int64_t g_from = static_cast<int64_t>(c_s * 5);
+  std::vector<std::pair<int64_t, int8_t>> shown;
+  for (const auto& s : seen)
+    if (s.first >= g_from) shown.push_back(s);
+  run.words = 0;
+  for (int k = k_lo; k <= k_hi && run.words == 0; k++) {
+    if (pn_samples(seed, shape, gain, 4 * static_cast<size_t>(k), c_s) == shown) run.words = k;
+  }
+  if (run.words == 0) {
+    b.fail("PN seed 0x%04x: no stream of K whole words, K from %d to %d, matches the lane bus", seed, k_lo, k_hi);
+    run.words = k_hi;
+  }
+  uint64_t last = 4 * static_cast<uint64_t>(run.words) - 1;
+  run.c31 = (c_s * 5 + 4 * last + 31) / 5;
+  std::printf("  PN seed 0x%04x shape %d gain %d: %d word%s, last word from cycle %llu (bound %llu), enables low from %llu\n",
+              seed, shape, gain, run.words, run.words == 1 ? "" : "s", static_cast<unsigned long long>(tap0_cycle(last - 3)),
+              static_cast<unsigned long long>(bound), static_cast<unsigned long long>(run.c31 + 1));
+
+  b.expect_samples(pn_samples(seed, shape, gain, 4 * static_cast<size_t>(run.words), c_s));
+  for (int e = 0; e < 3; e++) b.expect_window(e, static_cast<int64_t>(run.c_w + kCwLatency), static_cast<int64_t>(run.c31));
+  check_trace(b, trace, reg::kTestActive, [&](uint64_t c) { return c <= run.c31 ? reg::kTestActive : 0u; },
+              "TEST_CTRL.ACTIVE at PN exit");
+  release_held(b, held, run.c31 + 1, run.c31 + 17);
+  return run;
+}
+
+void test_pn(Bench& b) {
+  fill_buffer(b, 0, 71);
+  struct Case {
+    uint16_t seed;
+    int shape;
+    int gain;
+    uint64_t leave_after;
+  };
+  const Case cases[] = {{0x1ACE, 0, 63, 2400}, {0x7FFF, 1, 63, 2601}, {0x0001, 0, 21, 2203}, {0x4D2B, 1, 21, 3102}};
+  for (const Case& c : cases) {
+    pn_burst(b, c.seed, c.shape, c.gain, c.leave_after);
+    uint32_t rec = b.expect_read(reg::kRecStatus, false, "REC_STATUS");
+    if (rec & 1) b.fail("PN wrote a completion record");
+    settle(b);
+  }
+
+  std::printf("  PN left before its first chip: one word\n");
+  PnRun run = pn_burst(b, 0x2222, 0, 40, 6);
+  if (run.words != 1) b.fail("PN left before its start sent %d words, expected 1", run.words);
+  settle(b);
+
+  std::printf("  push during PN, sent after the mode is left\n");
+  al::Desc d = base_desc();
+  d.psdu_len = 5;
+  pn_burst(b, 0x5555, 0, 63, 1500, [&]() { return push_held(b, d, b.now_time() + 6000 * 80); });
+  settle(b);
+}
+
+// Repeated frame
+
+// The airtime formula of the specification, checked against the model
+uint64_t checked_airtime(Bench& b, const al::Desc& d) {
+  uint64_t l = d.sym_len == al::kSym512 ? 512 : d.sym_len == al::kSym128 ? 128 : 32;
+  uint64_t l_phr = std::min<uint64_t>(4 * l, 512);
+  uint64_t n = d.sts_mode ? uint64_t{1} << d.sts_segments : 0;
+  uint64_t c_sts = d.sts_mode ? 32768 * n + 512 * (n + 1) : 0;
+  uint64_t c_pay = 0;
+  if (d.psdu_len > 0) {
+    uint64_t data = (8 * static_cast<uint64_t>(d.psdu_len) + 5) / 6;
+    uint64_t coded = data + 8 * ((data + 54) / 55);
+    c_pay = (6 * coded + 6) * l;
+  }
+  uint64_t airtime = 64 * (508 * (static_cast<uint64_t>(d.preamble_len) + 8) + c_sts + 78 * l_phr + c_pay);
+  if (al::airtime_units(d) != airtime)
+    b.fail("model airtime %llu units, the specification's formula gives %llu",
+           static_cast<unsigned long long>(al::airtime_units(d)), static_cast<unsigned long long>(airtime));
+  if (frame_chip_count(d) * 64 != airtime) b.fail("model chip count disagrees with the airtime formula");
+  return airtime;
+}
+
+void enter_repeat(Bench& b, uint64_t interval) {
+  b.expect_write(reg::kTestRepeat, static_cast<uint32_t>(interval), false, "TEST_REPEAT");
+  enter_mode(b, al::kTestRepeat);
+}
+
+// The repeated descriptor, pushed with its wait states, distance units after its earliest decision
+int push_repeated(Bench& b, al::Desc d, int64_t distance) {
+  b.stage(d);
+  uint64_t data_cycle = b.cycle() + 5 + kRepeatPushWait;
+  set_first(d, (b.time_at(data_cycle + kArmLatency + kDecideLatency) + static_cast<uint64_t>(distance)) & kMask);
+  b.write(reg::kDTimeLo, static_cast<uint32_t>(d.sched_time));
+  b.write(reg::kDTimeHi, static_cast<uint32_t>(d.sched_time >> 32));
+  b.set_push_waits(kRepeatPushWait);
+  b.set_queue_held(true);
+  int id = b.push_staged(d);
+  b.set_push_waits(0);
+  b.set_queue_held(false);
+  if (id < 0) return id;
+  Frame& f = b.frame(id);
+  if (f.push_cycle != data_cycle)
+    b.fail("repeated push completed in cycle %llu, expected %llu after %d wait states",
+           static_cast<unsigned long long>(f.push_cycle), static_cast<unsigned long long>(data_cycle), kRepeatPushWait);
+  f.arm_lo = static_cast<int64_t>(data_cycle) + kArmLatency;
+  f.arm_hi = static_cast<int64_t>(data_cycle) + 8;
+  return id;
+}
+
+// Repetitions 1 to count-1 with their statuses, and the cycles of each repetition on the lane bus
+struct Repeat {
+  int base = -1;
+  uint64_t interval = 0;
+  uint64_t airtime = 0;
+
+  uint64_t t_first(Bench& b, int k) const {
+    const Frame& f = b.frame(base);
+    return (al::t_first_from_t_r(f.d, al::t_r_at_time(f.d)) + static_cast<uint64_t>(k) * interval) & kMask;
+  }
+  uint64_t cycle_of(Bench& b, uint64_t t) const {
+    const Frame& f = b.frame(base);
+    return static_cast<uint64_t>(b.sample_g(t >> 4, f.epoch_cycle, f.epoch_time)) / 5;
+  }
+  uint64_t first_cycle(Bench& b, int k) const { return cycle_of(b, t_first(b, k)); }
+  uint64_t last_cycle(Bench& b, int k) const { return cycle_of(b, t_first(b, k) + airtime - 64); }
+  uint64_t tail_cycle(Bench& b, int k) const {
+    const Frame& f = b.frame(base);
+    uint64_t g = static_cast<uint64_t>(b.sample_g((t_first(b, k) + airtime - 64) >> 4, f.epoch_cycle, f.epoch_time));
+    return (g + 31) / 5;
+  }
+  uint64_t middle_cycle(Bench& b, int k) const { return cycle_of(b, t_first(b, k) + airtime / 2); }
+};
+
+Repeat start_repeat(Bench& b, const al::Desc& d, uint64_t interval, int64_t distance, const std::vector<Expect>& statuses) {
+  Repeat r;
+  r.interval = interval;
+  r.airtime = checked_airtime(b, d);
+  enter_repeat(b, interval);
+  r.base = push_repeated(b, d, distance);
+  if (r.base < 0) return r;
+  b.frame(r.base).expect = statuses.at(0);
+  uint64_t t_r0 = al::t_r_at_time(b.frame(r.base).d);
+  for (size_t k = 1; k < statuses.size(); k++)
+    b.add_repetition(r.base, al::t_r_repetition(t_r0, static_cast<uint32_t>(interval), k), statuses[k]);
+  return r;
+}
+
+uint64_t stop_repeat(Bench& b) {
+  b.expect_write(reg::kTestCtrl, 0, false, "stop request");
+  return b.last_beat().data_cycle;
+}
+
+al::Desc repeat_desc() {
+  al::Desc d = base_desc();
+  d.psdu_len = 12;
+  d.auto_hdr = true;
+  d.lead = {20, 10, 100};
+  d.lag = {5, 5, 400};
+  return d;
+}
+
+void test_repeat_on_time(Bench& b) {
+  fill_buffer(b, 0, 72);
+  al::Desc d = repeat_desc();
+  uint64_t airtime = checked_airtime(b, d);
+  uint64_t interval = airtime + 300 * 80 + 37;
+  std::printf("  airtime %llu units, interval %llu, four repetitions\n", static_cast<unsigned long long>(airtime),
+              static_cast<unsigned long long>(interval));
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 1, 3), {Expect::kSent, Expect::kSent, Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+  b.run_until(r.middle_cycle(b, 3));
+  std::printf("  stop request in the middle of repetition 3\n");
+  stop_repeat(b);
+  settle(b);
+}
+
+void test_repeat_late(Bench& b) {
+  fill_buffer(b, 0, 73);
+
+  // Repeat at exactly the airtime. Each repetition is decided too close to its start, so every other one is late.
+  al::Desc d = repeat_desc();
+  uint64_t airtime = checked_airtime(b, d);
+  std::printf("  interval equal to the airtime: SENT and LATE alternate\n");
+  Repeat r = start_repeat(b, d, airtime, distance_for(d, 40, 2, 9),
+                          {Expect::kSent, Expect::kLate, Expect::kSent, Expect::kLate, Expect::kSent});
+  if (r.base < 0) return;
+  b.run_until(r.middle_cycle(b, 4));
+  stop_repeat(b);
+  settle(b);
+
+  // Make a repetition late by a lead that the low enables must meet in full
+  al::Desc e = repeat_desc();
+  e.lead = {10, 10, 4000};
+  e.lag = {5, 5, 5};
+  e.buffer = 1;
+  fill_buffer(b, 1, 74);
+  uint64_t interval = airtime + 300 * 80;
+  int64_t distance = static_cast<int64_t>(al::kLeadFixed + 2000) * 80 - static_cast<int64_t>(interval);
+  std::printf("  first repetition in the past, second 2128 cycles ahead against a 4000-cycle lead, then on time\n");
+  Repeat s = start_repeat(b, e, interval, distance, {Expect::kLate, Expect::kLate, Expect::kSent, Expect::kSent});
+  if (s.base < 0) return;
+  b.run_until(s.middle_cycle(b, 3));
+  stop_repeat(b);
+  settle(b);
+}
+
+// Check that accesses to the owned buffer are refused while the other buffer stays open
+void owned_accesses(Bench& b, const char* where) {
+  uint32_t value = b.expect_read(reg::kTxBuf0 + 0x20, true, "owned read");
+  if (value != 0) b.fail("%s: owned buffer read returned 0x%08x", where, value);
+  b.expect_write(reg::kTxBuf0 + 0x20, 0xDEADBEEF, true, "owned write");
+  if (b.write(reg::kTxBuf0 + 0x1, 0x77, 0)) b.fail("%s: owned byte write got OKAY", where);
+  expect_errors(b, reg::kErrBufOwned, where);
+  uint32_t st = b.status();
+  if (!(st & reg::kStatusBuf0)) b.fail("%s: STATUS 0x%08x shows buffer 0 free", where, st);
+  b.expect_write(reg::kTxBuf1 + 0x40, 0x0BADF00D, false, "free buffer write");
+  for (int j = 0; j < 4; j++) b.mirror()[1024 + 0x40 + static_cast<size_t>(j)] = static_cast<uint8_t>(0x0BADF00Du >> (8 * j));
+}
+
+void test_repeat_owned_buffer(Bench& b) {
+  fill_buffer(b, 0, 75);
+  al::Desc d = repeat_desc();
+  uint64_t interval = checked_airtime(b, d) + 300 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 0, 0), {Expect::kSent, Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+  for (int k = 0; k < 2; k++) {
+    b.run_until(r.middle_cycle(b, k));
+    std::printf("  host accesses during repetition %d and in the gap after it\n", k);
+    owned_accesses(b, "during a repetition");
+    b.run_until(r.tail_cycle(b, k) + 60);
+    owned_accesses(b, "between repetitions");
+  }
+  b.run_until(r.middle_cycle(b, 2));
+  stop_repeat(b);
+  settle(b);
+
+  // Check that the refused writes left the payload as it was
+  for (uint32_t off : {0x0u, 0x20u}) {
+    uint32_t want = 0;
+    for (int j = 0; j < 4; j++) want |= static_cast<uint32_t>(b.mirror()[off + static_cast<uint32_t>(j)]) << (8 * j);
+    uint32_t value = b.expect_read(reg::kTxBuf0 + off, false, "released buffer read");
+    if (value != want) b.fail("buffer 0 word 0x%03x reads 0x%08x after refused writes, expected 0x%08x", off, value, want);
+  }
+}
+
+void test_repeat_flush(Bench& b) {
+  fill_buffer(b, 0, 76);
+  fill_buffer(b, 1, 77);
+  al::Desc d = repeat_desc();
+  uint64_t interval = checked_airtime(b, d) + 300 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 3, 12), {Expect::kSent, Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+
+  // Queue two descriptors behind the repeated one, on both buffers
+  al::Desc e = base_desc();
+  e.buffer = 1;
+  for (int k = 0; k < 2; k++) {
+    int id = push_held(b, e, b.now_time() + 400000 * 80);
+    if (id >= 0) b.frame(id).expect = Expect::kFlushed;
+    e.buffer = 0;
+  }
+  if (queue_count(b) != 2) b.fail("queue does not hold the two descriptors behind the repeated one");
+
+  b.run_until(r.middle_cycle(b, 1));
+  std::printf("  flush during repetition 1 drops only the two queued descriptors\n");
+  b.flush();
+  b.idle(4);
+  if (queue_count(b) != 0) b.fail("queue not empty after the flush");
+  uint32_t st = b.status();
+  if ((st & (reg::kStatusBuf0 | reg::kStatusBuf1)) != reg::kStatusBuf0)
+    b.fail("STATUS 0x%08x after the flush, expected buffer 0 owned alone", st);
+  owned_accesses(b, "after the flush");
+  b.run_until(r.middle_cycle(b, 2));
+  stop_repeat(b);
+  settle(b);
+}
+
+void test_repeat_abort(Bench& b) {
+  fill_buffer(b, 0, 78);
+  fill_buffer(b, 1, 79);
+  al::Desc d = repeat_desc();
+  uint64_t interval = checked_airtime(b, d) + 300 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 4, 1), {Expect::kSent, Expect::kAborted});
+  if (r.base < 0) return;
+  uint64_t abort_at = r.middle_cycle(b, 1);
+  al::Desc e = base_desc();
+  e.buffer = 1;
+  int held = push_held(b, e, b.time_at(abort_at + 3000));
+
+  b.run_until(abort_at - 2);
+  std::printf("  abort during repetition 1, a descriptor queued behind\n");
+  b.abort();
+  release_held(b, held, b.abort_cycle() + kAbortHold, b.abort_cycle() + kAbortHold + 24);
+  b.idle(30);
+  uint32_t ctrl = b.expect_read(reg::kTestCtrl, false, "TEST_CTRL");
+  if (ctrl & reg::kTestActive) b.fail("TEST_CTRL 0x%08x: the abort did not end repeated-frame mode", ctrl);
+  settle(b);
+  b.expect_write(reg::kTestCtrl, 0, false, "TEST_CTRL clear");
+}
+
+void test_repeat_exit_armed(Bench& b) {
+  fill_buffer(b, 0, 80);
+  fill_buffer(b, 1, 81);
+  al::Desc d = repeat_desc();
+  uint64_t interval = checked_airtime(b, d) + 300 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 2, 5), {Expect::kSent, Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+  al::Desc g = base_desc();
+  g.buffer = 1;
+  int held = push_held(b, g, r.t_first(b, 2) + r.airtime + 3000 * 80);
+
+  // Stop after repetition 1 has left the lane bus, with repetition 2 armed
+  b.run_until(r.tail_cycle(b, 1) + 20);
+  b.drain_records();
+  std::printf("  stop request between repetitions 1 and 2, with 2 armed\n");
+  uint64_t stop = stop_repeat(b);
+  if (stop + 50 > r.first_cycle(b, 2)) b.fail("stop request too close to repetition 2");
+
+  // Read STATUS in every cycle around the last record. The buffer is released with it and ACTIVE falls a cycle later.
+  b.run_until(r.last_cycle(b, 2) - 10);
+  std::vector<Beat> polls(60);
+  for (auto& p : polls) p.addr = reg::kStatus;
+  b.transfer(polls);
+  int first_record = -1;
+  for (size_t k = 0; k < polls.size(); k++) {
+    uint32_t v = polls[k].rdata;
+    uint32_t count = (v >> 4) & 15;
+    bool owned = v & reg::kStatusBuf0;
+    bool active = v & reg::kStatusTestActive;
+    if (count == 0 && (!owned || !active)) {
+      b.fail("STATUS 0x%08x in cycle %llu before the last record: buffer 0 or ACTIVE already released", v,
+             static_cast<unsigned long long>(polls[k].data_cycle));
+      break;
+    }
+    if (count >= 1 && first_record < 0) {
+      first_record = static_cast<int>(k);
+      uint32_t before = k > 0 ? polls[k - 1].rdata : 0;
+      if (owned) b.fail("buffer 0 still owned with the last record written (STATUS 0x%08x)", v);
+      if (!active)
+        b.fail("ACTIVE fell with the release in cycle %llu, not in the cycle after (STATUS 0x%08x, one cycle earlier 0x%08x)",
+               static_cast<unsigned long long>(polls[k].data_cycle), v, before);
+    } else if (first_record >= 0 && static_cast<int>(k) > first_record && (owned || active)) {
+      b.fail("STATUS 0x%08x in cycle %llu, %d cycles after the last record", v,
+             static_cast<unsigned long long>(polls[k].data_cycle), static_cast<int>(k) - first_record);
+      break;
+    }
+  }
+  if (first_record < 0) {
+    b.fail("no record for repetition 2 within 60 cycles of its last chip");
+  } else {
+    uint64_t released = polls[static_cast<size_t>(first_record)].data_cycle;
+    std::printf("  last record and release in cycle %llu\n", static_cast<unsigned long long>(released));
+    release_held(b, held, released - 1, released + 24);
+  }
+  settle(b);
+
+  // Own and release the buffer once more with an ordinary frame
+  al::Desc h = base_desc();
+  push_exact(b, h, distance_for(h, 10, 1, 1));
+  if (!(b.status() & reg::kStatusBuf0)) b.fail("buffer 0 not owned by a new frame after repeated-frame mode");
+  settle(b);
+}
+
+void test_repeat_interval(Bench& b) {
+  fill_buffer(b, 0, 82);
+  fill_buffer(b, 1, 83);
+  al::Desc d = base_desc();
+  set_sts(d, al::kStsAfterPayload, 0, 82);
+  d.psdu_len = 0;
+  uint64_t airtime = checked_airtime(b, d);
+  al::Desc plain = d;
+  plain.sts_mode = al::kStsOff;
+  std::printf("  airtime %llu units with the STS, %llu without\n", static_cast<unsigned long long>(airtime),
+              static_cast<unsigned long long>(al::airtime_units(plain)));
+
+  // Refuse an interval one unit short, after the wait states
+  enter_repeat(b, airtime - 1);
+  b.stage(d);
+  b.set_push_waits(kRepeatPushWait);
+  b.push_staged(d, true);
+  b.set_push_waits(0);
+  std::printf("  interval one unit below the airtime: ERROR after %d low cycles\n", b.last_beat().waits);
+  expect_errors(b, reg::kErrPushInvalid, "repeated push with a short interval");
+  if (queue_count(b) != 0) b.fail("a refused repeated push reached the queue");
+  b.expect_write(reg::kTestCtrl, 0, false, "stop request with nothing armed");
+  b.idle(2);
+  if (b.expect_read(reg::kTestCtrl, false, "TEST_CTRL") != 0) b.fail("repeated-frame mode not left at once");
+
+  // Accept exactly the airtime, then push once more without wait states
+  std::printf("  interval equal to the airtime: accepted\n");
+  Repeat r = start_repeat(b, d, airtime, distance_for(d, 40, 1, 8), {Expect::kSent});
+  if (r.base < 0) return;
+  al::Desc e = base_desc();
+  e.buffer = 1;
+  int held = push_held(b, e, r.t_first(b, 0) + airtime + 4000 * 80);
+  b.run_until(r.middle_cycle(b, 0));
+  stop_repeat(b);
+  uint64_t c31 = r.tail_cycle(b, 0);
+  release_held(b, held, c31, c31 + kRecordLatency + 24);
+  settle(b);
+}
+
+// Resets in the test modes, each with a transfer in the last reset cycle and one in the first after
+
+void test_reset_modes(Bench& b) {
+  fill_buffer(b, 0, 84);
+
+  std::printf("  reset in CW\n");
+  b.expect_write(reg::kTestCw, 0x5C, false, "TEST_CW");
+  uint64_t c_w = enter_mode(b, al::kTestCw);
+  b.idle(150);
+  std::vector<std::pair<int64_t, int8_t>> samples;
+  for (uint64_t c = c_w + kCwLatency; c < b.cycle() + 20; c++)
+    for (int l = 0; l < 5; l++) samples.push_back({static_cast<int64_t>(c * 5 + static_cast<uint64_t>(l)), 0x5C});
+  b.expect_samples(samples);
+  for (int e = 0; e < 3; e++) b.expect_window(e, static_cast<int64_t>(c_w + kCwLatency), static_cast<int64_t>(b.cycle() + 20));
+  std::vector<Beat> beats(2);
+  beats[0].addr = reg::kTestCtrl;
+  beats[1].addr = reg::kStatus;
+  b.reset_with_transfers(4, beats);
+  if (beats[0].error || beats[0].rdata != 0) b.fail("TEST_CTRL read over the reset in CW gives 0x%08x", beats[0].rdata);
+  if (beats[1].error || beats[1].rdata != 0) b.fail("STATUS read after the reset in CW gives 0x%08x", beats[1].rdata);
+  b.check_batch();
+  cw_burst(b, 0x21, 30);
+  settle(b);
+
+  std::printf("  reset in PN\n");
+  const uint16_t seed = 0x3C3C;
+  b.expect_write(reg::kTestPn, seed | (1u << 16) | (50u << 24), false, "TEST_PN");
+  c_w = enter_mode(b, al::kTestPn);
+  uint64_t c_s = c_w + kPnStartDelay;
+  b.run_until(c_s + 700);
+  uint64_t reset_at = b.cycle();
+  size_t chips = 0;
+  while ((c_s * 5 + 4 * chips) / 5 < reset_at) chips++;
+  b.expect_samples(pn_samples(seed, 1, 50, chips, c_s));
+  for (int e = 0; e < 3; e++) b.expect_window(e, static_cast<int64_t>(c_w + kCwLatency), static_cast<int64_t>(reset_at + 20));
+  std::vector<Beat> pair(2);
+  pair[0].addr = reg::kTestCw;
+  pair[0].write = true;
+  pair[0].wdata = 0x22;
+  pair[1].addr = reg::kTestCw;
+  b.reset_with_transfers(3, pair);
+  if (pair[0].error) b.fail("TEST_CW write held over the reset in PN got ERROR");
+  if (pair[1].error || pair[1].rdata != 0x22) b.fail("TEST_CW read in the first cycle after reset gives 0x%08x", pair[1].rdata);
+  b.check_batch();
+  if (b.expect_read(reg::kTestCtrl, false, "TEST_CTRL") != 0) b.fail("PN still set after reset");
+
+  std::printf("  reset during repetition 1 of repeated-frame mode\n");
+  al::Desc d = repeat_desc();
+  uint64_t interval = checked_airtime(b, d) + 300 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 3, 3), {Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+  b.run_until(r.middle_cycle(b, 1));
+  std::vector<Beat> seq(2);
+  seq[0].addr = reg::kSeqNext;
+  seq[0].write = true;
+  seq[0].wdata = 0x81;
+  seq[1].addr = reg::kStatus;
+  b.reset_with_transfers(6, seq);
+  if (seq[0].error) b.fail("SEQ_NEXT write held over the reset got ERROR");
+  if (seq[1].error || seq[1].rdata != 0) b.fail("STATUS read after the reset in repeated-frame mode gives 0x%08x", seq[1].rdata);
+  b.assume_seq_next(0x81);
+  b.check_batch();
+
+  // Send an ordinary frame after the reset
+  al::Desc n = base_desc();
+  n.auto_hdr = true;
+  push_exact(b, n, distance_for(n, 10, 2, 2));
+  settle(b);
+}
+
+}  // namespace
 
 std::vector<Test> mode_tests(const std::string& build) {
   (void)build;
-  return {};
+  return {
+      {"cw", test_cw, ""},
+      {"pn", test_pn, ""},
+      {"repeat_on_time", test_repeat_on_time, "design review row 12"},
+      {"repeat_late", test_repeat_late, "design review row 12"},
+      {"repeat_owned_buffer", test_repeat_owned_buffer, "design review row 4"},
+      {"repeat_flush", test_repeat_flush, "design review row 11"},
+      {"repeat_abort", test_repeat_abort, "design review row 11"},
+      {"repeat_exit_armed", test_repeat_exit_armed, "design review rows 4 and 11"},
+      {"repeat_interval", test_repeat_interval, "design review row 12"},
+      {"reset_modes", test_reset_modes, "design review row 5"},
+  };
 }
