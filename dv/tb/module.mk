@@ -19,7 +19,7 @@ $(TB_BIN): $(TB_RTL) rtl/al_uwb_tx.f dv/models/models.f $(TB_SRC) $(TB_HDR) $(MO
 		-f rtl/al_uwb_tx.f -f dv/models/models.f $(TB_SRC)
 
 # Both targets can start at once, so the build is serialised by a lock
-.PHONY: tb-build test-top test-top-random
+.PHONY: tb-build test-top test-top-random test-top-modes
 tb-build:
 	@mkdir -p $(TB_DIR)
 	flock $(TB_DIR).lock $(MAKE) --no-print-directory $(TB_BIN)
@@ -31,5 +31,12 @@ test-top: tb-build
 # Seeds run as separate processes, JOBS at a time
 test-top-random: tb-build
 	sh dv/tb/run_random.sh $(TB_BIN) $(TB_DIR) $(JOBS) $(TB_RANDOM_FRAMES) "$(TB_ARGS)" $(TB_RANDOM_SEEDS)
+
+# Test-mode cases alone, in one process, for the mutants of the test-mode unit
+TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flush repeat_abort \
+	repeat_exit_armed repeat_interval reset_modes
+
+test-top-modes: tb-build
+	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))
 
 TESTS += test-top test-top-random
