@@ -919,7 +919,8 @@ applied. Each repetition takes its sequence number from
 repetition sends nothing, and the next one is tried. Every record of a
 repetition leaves the buffer owned.
 
-Writing ``MODE`` = 0, or ``CTRL.ABORT``, is a stop request. No repetition is
+Writing ``MODE`` = 0, or ``CTRL.ABORT``, is a stop request, and ``MODE``
+reads 0 after either. No repetition is
 armed after the cycle of the stop request's data phase (for ``CTRL.ABORT``,
 after ``c_a``). The repetitions already armed finish (or end ABORTED after
 ``CTRL.ABORT``), and the buffer reference is released with the last of

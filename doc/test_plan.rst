@@ -84,6 +84,10 @@ Test targets
    * - ``test-top``
      - directed top-level cases, listed below
      - the reference model
+   * - ``test-top-modes``
+     - the test-mode cases of ``test-top`` alone, for the mutants of the
+       test-mode unit
+     - the reference model
    * - ``test-top-random``
      - 2,000 random schedules over every mode, lane, phase, timing mode
        (slot frames included) and wrap, every STS mode and segment count, with
