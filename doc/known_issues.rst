@@ -1,31 +1,10 @@
 Known issues
 ============
 
-This list holds every feature not yet built, every missed target, every
-failing or missing test and every weakness found in this release, one line
-and a reason each. ``dv/known_failures.txt`` names the test targets that are
-expected to fail, and is empty in this release.
-
-Features not built
-------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Reason and effect
-   * - STS generator (AES-128-CTR keystream, segments and gaps)
-     - Not built. A push with ``D_STS.MODE`` other than 0 is refused with
-       ``PUSH_INVALID``. The STS cover point (an abort during the STS), the key
-       change of the back-to-back target and the STS variant of design-review
-       row 3 are not tested, and the AES keystream is not cross-checked.
-   * - TDMA slot timer
-     - Not built. A push in slot mode is refused and the slot registers are
-       unmapped. The target of 10^6 slot starts at +/-200 ppm is not measured.
-   * - Test modes (CW, PN, repeated frame)
-     - Not built, and their registers are unmapped. The rules for them,
-       including leaving repeated-frame mode with a repeat armed, stand in the
-       interface specification and the test plan.
+This list holds every missed target, every failing or missing test and every
+weakness found in this release, one line and a reason each.
+``dv/known_failures.txt`` names the test targets that are expected to fail,
+and is empty in this release. Every feature of the requirements is built.
 
 Weaknesses
 ----------
@@ -35,40 +14,59 @@ Weaknesses
 
    * - Item
      - Reason and effect
-   * - Underrun with an empty chip FIFO at the start cycle
-     - The gearbox takes the frame parity from the FIFO head, so a frame
-       whose FIFO is empty at its start reports an underrun with the wrong
-       parity, and frame control can leave its tag waiting. Normal frames
-       always start with a full FIFO, so this affects only the error path
-       that is never expected.
-   * - Bounded late-rule proof
-     - ``formal-late`` is a bounded check of depth 28 with a fixed lead of 8
-       cycles, leads up to 31 and times within 2^27 units of the wrap. The
-       full sizes are covered by simulation only.
+   * - Bounded late-rule proofs
+     - ``formal-late-bmc`` (immediate and at-time frames) and
+       ``formal-late-slot`` (slot frames, armed in one of the first two
+       cycles) are bounded checks of depth 28 at reduced sizes: a fixed lead
+       of 8 cycles, leads up to 31, one frame, and times within 2^27 units of
+       the wrap. The full sizes are covered by simulation only.
    * - Gearbox proof
-     - ``formal-gearbox`` leaves out the underrun path, and its 5-in-4 count
-       assumes nonzero chips.
-   * - Host-port testbench
-     - ``test-host`` was written with the RTL, so its register model is not
-       independent of the design. The top-level tests check the host port
-       against the reference model.
+     - ``formal-gearbox`` leaves out the underrun path, takes the start
+       parity as a free input, and its 5-in-4 count assumes nonzero chips.
+   * - Unit testbenches written with their RTL
+     - ``test-host`` and the timing model of ``test-sched`` were written
+       together with the RTL they check, so they are not independent of the
+       design. The top-level tests check both units against the reference
+       model.
+   * - No unit testbench for the test modes
+     - CW and PN are checked at the top level only (``test-top``: cw, pn,
+       reset_modes). The unit's stop rule was swept over every leave cycle
+       in a scratch harness that is not part of the repository.
+   * - Frame ends matched by one parity bit
+     - Frame control matches a frame end to its tag by a single parity bit
+       and one completion register. This holds because every start follows
+       the previous frame's last tap by the fixed lead, and two assertions
+       catch a violation, but no test can drive it.
+   * - Release of a repeated buffer without a record
+     - The path that drops the buffer reference with no record (a stop with
+       nothing armed, or a stop that meets a stalled record) is exercised in
+       ``test-fctrl`` only. At the top level a stop almost always finds a
+       repetition armed.
    * - Concurrent requests at the top level
-     - These rows of "Where requests meet" are checked in ``test-host`` only,
-       not at the top level: a push in an arm cycle on a full queue, a
-       ``TIME_LOAD`` in the cycle after a push, a W1C in the cycle its bit is
-       set again, and a ``REC_POP`` in the cycle a record is written.
+     - These rows of "Where requests meet" are checked in ``test-host`` or
+       ``test-fctrl`` only, not at the top level: a push in an arm cycle on a
+       full queue, a ``TIME_LOAD`` in the cycle after a push, a W1C in the
+       cycle its bit is set again, a ``REC_POP`` in the cycle a record is
+       written, and a stop request in the cycle a repetition is armed.
    * - Decision cycle of a queued frame
-     - The decision cycle of a frame armed behind another is not visible at
-       the ports, so the top-level tests check late verdicts of such frames
-       exactly only outside a window of a few tens of cycles around the
-       threshold. The exact boundary is checked for an idle transmitter and
-       in ``test-sched``.
+     - The decision cycle of a frame armed behind another, of repetition 0
+       and of a frame held back by a test mode is not visible at the ports,
+       so the top-level tests check late verdicts of such frames exactly only
+       outside a window of a few tens of cycles around the threshold. The
+       exact boundary is checked for an idle transmitter and in
+       ``test-sched``.
+   * - Slot exactness at the top level
+     - ``test-top`` follows slot frames up to about slot 155. The
+       10^6-slot target rests on ``test-slot``, which drives the slot
+       sequence directly.
+   * - SQNR margin of the STS
+     - The STS section of the measured frame reaches 41.5 dB (``sqnr``), and
+       the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
+       1.5 dB above the target.
    * - Hold margin at the fast corner
-     - The worst hold slack after layout at BC is +1.1 ps, because the flow
+     - The worst hold slack after layout at BC is small, because the flow
        repairs hold only up to zero slack.
-   * - SQNR margin of shape 0 on sparse pulses
-     - Shape 0 reaches 41.5 dB on STS-like sparse pulses, 1.5 dB above the
-       target. This matters once the STS is built.
-   * - Run time of the random schedules
-     - ``test-top-random`` takes about 2,900 CPU seconds, about 6.5 minutes on
-       8 cores and about 25 minutes on 2.
+   * - Run time
+     - ``make ci`` takes about 30 minutes on 8 cores, of which the random
+       schedules and their coverage rerun are the largest part, and would
+       take well over an hour on 2 cores.

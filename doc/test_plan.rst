@@ -178,3 +178,19 @@ Measured targets
      - ``test-top``: sts_back_to_back
    * - SQNR of at least 40 dB at full gain over a 1,000-symbol frame
      - ``sqnr`` after ``test-top``
+
+Planted faults
+--------------
+
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs, one line each, as
+old text, new text and the test that must catch it. ``make mutants`` applies
+every row enabled for CI to its own copy of the tree and runs that test there.
+A row counts as killed only when its test runs and fails, a cycle watchdog
+included. The first 30 rows were drawn across the transmit path, and later
+draws added rows from the STS generator, the slot timer, the test-mode unit
+and the units that changed with them. A row whose line moved keeps its fault
+at the line's new place. Two drawn rows have left the table: M26, whose line
+in the scheduler was rewritten for slot frames, and M50, whose out-of-range
+select in the test-mode unit does not build in slang or synthesis. Five
+survivors are proved equivalent by eqy (``make equiv``), and two are waived
+as equivalent with their reasons in the table.
