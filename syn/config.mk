@@ -27,5 +27,9 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 
+# Hold repair works to zero slack at the slow corner's parasitics, which left
+# the fast corner a few picoseconds short after routing, so repair with margin
+export HOLD_SLACK_MARGIN = 20
+
 # Sign-off figures at both corners after extraction
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/signoff.tcl
