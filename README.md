@@ -10,15 +10,16 @@ ASAP7.
 ```
              +-------------------------------- al_uwb_tx --------------------------------+
  AHB-Lite -->| host port: registers, 4-entry descriptor queue, 2 x 1 KiB TX buffers,    |--> o_irq
-             |            completion records                                            |
+             |            completion records, slot-timer and test-mode registers        |
              |     | desc                      | TX buffer                              |
              |     v                           v                                        |
              | frame control --arm--> scheduler (40-bit time, late rule, lane, phase)   |
-             |     |                     | go                                           |
-             |     | start               v                                              |
-             |     +--> preamble/SFD ---------+                                         |
-             |     +--> builder > RS(63,55) > conv K=7 > BPM-BPSK mapper --+--> chip    |
-             |                                                          FIFO > gearbox |
+             |  | (repeat context)         ^  | go                                      |
+             |  |          slot timer -----+  v                                         |
+             |  +--> preamble/SFD -------------+                                        |
+             |  +--> builder > RS(63,55) > conv K=7 > BPM-BPSK mapper --+--> chip FIFO |
+             |  +--> STS generator (AES-128-CTR) ----------------------+       |        |
+             |                                  test modes (CW, PN) --> gearbox        |
              |                                   pulse shaper (2 shapes x 16 phases) <--+
              |   AFE sequencer --> o_tx_en, o_pa_en, o_lo_en      |                     |
              +----------------------------------------------------|---------------------+
@@ -45,11 +46,13 @@ ASAP7.
 - tx_en, pa_en and lo_en with leads and lags exact to the cycle, merged across
   back-to-back frames.
 - Abort, flush, completion records in arm order, interrupt.
-
-Not built in this release: the STS generator, the TDMA slot timer and the
-test modes (CW, PN, repeated frame). A push that asks for STS or slot timing
-is refused, and their registers respond as unmapped. See the known issues in
-`doc/known_issues.rst`.
+- STS of 1, 2 or 4 segments before the PHR or after the payload, from an
+  AES-128-CTR keystream under the frame's own key and IV.
+- TDMA slot timer with a signed 2^-32 frequency correction kept exactly, LFSR
+  slot jitter, and slot-mode frames that take the first of the next two slots
+  they can meet.
+- Test modes: CW on all five lanes, a PN pulse stream through the shaper, and
+  repeated frames at a fixed interval, each with its own record and timestamp.
 
 ## Documents
 
@@ -89,15 +92,15 @@ cryptography, which `.ci/run` installs.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| RMARKER and timestamp exact over random schedules | 2,000 of 2,000 exact | 2,000 schedules, every one exact | `test-top-random` |
-| SQNR at full gain, 1,002-symbol frame (shape 0) | 45.7 dB (preamble 43.2, SFD 43.2, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Frame 2 us after the previous frame's last pulse, mode, shape and gain change queued | on time | on time | `test-top` (back_to_back) |
-| Slot starts over 10^6 slots at +/-200 ppm | not measured, slot timer not built | bit exact | none |
+| RMARKER and timestamp exact over random schedules, every mode, STS and slot frames included | 2,000 of 2,000 exact | 2,000 schedules, every one exact | `test-top-random` |
+| Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
+| Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
+| SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the RTL (Verilator, 87 points excluded with reasons) | 100% lines, 100% branches | 90% each | `coverage` |
 | Planted faults (30 deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
-| Proofs | gearbox unbounded (abc pdr), late rule bounded to depth 28 at reduced sizes | | `formal` |
-| Cells, area (slow corner) | 21,157 cells, 3,915 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +54.7 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 30,013 of 30,013, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +391 / +685 ps setup, +42.6 / +1.1 ps hold | >= 0 | `pnr` |
+| Proofs | gearbox unbounded (abc pdr); late rule bounded to depth 28 at reduced sizes, for immediate and at-time frames and for slot frames | | `formal` |
+| Cells, area (slow corner) | 39,577 cells, 6,321 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +52.7 ps | >= 0 | `synth` |
+| Routed nets, router DRC | 59,324 of 59,324, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +64.7 / +530.3 ps setup, +35.3 / +16.2 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
