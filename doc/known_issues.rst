@@ -63,10 +63,7 @@ Weaknesses
      - The STS section of the measured frame reaches 41.5 dB (``sqnr``), and
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
-   * - Hold margin at the fast corner
-     - The worst hold slack after layout at BC is small, because the flow
-       repairs hold only up to zero slack.
    * - Run time
-     - ``make ci`` takes about 30 minutes on 8 cores, of which the random
-       schedules and their coverage rerun are the largest part, and would
-       take well over an hour on 2 cores.
+     - ``make ci`` took about 15 minutes on 8 cores, of which the random
+       schedules, the late-rule proofs and the mutants are the largest part.
+       On 2 cores it would take about three times as long.

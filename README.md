@@ -81,7 +81,7 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). It takes about 20 minutes on 8 cores. Outside CI,
+`dv/mutants/mutants.tsv`). It took about 15 minutes on 8 cores. Outside CI,
 `make synth` synthesizes at the slow corner and `make pnr` runs layout,
 equivalence and the gate-level checks. The
 commands of the simulator, synthesis, the router and the equivalence checker
