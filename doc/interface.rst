@@ -846,18 +846,20 @@ because the timer is on completes OKAY, as one refused while busy does.
 Test modes
 ----------
 
-``TEST_CTRL.MODE`` selects CW, PN or repeated-frame mode. Writes to
-``ACTIVE`` are ignored. Every entry takes ``TEST_CW``, ``TEST_PN`` and
-``TEST_REPEAT`` together, and reset clears them and the values taken. A mode is entered by
-writing it while the transmitter is idle (``STATUS.BUSY`` is 0) and no mode
-is set. Any other write of a nonzero mode that differs from the one set gets
-ERROR, sets ``ERROR.MODE_REFUSED`` and changes nothing. Writing 0 leaves the
-mode at any time. ``MODE`` reads the mode last written, and ``ACTIVE`` is 1
-from the cycle after the entering write until the mode has been left, which
-can be later than the leaving write, as given below. ``TEST_CW``,
-``TEST_PN`` and ``TEST_REPEAT`` are taken when a mode is entered. ``CTRL.ABORT``
-does not end CW or PN. No CW or PN output writes a completion record. Pushes
-during CW and PN are queued, and are armed once the mode has been left.
+``TEST_CTRL.MODE`` selects CW, PN or repeated-frame mode. A mode is entered
+by writing it while the transmitter is idle (``STATUS.BUSY`` is 0) and no
+mode is set. Any other write of a nonzero mode that differs from the one set
+gets ERROR, sets ``ERROR.MODE_REFUSED`` and changes nothing. Writing 0 leaves
+the mode at any time. ``MODE`` reads the mode last written, and ``ACTIVE`` is
+1 from the cycle after the entering write until the mode has been left, which
+can be later than the leaving write, as given below. Writes to ``ACTIVE`` are
+ignored.
+
+Every entry takes ``TEST_CW``, ``TEST_PN`` and ``TEST_REPEAT`` together, so a
+later write to them reaches only the next entry. Reset clears them and the
+values taken. ``CTRL.ABORT`` does not end CW or PN. No CW or PN output
+writes a completion record. Pushes during CW and PN are queued, and are
+armed once the mode has been left.
 
 CW
 ~~
