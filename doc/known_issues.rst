@@ -64,6 +64,6 @@ Weaknesses
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
    * - Run time
-     - ``make ci`` took about 15 minutes on 8 cores, of which the random
+     - ``make ci`` took about 17 minutes on 8 cores, of which the random
        schedules, the late-rule proofs and the mutants are the largest part.
        On 2 cores it would take about three times as long.

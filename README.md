@@ -81,7 +81,7 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). It took about 15 minutes on 8 cores. Outside CI,
+`dv/mutants/mutants.tsv`). It took about 17 minutes on 8 cores. Outside CI,
 `make synth` synthesizes at the slow corner and `make pnr` runs layout,
 equivalence and the gate-level checks. The
 commands of the simulator, synthesis, the router and the equivalence checker
@@ -96,8 +96,8 @@ cryptography, which `.ci/run` installs.
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the RTL (Verilator, 87 points excluded with reasons) | 100% lines, 100% branches | 90% each | `coverage` |
-| Planted faults (30 deliberate test bugs) | 25 killed, 3 proved equivalent, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
+| Line and branch coverage of the RTL (Verilator, 117 points excluded with reasons) | 100% lines, 100% branches | 90% each | `coverage` |
+| Planted faults (50 deliberate test bugs) | 43 killed, 5 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
 | Proofs | gearbox unbounded (abc pdr); late rule bounded to depth 28 at reduced sizes, for immediate and at-time frames and for slot frames | | `formal` |
 | Cells, area (slow corner) | 39,577 cells, 6,321 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +52.7 ps | >= 0 | `synth` |
