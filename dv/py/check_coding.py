@@ -9,18 +9,10 @@ import numpy as np
 import reedsolo
 
 import model_cli
+import tally
 
-passed = 0
-failed = 0
-
-
-def check(ok, what):
-    global passed, failed
-    if ok:
-        passed += 1
-    else:
-        failed += 1
-        print(f"FAIL {what}")
+TALLY = tally.Tally()
+check = TALLY.check
 
 
 def crc16_kermit(data):
@@ -223,8 +215,7 @@ def main():
         frame_ok &= same
     check(frame_ok, "frame chips equal the independent build")
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return TALLY.summary()
 
 
 if __name__ == "__main__":

@@ -5,22 +5,14 @@ import random
 import sys
 
 import model_cli
+import tally
 
 TIME_MASK = (1 << 40) - 1
 PERIOD_100US = 3194880
 PPM_200 = 858993
 
-passed = 0
-failed = 0
-
-
-def check(ok, what):
-    global passed, failed
-    if ok:
-        passed += 1
-    else:
-        failed += 1
-        print(f"FAIL {what}")
+TALLY = tally.Tally()
+check = TALLY.check
 
 
 def slot_start(start, period, corr, k):
@@ -93,8 +85,7 @@ def main():
     answers = model_cli.run_batch(["slot-valid t=" + str(t) + " " + model_cli.desc_words(r) for r, _ in rules])
     check(all(int(a) == want for (_, want), a in zip(rules, answers)), "enabling write accepted and refused as specified")
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return TALLY.summary()
 
 
 if __name__ == "__main__":

@@ -7,6 +7,7 @@ import numpy as np
 from scipy import signal
 
 import model_cli
+import tally
 import pulse_ref
 
 FS = pulse_ref.SAMPLE_RATE
@@ -18,17 +19,8 @@ PASSBAND_DB = 0.2
 BANDWIDTH_REL = 0.005
 WELCH_BANDWIDTH_REL = 0.02
 
-passed = 0
-failed = 0
-
-
-def check(ok, what):
-    global passed, failed
-    if ok:
-        passed += 1
-    else:
-        failed += 1
-        print(f"FAIL {what}")
+TALLY = tally.Tally()
+check = TALLY.check
 
 
 def continuous_response(shape, phase, freqs):
@@ -104,8 +96,7 @@ def main():
         check(abs(bw_welch / bw_cont - 1.0) <= WELCH_BANDWIDTH_REL,
               f"shape {shape}: Welch bandwidth within {WELCH_BANDWIDTH_REL:.0%}")
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return TALLY.summary()
 
 
 if __name__ == "__main__":

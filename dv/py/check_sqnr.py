@@ -10,6 +10,7 @@ import sys
 import numpy as np
 
 import model_cli
+import tally
 import pulse_ref
 
 INDEX_MASK = (1 << 36) - 1
@@ -17,17 +18,8 @@ TIME_MASK = (1 << 40) - 1
 SQNR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "sqnr.py")
 BUILD = os.environ.get("PY_BUILD", os.path.join("build", "py"))
 
-passed = 0
-failed = 0
-
-
-def check(ok, what):
-    global passed, failed
-    if ok:
-        passed += 1
-    else:
-        failed += 1
-        print(f"FAIL {what}")
+TALLY = tally.Tally()
+check = TALLY.check
 
 
 def model_samples(fields, phase):
@@ -221,8 +213,7 @@ def main():
     code, _, _ = run_sqnr(path)
     check(code != 0, "dump with an 11-byte IV: script fails")
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return TALLY.summary()
 
 
 if __name__ == "__main__":

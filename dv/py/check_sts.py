@@ -9,23 +9,15 @@ from cryptography.hazmat.primitives.ciphers import Cipher, algorithms, modes
 
 import check_coding
 import model_cli
+import tally
 
 SEGMENTS = {0: 1, 1: 2, 2: 4}
 GAP = 512
 POSITIONS = 4096
 SPACING = 8
 
-passed = 0
-failed = 0
-
-
-def check(ok, what):
-    global passed, failed
-    if ok:
-        passed += 1
-    else:
-        failed += 1
-        print(f"FAIL {what}")
+TALLY = tally.Tally()
+check = TALLY.check
 
 
 def key_bytes(words):
@@ -165,8 +157,7 @@ def main():
     check(layout_ok, "STS section placed by D_STS.MODE with the table's chip count")
     check(rmarker_ok, "RMARKER is the first chip after the SFD")
 
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+    return TALLY.summary()
 
 
 if __name__ == "__main__":
