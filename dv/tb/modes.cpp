@@ -655,6 +655,252 @@ void test_reset_modes(Bench& b) {
   settle(b);
 }
 
+
+// Stop request swept across the arms of late repetitions
+
+// Only the first arm is pinned (push + ARM_LATENCY). Later arms are bounded below by DECIDE_LATENCY + 2 cycles
+// after the previous one and have no upper bound, so the repetition count is checked against a range and the arms
+// are read back from the LATE records, each written in the cycle after its decision. A STATUS read may show the
+// cycle before its data phase, and that one cycle is allowed on every observed edge.
+constexpr int kStopSweepFirst = 10;
+constexpr int kStopSweepCount = 16;
+
+struct SweepPoll {
+  uint64_t cycle;
+  uint32_t status;
+};
+
+const char* record_name(int status) {
+  static const char* const names[] = {"SENT", "LATE", "ABORTED", "FLUSHED", "UNDERRUN"};
+  return status >= 0 && status <= 4 ? names[status] : "?";
+}
+
+// One entry into repeated-frame mode with a stop request at cycle push + offset
+void stop_sweep_run(Bench& b, bool use_abort, int offset) {
+  const char* how = use_abort ? "CTRL.ABORT" : "TEST_CTRL = 0";
+
+  // Set up repetitions that all lie far in the past
+  al::Desc d = repeat_desc();
+  d.lead = {10, 10, 4000};
+  d.lag = {5, 5, 5};
+  uint64_t airtime = checked_airtime(b, d);
+  uint64_t interval = airtime + 300 * 80;
+  enter_repeat(b, interval);
+  b.stage(d);
+  uint64_t push_cycle = b.cycle() + 5 + kRepeatPushWait;
+  uint64_t dec_time = b.time_at(push_cycle + kArmLatency + kDecideLatency);
+  set_first(d, (dec_time - 20 * interval) & kMask);
+  b.write(reg::kDTimeLo, static_cast<uint32_t>(d.sched_time));
+  b.write(reg::kDTimeHi, static_cast<uint32_t>(d.sched_time >> 32));
+
+  // Stage the queued descriptor in the beats behind the repeated push
+  al::Desc q = d;
+  q.buffer = 1;
+  q.lead = {10, 10, 100};
+  q.lag = {5, 5, 10};
+  set_first(q, b.time_at(push_cycle + 900));
+  std::vector<Beat> staging(5);
+  staging[0].addr = reg::kDescPush;
+  staging[0].write = true;
+  const uint32_t staged_addr[] = {reg::kDTimeLo, reg::kDTimeHi, reg::kDFrame, reg::kDTxEn + 8};
+  const uint32_t staged_data[] = {static_cast<uint32_t>(q.sched_time), static_cast<uint32_t>(q.sched_time >> 32) & 0xFF,
+                                  static_cast<uint32_t>(q.psdu_len) | (1u << 12) | (q.auto_hdr ? 1u << 16 : 0),
+                                  static_cast<uint32_t>(q.lead[2]) | (static_cast<uint32_t>(q.lag[2]) << 16)};
+  for (size_t k = 0; k < 4; k++) {
+    staging[k + 1].addr = staged_addr[k];
+    staging[k + 1].write = true;
+    staging[k + 1].wdata = staged_data[k];
+  }
+  b.set_push_waits(kRepeatPushWait);
+  b.set_queue_held(true);
+  int base = b.push_staged_with(d, staging);
+  b.set_push_waits(0);
+  if (base < 0) {
+    b.set_queue_held(false);
+    return;
+  }
+  for (size_t k = 1; k < staging.size(); k++)
+    if (staging[k].error) b.fail("staging write to 0x%03x got ERROR", staging[k].addr);
+  Frame& first = b.frame(base);
+  if (first.push_cycle != push_cycle)
+    b.fail("repeated push completed in cycle %llu, expected %llu", static_cast<unsigned long long>(first.push_cycle),
+           static_cast<unsigned long long>(push_cycle));
+  first.expect = Expect::kLate;
+  first.arm_lo = static_cast<int64_t>(push_cycle) + kArmLatency;
+  first.arm_hi = first.arm_lo;
+
+  // Push the queued descriptor, poll STATUS, refuse a buffer write, then stop
+  uint64_t stop = push_cycle + static_cast<uint64_t>(offset);
+  uint64_t queued_cycle = b.cycle() + 1;
+  int64_t before = static_cast<int64_t>(stop) - static_cast<int64_t>(queued_cycle) - 4;
+  if (before < 0) {
+    b.fail("stop offset %d is too early for the queued push", offset);
+    before = 0;
+  }
+  std::vector<Beat> beats(4 + static_cast<size_t>(before) + 40);
+  beats[0].addr = reg::kDescPush;
+  beats[0].write = true;
+  for (size_t k = 1; k < beats.size(); k++) beats[k].addr = reg::kStatus;
+  beats[2].addr = reg::kTxBuf0 + 0x80;
+  beats[2].write = true;
+  beats[2].wdata = 0x5A5A0000u | static_cast<uint32_t>(offset);
+  size_t stop_index = 3 + static_cast<size_t>(before);
+  beats[stop_index].addr = use_abort ? reg::kCtrl : reg::kTestCtrl;
+  beats[stop_index].write = true;
+  beats[stop_index].wdata = use_abort ? 1u : 0u;
+  int queued = b.push_staged_with(q, beats);
+  b.set_queue_held(false);
+  if (beats[2].error != true) b.fail("offset %d: write to the owned buffer before the stop got OKAY", offset);
+  if (beats[stop_index].error) b.fail("offset %d: %s got ERROR", offset, how);
+  if (beats[stop_index].data_cycle != stop)
+    b.fail("offset %d: stop data phase in cycle %llu, planned %llu", offset,
+           static_cast<unsigned long long>(beats[stop_index].data_cycle), static_cast<unsigned long long>(stop));
+  if (use_abort) b.note_abort(stop + 1);
+
+  std::vector<SweepPoll> polls;
+  for (size_t k = 1; k < beats.size(); k++) {
+    if (beats[k].addr != reg::kStatus) continue;
+    if (beats[k].error) b.fail("STATUS read got ERROR");
+    polls.push_back({beats[k].data_cycle, beats[k].rdata});
+  }
+  expect_errors(b, reg::kErrBufOwned, "owned buffer write in the stop sweep");
+  uint32_t ctrl = b.expect_read(reg::kTestCtrl, false, "TEST_CTRL after the stop");
+  if (ctrl != 0) b.fail("offset %d: TEST_CTRL reads 0x%08x after the stop, expected 0", offset, ctrl);
+
+  // Record writes seen as steps of the record count. Nothing pops the FIFO in this stretch.
+  auto count_of = [](uint32_t v) { return static_cast<int>((v >> 4) & 15); };
+  // A step seen in one poll happened after the previous poll, which the stop or an ERROR beat can leave further back.
+  std::vector<uint64_t> written;
+  std::vector<uint64_t> written_after;
+  int count = 0;
+  for (size_t k = 0; k < polls.size(); k++) {
+    int now = count_of(polls[k].status);
+    if (now < count) b.fail("offset %d: record count fell from %d to %d", offset, count, now);
+    for (; count < now; count++) {
+      written.push_back(k == 0 ? 0 : polls[k].cycle);
+      written_after.push_back(k == 0 ? 0 : polls[k - 1].cycle);
+    }
+  }
+  int repetitions = count;
+  uint64_t arm0 = push_cycle + kArmLatency;
+  int most = 1 + static_cast<int>((stop - arm0) / (kDecideLatency + 2));
+  if (repetitions < 1 || repetitions > most)
+    b.fail("offset %d: %d repetition records, expected 1 to %d for a stop %llu cycles after the first arm", offset,
+           repetitions, most, static_cast<unsigned long long>(stop - arm0));
+
+  // Ownership and ACTIVE around the release
+  size_t free_at = polls.size();
+  for (size_t k = 0; k < polls.size(); k++) {
+    if (!(polls[k].status & reg::kStatusBuf0)) {
+      free_at = k;
+      break;
+    }
+  }
+  uint64_t last_written = written.empty() ? 0 : written.back();
+  bool after_stop = last_written > stop + 1;
+  uint64_t released = 0;
+  if (free_at == polls.size()) {
+    b.fail("offset %d: buffer 0 still owned %zu cycles after the stop", offset, polls.size());
+  } else {
+    released = polls[free_at].cycle;
+    for (size_t k = 0; k < polls.size(); k++) {
+      bool owned = polls[k].status & reg::kStatusBuf0;
+      bool active = polls[k].status & reg::kStatusTestActive;
+      if (k < free_at && !active)
+        b.fail("offset %d: ACTIVE low in cycle %llu while buffer 0 is owned", offset,
+               static_cast<unsigned long long>(polls[k].cycle));
+      if (k == free_at && !active)
+        b.fail("offset %d: ACTIVE fell with the release in cycle %llu, not a cycle later", offset,
+               static_cast<unsigned long long>(polls[k].cycle));
+      if (k > free_at && (owned || active)) {
+        b.fail("offset %d: STATUS 0x%08x in cycle %llu after the release", offset, polls[k].status,
+               static_cast<unsigned long long>(polls[k].cycle));
+        break;
+      }
+    }
+    if ((polls[free_at].status & reg::kStatusBuf1) == 0) b.fail("offset %d: queued descriptor's buffer 1 not owned", offset);
+    if (after_stop && count_of(polls[free_at].status) != repetitions)
+      b.fail("offset %d: buffer 0 released in cycle %llu, the last record was written in cycle %llu", offset,
+             static_cast<unsigned long long>(released), static_cast<unsigned long long>(last_written));
+    uint64_t latest = stop + (use_abort ? 3 : 2);
+    uint64_t earliest = last_written >= stop ? stop : stop + 1;
+    if (!after_stop && (released < earliest || released > latest))
+      b.fail("offset %d: nothing armed at the stop in cycle %llu, but buffer 0 released in cycle %llu", offset,
+             static_cast<unsigned long long>(stop), static_cast<unsigned long long>(released));
+  }
+
+  // Register the repetitions the records show, the last one possibly aborted
+  uint64_t t_r0 = al::t_r_at_time(b.frame(base).d);
+  for (int k = 1; k < repetitions; k++) {
+    Expect e = use_abort && k == repetitions - 1 ? Expect::kAny : Expect::kLate;
+    b.add_repetition(base, al::t_r_repetition(t_r0, static_cast<uint32_t>(interval), static_cast<uint64_t>(k)), e);
+  }
+  if (use_abort && repetitions == 1) b.frame(base).expect = Expect::kAny;
+  if (queued >= 0) {
+    uint64_t from = std::max(released == 0 ? stop : released - 1, use_abort ? stop + 1 + kAbortHold : 0);
+    release_held(b, queued, from, from + 24);
+  }
+
+  // Accept a buffer write once the mode has been left
+  b.expect_write(reg::kTxBuf0 + 0x80, 0xC0DE0000u | static_cast<uint32_t>(offset), false, "write to the released buffer");
+  for (int j = 0; j < 4; j++)
+    b.mirror()[0x80 + static_cast<size_t>(j)] = static_cast<uint8_t>((0xC0DE0000u | static_cast<uint32_t>(offset)) >> (8 * j));
+
+  // Check the records before the scoreboard takes them
+  int seq0 = b.seq_next();
+  b.wait_quiet(3000000);
+  const auto& records = b.records();
+  if (records.size() != static_cast<size_t>(repetitions) + 1)
+    b.fail("offset %d: %zu records, expected %d repetitions and the queued frame", offset, records.size(), repetitions);
+  std::string shown;
+  for (size_t k = 0; k < records.size(); k++) {
+    const Record& r = records[k];
+    shown += std::string(k ? " " : "") + record_name(r.status);
+    if (k == static_cast<size_t>(repetitions)) {
+      if (r.status != al::kSent || r.buffer != 1) b.fail("offset %d: queued frame record %s buffer %d", offset, record_name(r.status), r.buffer);
+      continue;
+    }
+    uint64_t t_r = al::t_r_repetition(t_r0, static_cast<uint32_t>(interval), k);
+    if (r.seq != ((seq0 + static_cast<int>(k)) & 0xFF) || r.ts != t_r || r.buffer != 0)
+      b.fail("offset %d: repetition %zu record seq %d ts 0x%010llx buffer %d, expected %d, 0x%010llx, 0", offset, k, r.seq,
+             static_cast<unsigned long long>(r.ts), r.buffer, (seq0 + static_cast<int>(k)) & 0xFF,
+             static_cast<unsigned long long>(t_r));
+    bool last = k + 1 == static_cast<size_t>(repetitions);
+    if (r.status == al::kLate && k >= 1 && k < written.size() && written_after[k - 1] != 0 &&
+        written[k] < written_after[k - 1] + 1 + kDecideLatency + 2)
+      b.fail("offset %d: LATE records %zu and %zu written at most %llu cycles apart, arms must be at least %d apart", offset,
+             k - 1, k, static_cast<unsigned long long>(written[k] - written_after[k - 1] - 1), kDecideLatency + 2);
+    if (r.status == al::kAborted) {
+      if (!use_abort || !last) b.fail("offset %d: repetition %zu ABORTED", offset, k);
+      else if (last_written < stop + 2 || last_written > stop + 3)
+        b.fail("offset %d: ABORTED record written in cycle %llu, expected the cycle after the abort is applied (%llu)",
+               offset, static_cast<unsigned long long>(last_written), static_cast<unsigned long long>(stop + 2));
+    } else if (r.status != al::kLate) {
+      b.fail("offset %d: repetition %zu ended %s, expected LATE", offset, k, record_name(r.status));
+    } else if (last && use_abort && last_written >= stop + 4) {
+      b.fail("offset %d: repetition %zu LATE in cycle %llu, decided after the abort applied in cycle %llu", offset, k,
+             static_cast<unsigned long long>(last_written), static_cast<unsigned long long>(stop + 1));
+    } else if (last && last_written > stop + 1 + kDecideLatency + 1) {
+      b.fail("offset %d: LATE record of repetition %zu in cycle %llu, too late for an arm by the stop in cycle %llu", offset,
+             k, static_cast<unsigned long long>(last_written), static_cast<unsigned long long>(stop));
+    }
+  }
+  std::printf("  %s at push + %d: %s, buffer 0 free from cycle %llu (push + %llu)\n", how, offset, shown.c_str(),
+              static_cast<unsigned long long>(released), static_cast<unsigned long long>(released - push_cycle));
+  b.check_batch();
+}
+
+void test_repeat_stop_sweep(Bench& b) {
+  fill_buffer(b, 0, 85);
+  fill_buffer(b, 1, 86);
+  for (bool use_abort : {false, true}) {
+    for (int offset = kStopSweepFirst; offset < kStopSweepFirst + kStopSweepCount; offset++) {
+      stop_sweep_run(b, use_abort, offset);
+      if (use_abort) b.expect_write(reg::kTestCtrl, 0, false, "TEST_CTRL clear");
+    }
+  }
+}
+
 }  // namespace
 
 std::vector<Test> mode_tests(const std::string& build) {
@@ -669,6 +915,7 @@ std::vector<Test> mode_tests(const std::string& build) {
       {"repeat_abort", test_repeat_abort, "design review row 11"},
       {"repeat_exit_armed", test_repeat_exit_armed, "design review rows 4 and 11"},
       {"repeat_interval", test_repeat_interval, "design review row 12"},
+      {"repeat_stop_sweep", test_repeat_stop_sweep, "design review rows 4 and 11"},
       {"reset_modes", test_reset_modes, "design review row 5"},
   };
 }

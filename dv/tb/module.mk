@@ -34,7 +34,7 @@ test-top-random: tb-build
 
 # Test-mode cases alone, in one process, for the mutants of the test-mode unit
 TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flush repeat_abort \
-	repeat_exit_armed repeat_interval reset_modes
+	repeat_exit_armed repeat_interval repeat_stop_sweep reset_modes
 
 test-top-modes: tb-build
 	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))
