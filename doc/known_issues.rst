@@ -37,17 +37,17 @@ Weaknesses
        and one completion register. This holds because every start follows
        the previous frame's last tap by the fixed lead, and two assertions
        catch a violation, but no test can drive it.
-   * - Release of a repeated buffer without a record
-     - The path that drops the buffer reference with no record (a stop with
-       nothing armed, or a stop that meets a stalled record) is exercised in
-       ``test-fctrl`` only. At the top level a stop almost always finds a
-       repetition armed.
+   * - Release of a repeated buffer after a stalled record
+     - A stop that meets a record held back by the record FIFO's flush
+       records releases the buffer one cycle after that record. This path is
+       exercised in ``test-fctrl`` only. The release with no record left
+       (``test-top``: repeat_stop_sweep) is covered at the top level.
    * - Concurrent requests at the top level
      - These rows of "Where requests meet" are checked in ``test-host`` or
        ``test-fctrl`` only, not at the top level: a push in an arm cycle on a
        full queue, a ``TIME_LOAD`` in the cycle after a push, a W1C in the
-       cycle its bit is set again, a ``REC_POP`` in the cycle a record is
-       written, and a stop request in the cycle a repetition is armed.
+       cycle its bit is set again, and a ``REC_POP`` in the cycle a record is
+       written.
    * - Decision cycle of a queued frame
      - The decision cycle of a frame armed behind another, of repetition 0
        and of a frame held back by a test mode is not visible at the ports,

@@ -137,7 +137,9 @@ slot_wrap and slot_refused. The test-mode cases are cw, pn (both shapes,
 two gains), repeat_on_time (an interval just above the airtime),
 repeat_late, repeat_owned_buffer, repeat_flush, repeat_abort,
 repeat_exit_armed, repeat_interval (below the airtime refused, at it
-accepted) and reset_modes (reset in CW, PN and repeated-frame mode, each
+accepted), repeat_stop_sweep (a stop write and an abort at 16 consecutive
+cycles around the repetition arms, with the release checked against the
+last record or the stop) and reset_modes (reset in CW, PN and repeated-frame mode, each
 followed by an access in the first cycle after reset).
 
 Cover points
