@@ -117,7 +117,8 @@ testbench after a colon.
      - Exit is a stop request taken at any time. No further repeat is armed,
        the frames already armed finish or are aborted, and only then is the
        mode left and the buffer released.
-     - ``test-top``: repeat_exit_armed, repeat_abort; ``test-fctrl``
+     - ``test-top``: repeat_exit_armed, repeat_abort, repeat_stop_sweep;
+       ``test-fctrl``
    * - Third review: repeated-frame mode keeps descriptor D (buffer 0) at the
        queue head with E (buffer 1) queued behind it. A flush drops D with a
        FLUSHED record while a repetition still reads buffer 0, the host then
