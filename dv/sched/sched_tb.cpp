@@ -614,6 +614,25 @@ void expect_slot(Bench& b, int outcome, const char* what) {
   }
 }
 
+// Check the bench's own placement of the last frame
+void expect_placement(Bench& b, int lane, int phase) {
+  if (b.last().lane != lane || b.last().phase != phase) {
+    std::printf("  bench placed lane %d phase %d, wanted %d %d\n", b.last().lane, b.last().phase,
+                lane, phase);
+    b.errors++;
+  }
+}
+
+// Check that every lane has started a frame
+void expect_every_lane(Bench& b) {
+  for (int lane = 0; lane < 5; lane++) {
+    if (!b.lane_seen(lane)) {
+      std::printf("  lane %d never started\n", lane);
+      b.errors++;
+    }
+  }
+}
+
 // Scenarios
 
 void reset_first_cycle(Bench& b, std::mt19937_64&) {
@@ -644,20 +663,11 @@ void lanes_and_phases(Bench& b, std::mt19937_64& rng) {
                   int(rng() % 8), int(rng() % 8));
       b.arm(d, 10 + int64_t(rng() % 20));
       b.wait_idle();
-      if (b.last().lane != lane || b.last().phase != phase) {
-        std::printf("  bench placed lane %d phase %d, wanted %d %d\n", b.last().lane,
-                    b.last().phase, lane, phase);
-        b.errors++;
-      }
+      expect_placement(b, lane, phase);
       b.drain();
     }
   }
-  for (int lane = 0; lane < 5; lane++) {
-    if (!b.lane_seen(lane)) {
-      std::printf("  lane %d never started\n", lane);
-      b.errors++;
-    }
-  }
+  expect_every_lane(b);
 }
 
 void wrap_cases(Bench& b, std::mt19937_64& rng) {
@@ -906,21 +916,12 @@ void slot_lanes_and_phases(Bench& b, std::mt19937_64& rng) {
         b.arm(d, 10 + int64_t(rng() % 20));
         b.wait_idle();
         expect_slot(b, second, "lane and phase");
-        if (b.last().lane != lane || b.last().phase != phase) {
-          std::printf("  bench placed lane %d phase %d, wanted %d %d\n", b.last().lane,
-                      b.last().phase, lane, phase);
-          b.errors++;
-        }
+        expect_placement(b, lane, phase);
         b.drain();
       }
     }
   }
-  for (int lane = 0; lane < 5; lane++) {
-    if (!b.lane_seen(lane)) {
-      std::printf("  lane %d never started\n", lane);
-      b.errors++;
-    }
-  }
+  expect_every_lane(b);
 }
 
 void slot_boundaries(Bench& b, std::mt19937_64& rng) {
