@@ -190,11 +190,8 @@ void back_to_back(Bench& b, uint16_t lo_lead, uint16_t lo_lag, int sym_len) {
   int id = push_exact(b, a, distance_for(a, 5, 3, 6));
   int seq = b.seq_next();
 
-  // Last pulse of the first frame, from the model
-  std::vector<int8_t> chips = al::frame_chips(b.frame(id).d, b.frame(id).txbuf.data(), static_cast<uint8_t>(seq));
-  size_t last = chips.size();
-  while (last > 0 && chips[last - 1] == 0) last--;
-  uint64_t t_last = first_of(b.frame(id).d) + 64 * (last - 1);
+  LastPulse pulse = last_pulse(b, id, seq);
+  uint64_t t_last = pulse.time;
 
   al::Desc n = base_desc();
   n.buffer = 1;
@@ -207,7 +204,7 @@ void back_to_back(Bench& b, uint16_t lo_lead, uint16_t lo_lag, int sym_len) {
   n.lag = {5, 5, 30};
   set_first(n, (t_last + kTwoMicroseconds + 5) & kMask);
   std::printf("  second frame 2 us after the last pulse of an L=%d frame (%zu zero chips at its end), lo_en lead %d, lag %d\n",
-              sym_len == al::kSym512 ? 512 : 128, chips.size() - last, lo_lead, lo_lag);
+              sym_len == al::kSym512 ? 512 : 128, pulse.zeros_after, lo_lead, lo_lag);
   b.frame(b.push(n)).expect = Expect::kSent;
   settle(b);
 }
@@ -1095,11 +1092,8 @@ void test_sts_back_to_back(Bench& b) {
   int id = push_exact(b, a, distance_for(a, 5, 3, 6));
   int seq = b.seq_next();
 
-  // Last pulse of the first frame, from the model
-  std::vector<int8_t> chips = al::frame_chips(b.frame(id).d, b.frame(id).txbuf.data(), static_cast<uint8_t>(seq));
-  size_t last = chips.size();
-  while (last > 0 && chips[last - 1] == 0) last--;
-  uint64_t t_last = first_of(b.frame(id).d) + 64 * (last - 1);
+  LastPulse pulse = last_pulse(b, id, seq);
+  uint64_t t_last = pulse.time;
 
   // Change mode, shape, gain, STS position and key
   al::Desc n = base_desc();
@@ -1113,10 +1107,10 @@ void test_sts_back_to_back(Bench& b) {
   n.lead = {20, 10, kLoLead};
   n.lag = {5, 5, 30};
   set_first(n, (t_last + kTwoMicroseconds + 5) & kMask);
-  uint64_t gap_cycles = ((first_of(n) - (first_of(b.frame(id).d) + 64 * chips.size())) & kMask) / 80;
+  uint64_t gap_cycles = ((first_of(n) - (first_of(b.frame(id).d) + 64 * pulse.chips)) & kMask) / 80;
   std::printf("  frame 2 us after the last STS pulse (%zu zero chips after it, %llu cycles from the last chip), "
               "lo_en lead %d, lag %d\n",
-              chips.size() - last, static_cast<unsigned long long>(gap_cycles), kLoLead, a.lag[2]);
+              pulse.zeros_after, static_cast<unsigned long long>(gap_cycles), kLoLead, a.lag[2]);
   if (a.lag[2] <= gap_cycles) b.fail("the lo_en lag does not bridge the gap");
   b.frame(b.push(n)).expect = Expect::kSent;
   settle(b);

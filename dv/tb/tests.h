@@ -97,6 +97,20 @@ inline void set_first(al::Desc& d, uint64_t t_first) {
 
 inline uint64_t first_of(const al::Desc& d) { return al::t_first_from_t_r(d, al::t_r_at_time(d)); }
 
+// Last pulse of a pushed at-time frame, from the model
+struct LastPulse {
+  size_t chips;         // chips in the frame
+  size_t zeros_after;   // zero chips after the last pulse
+  uint64_t time;        // time of the last pulse
+};
+
+inline LastPulse last_pulse(Bench& b, int id, int seq) {
+  std::vector<int8_t> chips = al::frame_chips(b.frame(id).d, b.frame(id).txbuf.data(), static_cast<uint8_t>(seq));
+  size_t last = chips.size();
+  while (last > 0 && chips[last - 1] == 0) last--;
+  return {chips.size(), chips.size() - last, first_of(b.frame(id).d) + 64 * (last - 1)};
+}
+
 // Push an at-time frame on an idle transmitter, distance units after its decision time
 inline int push_exact(Bench& b, al::Desc d, int64_t distance) {
   if (!b.bench_idle()) b.fail("exact push on a busy transmitter");
