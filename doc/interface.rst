@@ -388,7 +388,7 @@ bus lanes. Register writes must be 32 bits wide.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010000
      - 15:0 minor, 31:16 major
    * - 0x008
      - ``CTRL``
