@@ -158,10 +158,10 @@ module al_slot_seq
   a_enable_disable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_enable && i_disable));
 
-  // Configuration the sequence relies on
+  // Configuration the sequence relies on, the width only where jitter is on
   a_jitter_width :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_enable |-> i_cfg.jitter_width <= JITTER_WIDTH_W'(JITTER_WIDTH_MAX));
+      i_enable && i_cfg.jitter_en |-> i_cfg.jitter_width <= JITTER_WIDTH_W'(JITTER_WIDTH_MAX));
 
   a_jitter_seed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
