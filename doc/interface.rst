@@ -737,8 +737,10 @@ Where requests meet
      - ERROR, ``BUF_OWNED``, no effect; reads return 0
    * - ``TIME_LOAD`` while busy
      - ignored, ``TIME_LOAD_BUSY``
-   * - ``TIME_LOAD`` in the cycle a push is written
-     - the push is seen first, so the load is ignored
+   * - ``TIME_LOAD`` whose data phase follows a ``DESC_PUSH`` data phase
+       on an idle transmitter (the arm cycle), or falls between that arm and
+       its decision
+     - the push is seen first, so the load is ignored with ``TIME_LOAD_BUSY``
    * - abort in the same cycle as an arm, or between an arm and its decision
      - the armed frame is aborted
    * - flush in the same cycle as an arm
@@ -748,7 +750,9 @@ Where requests meet
    * - W1C of an ``IRQ_STATUS`` or ``ERROR`` bit in the cycle it is set again
      - the bit stays set
    * - ``REC_POP`` in the cycle a record is written
-     - both take effect
+     - both take effect: on an empty FIFO the pop is ignored and the new
+       record is kept, and on a full FIFO the pop frees the entry that the
+       record takes, with no ``RECORD_OVF``
    * - read of a TX buffer whose address phase meets a write's data phase on the same buffer
      - the read waits one cycle
    * - byte or halfword write to a TX buffer

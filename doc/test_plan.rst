@@ -142,6 +142,52 @@ cycles around the repetition arms, with the release checked against the
 last record or the stop) and reset_modes (reset in CW, PN and repeated-frame mode, each
 followed by an access in the first cycle after reset).
 
+The cases of requests that meet place the two requests in one cycle and in
+the cycle either side of it, and check from an event whose cycle the
+specification fixes that the meeting happened. They are push_meets_arm (a
+push to a full queue before, in and after the arm of a slot frame held until
+the slot timer offers its starts, the head frame on the late boundary so that
+a later arm would move it to the next slot), time_load_meets_push (a
+``TIME_LOAD`` in the arm cycle, two cycles after it and in the decision
+cycle, behind at-time and immediate frames), w1c_meets_set (a W1C of
+``DONE`` and ``LATE`` against a LATE record with ``o_irq`` sampled in every
+cycle, and of ``RECORD_OVF`` against a record that finds the FIFO full with
+``ERROR`` read in every cycle), rec_pop_meets_record (a ``REC_POP`` against
+a record write with 3, 0 and 8 records held, the record count read in every
+cycle and the records read back in order, where an empty FIFO keeps the new
+record and a full one takes it in place of the popped head) and reset_full
+(reset in mid-frame with the queue full, records held, the slot timer on and
+interrupts pending, a ``REC_POP`` held over it and reads in the first cycle
+after it). pn_stop_sweep_early leaves PN in each of the 64 cycles after the
+entering write, and pn_stop_sweep_steady in 20 consecutive cycles about 400
+cycles in and at three later points. Both check the start, the word count
+against ``PN_STOP_BOUND``, every sample, the enables and ``TEST_CTRL``.
+
+The register cases regs_random_1 to regs_random_4 send random register
+traffic on the fixed seeds 101, 202, 303 and 404, 8,000 accesses each, and
+predict every read value, every response and every ``ERROR`` bit from a
+register model of their own, written from the register table and the push,
+slot-timer and test-mode rules of the interface specification. The traffic
+reads every register at every size and writes every writable one with
+reserved bits set and fields out of range. It also sends narrow, unaligned,
+too wide and unmapped accesses, writes to read-only registers, and writes
+that the current state refuses, with IDLE and BUSY beats and transfers to
+another slave in between. Descriptors are pushed with valid fields and with
+one field out of range, to a full queue, in CW and PN mode and in
+repeated-frame mode against the repetition interval. Every descriptor that is
+taken lies far in the future, so no frame reaches the air. Abort and flush end
+the frames with records, and the case fails if the lane bus, an enable or
+``o_rmarker`` moves outside CW and PN. The slot timer is enabled on both sides
+of each refusal limit, and the system time is loaded while idle and while
+busy. Each case resets the block 2, 3, 8 or 4 times in mid-traffic. Some resets
+hold an address phase in their last cycle, and the others have an access in the
+first cycle after reset. regs_random_4 also lets the other slave insert wait
+states. A read whose sampling cycle can see an internal event (a record, an
+arm, the end of ``ABORT_HOLD`` or of a test mode) accepts the value on either
+side of the event. Values that the specification leaves open are not checked.
+A case also fails when any kind of outcome, such as ``PUSH_FULL`` or a taken
+time load, has not come up.
+
 Cover points
 ------------
 

@@ -2,7 +2,7 @@
 
 TB_DIR := $(BUILD)/tb
 TB_BIN := $(TB_DIR)/Val_uwb_tx
-TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/modes.cpp dv/tb/random.cpp dv/tb/main.cpp
+TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/modes.cpp dv/tb/random.cpp dv/tb/meet.cpp dv/tb/regs.cpp dv/tb/main.cpp
 TB_HDR := dv/tb/bench.h dv/tb/tests.h
 TB_RTL := $(shell cat rtl/al_uwb_tx.f dv/models/models.f 2>/dev/null)
 TB_ARGS := +verilator+rand+reset+2 --coef $(COEF_TABLE) --build $(TB_DIR)
@@ -34,7 +34,7 @@ test-top-random: tb-build
 
 # Test-mode cases alone, in one process, for the mutants of the test-mode unit
 TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flush repeat_abort \
-	repeat_exit_armed repeat_interval repeat_stop_sweep reset_modes
+	repeat_exit_armed repeat_interval repeat_stop_sweep reset_modes pn_stop_sweep_early pn_stop_sweep_steady
 
 test-top-modes: tb-build
 	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))

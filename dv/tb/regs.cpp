@@ -1,0 +1,1952 @@
+// Random register traffic against the register table
+
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <random>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "bench.h"
+#include "tests.h"
+
+namespace {
+
+constexpr uint64_t kTimeRange = (uint64_t{1} << 40) - 1;
+constexpr uint64_t kHalfRange = uint64_t{1} << 39;
+constexpr uint64_t kFarMin = uint64_t{1} << 36;
+constexpr uint64_t kFarMax = uint64_t{1} << 38;
+constexpr uint64_t kUnitsPerCycle = 80;
+constexpr uint64_t kSymbolUnits = 32512;
+
+// An arm that waits for ABORT_HOLD or a test-mode exit has no latest cycle in the specification,
+// so the model allows this many cycles and the traffic keeps away from the register state meanwhile
+constexpr uint64_t kArmSlack = 48;
+
+// Register map
+namespace regmap {
+constexpr uint32_t kId = 0x000;
+constexpr uint32_t kVersion = 0x004;
+constexpr uint32_t kCtrl = 0x008;
+constexpr uint32_t kStatus = 0x00C;
+constexpr uint32_t kIrqStatus = 0x010;
+constexpr uint32_t kIrqEnable = 0x014;
+constexpr uint32_t kError = 0x018;
+constexpr uint32_t kSystimeLo = 0x020;
+constexpr uint32_t kSystimeHi = 0x024;
+constexpr uint32_t kTimeLoadLo = 0x028;
+constexpr uint32_t kTimeLoadHi = 0x02C;
+constexpr uint32_t kTimeLoad = 0x030;
+constexpr uint32_t kSeqNext = 0x034;
+constexpr uint32_t kSlotCtrl = 0x040;
+constexpr uint32_t kSlotStartLo = 0x044;
+constexpr uint32_t kSlotStartHi = 0x048;
+constexpr uint32_t kSlotPeriod = 0x04C;
+constexpr uint32_t kSlotCorr = 0x050;
+constexpr uint32_t kSlotSeed = 0x054;
+constexpr uint32_t kSlotNextLo = 0x058;
+constexpr uint32_t kSlotNextHi = 0x05C;
+constexpr uint32_t kTestCtrl = 0x060;
+constexpr uint32_t kTestCw = 0x064;
+constexpr uint32_t kTestPn = 0x068;
+constexpr uint32_t kTestRepeat = 0x06C;
+constexpr uint32_t kDTiming = 0x100;
+constexpr uint32_t kDTimeLo = 0x104;
+constexpr uint32_t kDTimeHi = 0x108;
+constexpr uint32_t kDSlotOffset = 0x10C;
+constexpr uint32_t kDFrame = 0x110;
+constexpr uint32_t kDPhy = 0x114;
+constexpr uint32_t kDPreamble = 0x118;
+constexpr uint32_t kDSts = 0x11C;
+constexpr uint32_t kDKey0 = 0x120;
+constexpr uint32_t kDKey3 = 0x12C;
+constexpr uint32_t kDIv0 = 0x130;
+constexpr uint32_t kDShape = 0x140;
+constexpr uint32_t kDAntd = 0x144;
+constexpr uint32_t kDTag = 0x148;
+constexpr uint32_t kDScrambler = 0x14C;
+constexpr uint32_t kDTxEn = 0x150;
+constexpr uint32_t kDLoEn = 0x158;
+constexpr uint32_t kDescPush = 0x160;
+constexpr uint32_t kQueueStatus = 0x164;
+constexpr uint32_t kRecStatus = 0x180;
+constexpr uint32_t kRecTsLo = 0x184;
+constexpr uint32_t kRecTsHi = 0x188;
+constexpr uint32_t kRecPop = 0x18C;
+constexpr uint32_t kBuffer0 = 0x800;
+constexpr uint32_t kBuffer1 = 0xC00;
+}  // namespace regmap
+
+// ERROR and IRQ_STATUS bits
+constexpr uint32_t kErrPushInvalid = 1u << 0;
+constexpr uint32_t kErrPushFull = 1u << 1;
+constexpr uint32_t kErrTimeLoadBusy = 1u << 2;
+constexpr uint32_t kErrBufOwned = 1u << 3;
+constexpr uint32_t kErrBadAccess = 1u << 4;
+constexpr uint32_t kErrRecordOvf = 1u << 5;
+constexpr uint32_t kErrSlotRefused = 1u << 7;
+constexpr uint32_t kErrModeRefused = 1u << 8;
+constexpr uint32_t kIrqDone = 1u << 0;
+constexpr uint32_t kIrqError = 1u << 2;
+
+// Record status codes
+constexpr int kStatusAborted = 2;
+constexpr int kStatusFlushed = 3;
+
+// Test modes
+constexpr uint32_t kModeCw = 1;
+constexpr uint32_t kModePn = 2;
+constexpr uint32_t kModeRepeat = 3;
+
+enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
+
+struct Register {
+  uint32_t address;
+  const char* name;
+  Access access;
+  uint32_t mask;  // bits that keep a written value
+};
+
+// The register table
+const Register kRegisters[] = {
+    {regmap::kId, "ID", Access::kReadOnly, 0},
+    {regmap::kVersion, "VERSION", Access::kReadOnly, 0},
+    {regmap::kCtrl, "CTRL", Access::kWriteOnly, 0},
+    {regmap::kStatus, "STATUS", Access::kReadOnly, 0},
+    {regmap::kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, 0x7},
+    {regmap::kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, 0x7},
+    {regmap::kError, "ERROR", Access::kClearOnWrite, 0x1FF},
+    {regmap::kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
+    {regmap::kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
+    {regmap::kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, 0xFFFFFFF0},
+    {regmap::kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, 0xFF},
+    {regmap::kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
+    {regmap::kSeqNext, "SEQ_NEXT", Access::kReadWrite, 0xFF},
+    {regmap::kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, 0x1F03},
+    {regmap::kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, 0xFF},
+    {regmap::kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kSlotSeed, "SLOT_JITTER_SEED", Access::kReadWrite, 0xFFFF},
+    {regmap::kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
+    {regmap::kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
+    {regmap::kTestCtrl, "TEST_CTRL", Access::kReadWrite, 0x3},
+    {regmap::kTestCw, "TEST_CW", Access::kReadWrite, 0xFF},
+    {regmap::kTestPn, "TEST_PN", Access::kReadWrite, 0x3F017FFF},
+    {regmap::kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kDTiming, "D_TIMING", Access::kReadWrite, 0x3},
+    {regmap::kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kDTimeHi, "D_TIME_HI", Access::kReadWrite, 0xFF},
+    {regmap::kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kDFrame, "D_FRAME", Access::kReadWrite, 0x000113FF},
+    {regmap::kDPhy, "D_PHY", Access::kReadWrite, 0x00FF1F13},
+    {regmap::kDPreamble, "D_PREAMBLE", Access::kReadWrite, 0x7FF},
+    {regmap::kDSts, "D_STS", Access::kReadWrite, 0x33},
+    {regmap::kDKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFF},
+    {0x124, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFF},
+    {0x128, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFF},
+    {regmap::kDKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFF},
+    {regmap::kDIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFF},
+    {0x134, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFF},
+    {0x138, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFF},
+    {regmap::kDShape, "D_SHAPE", Access::kReadWrite, 0x3F01},
+    {regmap::kDAntd, "D_ANTD", Access::kReadWrite, 0xFFFF},
+    {regmap::kDTag, "D_TAG", Access::kReadWrite, 0xFFFF},
+    {regmap::kDScrambler, "D_SCRAMBLER", Access::kReadWrite, 0x7FFF},
+    {regmap::kDTxEn, "D_TX_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {0x154, "D_PA_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {regmap::kDLoEn, "D_LO_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {regmap::kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
+    {regmap::kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
+    {regmap::kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
+    {regmap::kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
+    {regmap::kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
+    {regmap::kRecPop, "REC_POP", Access::kWriteOnly, 0},
+};
+constexpr size_t kRegisterCount = sizeof(kRegisters) / sizeof(kRegisters[0]);
+
+const Register* find_register(uint32_t address) {
+  for (const Register& r : kRegisters)
+    if (r.address == address) return &r;
+  return nullptr;
+}
+
+const char* register_name(uint32_t address) {
+  if (address >= regmap::kBuffer1) return "TX buffer 1";
+  if (address >= regmap::kBuffer0) return "TX buffer 0";
+  const Register* r = find_register(address & ~3u);
+  return r ? r->name : "unmapped";
+}
+
+// Staging registers D_TIMING to D_LO_EN
+constexpr size_t kStagingCount = (regmap::kDLoEn - regmap::kDTiming) / 4 + 1;
+using Staging = std::array<uint32_t, kStagingCount>;
+
+bool is_staging(uint32_t address) { return address >= regmap::kDTiming && address <= regmap::kDLoEn; }
+uint32_t& field(Staging& staging, uint32_t address) { return staging[(address - regmap::kDTiming) / 4]; }
+uint32_t field(const Staging& staging, uint32_t address) { return staging[(address - regmap::kDTiming) / 4]; }
+
+// Time from the first chip of the staged descriptor to its RMARKER
+uint64_t lead_span(const Staging& staging) {
+  return (static_cast<uint64_t>(field(staging, regmap::kDPreamble) & 0x7FF) + 8) * kSymbolUnits;
+}
+
+uint64_t staged_time(const Staging& staging) {
+  return (static_cast<uint64_t>(field(staging, regmap::kDTimeHi) & 0xFF) << 32) | field(staging, regmap::kDTimeLo);
+}
+
+// Push checks on staged fields, the repetition interval aside
+bool fields_invalid(const Staging& staging, bool slot_on) {
+  uint32_t timing = field(staging, regmap::kDTiming) & 3;
+  if (timing == 3 || (timing == 2 && !slot_on)) return true;
+  uint32_t frame = field(staging, regmap::kDFrame);
+  uint32_t length = frame & 0x3FF;
+  bool header = (frame >> 16) & 1;
+  if (length == 1 || (header && length >= 1 && length <= 4)) return true;
+  uint32_t phy = field(staging, regmap::kDPhy);
+  if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return true;
+  uint32_t preamble = field(staging, regmap::kDPreamble) & 0x7FF;
+  if (preamble < 16 || preamble > 1024) return true;
+  uint32_t sts = field(staging, regmap::kDSts);
+  if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) return true;
+  return (field(staging, regmap::kDScrambler) & 0x7FFF) == 0;
+}
+
+// Airtime of a valid staged descriptor in time units
+uint64_t airtime(const Staging& staging) {
+  uint64_t preamble = field(staging, regmap::kDPreamble) & 0x7FF;
+  uint32_t symbol_code = field(staging, regmap::kDPhy) & 3;
+  uint64_t symbol = symbol_code == 0 ? 512 : symbol_code == 1 ? 128 : 32;
+  uint64_t phr_symbol = std::min<uint64_t>(4 * symbol, 512);
+  uint32_t sts = field(staging, regmap::kDSts);
+  uint64_t segments = ((sts >> 4) & 3) == 0 ? 1 : ((sts >> 4) & 3) == 1 ? 2 : 4;
+  uint64_t sts_chips = (sts & 3) == 0 ? 0 : 32768 * segments + 512 * (segments + 1);
+  uint64_t length = field(staging, regmap::kDFrame) & 0x3FF;
+  uint64_t payload_chips = 0;
+  if (length > 0) {
+    uint64_t data = (8 * length + 5) / 6;
+    uint64_t blocks = (data + 54) / 55;
+    uint64_t coded = data + 8 * blocks;
+    payload_chips = (6 * coded + 6) * symbol;
+  }
+  return 64 * (508 * (preamble + 8) + sts_chips + 78 * phr_symbol + payload_chips);
+}
+
+// One enabled stretch of the slot timer
+struct TimerRun {
+  uint64_t enable_cycle = 0;
+  uint64_t enable_time = 0;
+  uint64_t start = 0;
+  uint32_t period = 0;
+  int32_t correction = 0;
+  uint32_t seed = 0;
+  bool jitter = false;
+  uint32_t width = 0;
+  bool far = false;  // S_0 so far ahead that no slot start is reached and slot frames are never late
+};
+
+uint64_t slot_start(const TimerRun& run, uint64_t k) {
+  __int128 step = static_cast<__int128>(k) * run.period;
+  __int128 product = step * run.correction;
+  __int128 whole = product / (static_cast<__int128>(1) << 32);
+  if (product < 0 && whole * (static_cast<__int128>(1) << 32) != product) whole -= 1;
+  return static_cast<uint64_t>(static_cast<__int128>(run.start) + step + whole) & kTimeRange;
+}
+
+uint64_t reach_cycle(const TimerRun& run, uint64_t k) {
+  uint64_t distance = (slot_start(run, k) - run.enable_time) & kTimeRange;
+  return run.enable_cycle + (distance + kUnitsPerCycle - 1) / kUnitsPerCycle;
+}
+
+// Index of the first slot start offered in a cycle
+uint64_t offered_index(const TimerRun& run, uint64_t cycle) {
+  uint64_t k = 0;
+  while (k < 100000 && reach_cycle(run, k) + kSlotStepLatency <= cycle) k++;
+  return k;
+}
+
+uint32_t slot_jitter(const TimerRun& run, uint64_t k) {
+  if (!run.jitter) return 0;
+  uint32_t x = run.seed & 0xFFFF;
+  for (uint64_t i = 0; i < k; i++) {
+    uint32_t taps = x & 0xB400;
+    uint32_t parity = 0;
+    while (taps) {
+      parity ^= taps & 1;
+      taps >>= 1;
+    }
+    x = ((x << 1) & 0xFFFF) | parity;
+  }
+  uint32_t keep = run.width >= 16 ? 0xFFFF : (1u << run.width) - 1;
+  return x & keep;
+}
+
+struct QueueEntry {
+  int buffer = 0;
+  uint32_t timing = 1;
+  uint64_t t_r = 0;  // at time: T_s + T_antd
+  uint32_t slot_offset = 0;
+  uint32_t antd = 0;
+};
+
+struct Completion {
+  int status = 0;
+  int buffer = 0;
+  uint32_t seq = 0;
+  uint64_t timestamp = 0;
+};
+
+struct State {
+  uint32_t irq = 0;
+  uint32_t irq_unknown = 0;  // bits whose value the specification leaves open
+  uint32_t irq_enable = 0;
+  uint32_t error = 0;
+  uint32_t time_load_lo = 0;
+  uint32_t time_load_hi = 0;
+  uint32_t seq_next = 0;
+  uint32_t systime_copy = 0;
+
+  // Slot timer
+  bool slot_on = false;
+  uint32_t slot_fields = 0;
+  uint32_t slot_start_lo = 0;
+  uint32_t slot_start_hi = 0;
+  uint32_t slot_period = 0;
+  uint32_t slot_correction = 0;
+  uint32_t slot_seed = 0;
+  TimerRun run;
+  bool next_copy_valid = false;
+  uint32_t next_copy = 0;
+
+  // Test modes
+  uint32_t mode = 0;
+  bool active = false;
+  uint32_t test_cw = 0;
+  uint32_t test_pn = 0;
+  uint32_t test_repeat = 0;
+  uint32_t taken_repeat = 0;
+  bool repeat_wait = false;
+  uint64_t mode_entry = 0;
+
+  // Descriptors, frames and records
+  Staging staged{};
+  std::deque<QueueEntry> queue;
+  bool armed = false;
+  QueueEntry armed_entry;
+  uint32_t armed_seq = 0;
+  uint64_t armed_cycle = 0;
+  bool decided = false;
+  std::deque<Completion> records;
+  bool records_seen = false;
+  std::array<int, 2> refs{};
+  bool hold = false;
+};
+
+bool busy(const State& s) { return !s.queue.empty() || s.armed || s.hold || s.active; }
+
+bool slot_frame_waiting(const State& s) {
+  for (const QueueEntry& e : s.queue)
+    if (e.timing == 2) return true;
+  return s.armed && s.armed_entry.timing == 2 && !s.decided;
+}
+
+// ERROR bit set; IRQ_STATUS.ERROR is left open when the bit was already set
+void set_error(State& s, uint32_t bit) {
+  if (!(s.error & bit)) {
+    s.error |= bit;
+    s.irq |= kIrqError;
+    s.irq_unknown &= ~kIrqError;
+  } else if (!(s.irq & kIrqError)) {
+    s.irq_unknown |= kIrqError;
+  }
+}
+
+// A record written into the FIFO, or dropped when it is full
+void write_record(State& s, const Completion& record) {
+  s.records_seen = true;
+  if (s.records.size() < 8) {
+    s.records.push_back(record);
+    s.irq |= kIrqDone;
+    s.irq_unknown &= ~kIrqDone;
+  } else {
+    set_error(s, kErrRecordOvf);
+    if (!(s.irq & kIrqDone)) s.irq_unknown |= kIrqDone;
+  }
+  s.refs[static_cast<size_t>(record.buffer)]--;
+}
+
+struct Stats {
+  int accesses = 0;
+  int reads = 0;
+  int writes = 0;
+  int errors = 0;
+  int bad_access = 0;
+  int ignored_writes = 0;
+  int pushes_taken = 0;
+  int push_full = 0;
+  int push_invalid = 0;
+  int push_interval = 0;
+  int repeat_pushes = 0;
+  int time_taken = 0;
+  int time_refused = 0;
+  int slot_taken = 0;
+  int slot_refused = 0;
+  int mode_entries = 0;
+  int mode_refused = 0;
+  int aborts = 0;
+  int flushes = 0;
+  int records = 0;
+  int popped = 0;
+  int owned_refusals = 0;
+  int buffer_accesses = 0;
+  int resets = 0;
+  int held = 0;
+  int noise = 0;
+};
+
+struct Alternative {
+  uint32_t value;
+  uint32_t mask;
+  uint32_t copy;  // what a SYSTIME_LO or SLOT_NEXT_LO read copies into its high register
+};
+
+class Model {
+ public:
+  explicit Model(Bench& bench) : bench_(bench) {}
+
+  void reset(uint64_t epoch, uint64_t reset_start);
+  void settle(uint64_t cycle);
+  bool pending() const { return !events_.empty(); }
+  uint64_t pending_until() const;
+  const State& state() const { return state_; }
+  Stats& stats() { return stats_; }
+  uint64_t time_at(uint64_t cycle) const;
+  void check(const Beat& beat);
+  void check_irq_line();
+  void check_outputs();
+
+ private:
+  struct Event {
+    uint64_t earliest;
+    uint64_t latest;
+    std::function<void(State&)> apply;
+  };
+  struct LastWrite {
+    bool valid = false;
+    uint64_t cycle = 0;
+    uint32_t address = 0;
+    State before;
+  };
+  struct Epoch {
+    uint64_t from;
+    uint64_t time;
+  };
+
+  void schedule(uint64_t earliest, uint64_t latest, std::function<void(State&)> apply);
+  void schedule_arm(uint64_t earliest, uint64_t latest);
+  void expect_response(const Beat& beat, bool error, const char* reason);
+  void note_write(const State& before, uint64_t cycle, uint32_t address);
+  void read_register(const Beat& beat, const Register& r);
+  bool write_register(const Register& r, uint32_t value, uint64_t cycle);
+  void buffer_access(const Beat& beat, uint32_t address, bool aligned);
+  void control(uint32_t value, uint64_t cycle);
+  bool push(uint64_t cycle);
+  bool slot_control(uint32_t value, uint64_t cycle);
+  bool test_control(uint32_t value, uint64_t cycle);
+  void leave_mode(uint64_t cycle);
+  std::vector<Alternative> alternatives(const State& s, uint32_t address, uint64_t cycle) const;
+  std::string describe(const Beat& beat) const;
+
+  Bench& bench_;
+  State state_;
+  std::vector<Event> events_;
+  LastWrite last_write_;
+  std::vector<Epoch> epochs_;
+  std::array<uint8_t, 2048> buffers_{};
+  std::vector<std::pair<uint64_t, uint64_t>> output_windows_;
+  Stats stats_;
+};
+
+void Model::reset(uint64_t epoch, uint64_t reset_start) {
+  state_ = State();
+  events_.clear();
+  last_write_.valid = false;
+  epochs_.assign(1, {epoch, 0});
+  for (auto& window : output_windows_) window.second = std::min(window.second, reset_start + 1);
+}
+
+uint64_t Model::time_at(uint64_t cycle) const {
+  for (size_t i = epochs_.size(); i-- > 0;) {
+    if (cycle >= epochs_[i].from) return (epochs_[i].time + kUnitsPerCycle * (cycle - epochs_[i].from)) & kTimeRange;
+  }
+  return 0;
+}
+
+// Apply the events that every read from this cycle on must see
+void Model::settle(uint64_t cycle) {
+  while (!events_.empty() && events_.front().latest + 2 <= cycle) {
+    events_.front().apply(state_);
+    if (last_write_.valid) events_.front().apply(last_write_.before);
+    events_.erase(events_.begin());
+  }
+}
+
+uint64_t Model::pending_until() const {
+  uint64_t until = 0;
+  for (const Event& e : events_) until = std::max(until, e.latest);
+  return until;
+}
+
+void Model::schedule(uint64_t earliest, uint64_t latest, std::function<void(State&)> apply) {
+  auto at = std::find_if(events_.begin(), events_.end(), [&](const Event& e) { return e.earliest > earliest; });
+  events_.insert(at, Event{earliest, latest, std::move(apply)});
+}
+
+void Model::schedule_arm(uint64_t earliest, uint64_t latest) {
+  schedule(earliest, latest, [earliest](State& s) {
+    if (s.armed || s.queue.empty()) return;
+    s.armed_entry = s.queue.front();
+    s.queue.pop_front();
+    s.armed = true;
+    s.armed_seq = s.seq_next;
+    s.seq_next = (s.seq_next + 1) & 0xFF;
+    s.armed_cycle = earliest;
+    s.decided = false;
+  });
+  schedule(earliest + kDecideLatency, latest + kDecideLatency, [](State& s) {
+    if (!s.armed || s.decided) return;
+    QueueEntry& e = s.armed_entry;
+    if (e.timing == 2) {
+      uint64_t k = offered_index(s.run, s.armed_cycle);
+      e.t_r = (slot_start(s.run, k) + e.slot_offset + slot_jitter(s.run, k) + e.antd) & kTimeRange;
+    }
+    s.decided = true;
+  });
+}
+
+std::string Model::describe(const Beat& beat) const {
+  char text[200];
+  uint32_t address = beat.addr & 0xFFF;
+  unsigned long long cycle = static_cast<unsigned long long>(beat.data_cycle);
+  if (beat.write)
+    std::snprintf(text, sizeof text, "write of 0x%08x to %s (0x%03x, HSIZE %d) with data phase in cycle %llu", beat.wdata,
+                  register_name(address), address, beat.size, cycle);
+  else
+    std::snprintf(text, sizeof text, "read of %s (0x%03x, HSIZE %d) with data phase in cycle %llu", register_name(address),
+                  address, beat.size, cycle);
+  return text;
+}
+
+void Model::expect_response(const Beat& beat, bool error, const char* reason) {
+  if (error) stats_.errors++;
+  if (beat.error != error)
+    bench_.fail("%s: expected %s (%s), got %s", describe(beat).c_str(), error ? "ERROR" : "OKAY", reason,
+                beat.error ? "ERROR" : "OKAY");
+}
+
+void Model::note_write(const State& before, uint64_t cycle, uint32_t address) {
+  last_write_.valid = true;
+  last_write_.cycle = cycle;
+  last_write_.address = address;
+  last_write_.before = before;
+}
+
+// Check one finished beat and apply it
+void Model::check(const Beat& beat) {
+  uint64_t d = beat.data_cycle;
+  settle(d);
+  bool transfer = beat.trans == kNonSeq || beat.trans == kSeq;
+  if (!beat.sel || !transfer) {
+    stats_.noise++;
+    return;
+  }
+  stats_.accesses++;
+  if (beat.write) stats_.writes++;
+  else stats_.reads++;
+
+  uint32_t address = beat.addr & 0xFFF;
+  bool aligned = beat.size <= 2 && (address & ((1u << beat.size) - 1)) == 0;
+  if (address >= regmap::kBuffer0) {
+    buffer_access(beat, address, aligned);
+    return;
+  }
+
+  // Unaligned, too wide, unmapped or narrow writes
+  const Register* r = find_register(address & ~3u);
+  if (!aligned || !r || (beat.write && beat.size != 2)) {
+    State before = state_;
+    expect_response(beat, true, "BAD_ACCESS");
+    set_error(state_, kErrBadAccess);
+    note_write(before, d, 0xFFFFFFFF);
+    stats_.bad_access++;
+    return;
+  }
+
+  if (!beat.write) {
+    read_register(beat, *r);
+    return;
+  }
+  State before = state_;
+  bool error = write_register(*r, beat.wdata, d);
+  expect_response(beat, error, error ? "refused write" : "write");
+  note_write(before, d, r->address);
+}
+
+std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, uint64_t cycle) const {
+  auto exact = [](uint32_t value) { return std::vector<Alternative>{{value, 0xFFFFFFFF, 0}}; };
+  auto open = []() { return std::vector<Alternative>{{0, 0, 0}}; };
+  switch (address) {
+    case regmap::kId:
+      return exact(0x414C5558);
+    case regmap::kVersion:
+      return exact(0x00010000);
+    case regmap::kCtrl:
+    case regmap::kTimeLoad:
+      return exact(0);
+    case regmap::kDescPush:
+    case regmap::kRecPop:
+      return open();
+    case regmap::kStatus: {
+      uint32_t value = busy(s) ? 1 : 0;
+      value |= static_cast<uint32_t>(s.queue.size()) << 1;
+      value |= static_cast<uint32_t>(s.records.size()) << 4;
+      for (int e = 0; e < 3; e++)
+        if (bench_.enable_at(e, cycle)) value |= 1u << (8 + e);
+      if (s.refs[0] > 0) value |= 1u << 11;
+      if (s.refs[1] > 0) value |= 1u << 12;
+      if (s.slot_on) value |= 1u << 13;
+      if (s.active) value |= 1u << 14;
+      return exact(value);
+    }
+    case regmap::kIrqStatus:
+      return {{s.irq, ~s.irq_unknown, 0}};
+    case regmap::kIrqEnable:
+      return exact(s.irq_enable);
+    case regmap::kError:
+      return exact(s.error);
+    case regmap::kSystimeLo: {
+      uint64_t t = time_at(cycle);
+      return {{static_cast<uint32_t>(t), 0xFFFFFFFF, static_cast<uint32_t>(t >> 32) & 0xFF}};
+    }
+    case regmap::kSystimeHi:
+      return exact(s.systime_copy);
+    case regmap::kTimeLoadLo:
+      return exact(s.time_load_lo);
+    case regmap::kTimeLoadHi:
+      return exact(s.time_load_hi);
+    case regmap::kSeqNext:
+      return exact(s.seq_next);
+    case regmap::kSlotCtrl:
+      return exact((s.slot_on ? 1u : 0u) | s.slot_fields);
+    case regmap::kSlotStartLo:
+      return exact(s.slot_start_lo);
+    case regmap::kSlotStartHi:
+      return exact(s.slot_start_hi);
+    case regmap::kSlotPeriod:
+      return exact(s.slot_period);
+    case regmap::kSlotCorr:
+      return exact(s.slot_correction);
+    case regmap::kSlotSeed:
+      return exact(s.slot_seed);
+    case regmap::kSlotNextLo: {
+      if (!s.slot_on) return exact(0);
+      uint64_t k = offered_index(s.run, cycle);
+      uint64_t start = slot_start(s.run, k);
+      uint32_t copy = static_cast<uint32_t>((start >> 32) & 0xFF) | static_cast<uint32_t>((k & 0xFFFFFF) << 8);
+      std::vector<Alternative> list{{static_cast<uint32_t>(start), 0xFFFFFFFF, copy}};
+
+      // The first pair may be offered at any cycle before SLOT_READY_LATENCY
+      if (cycle <= s.run.enable_cycle + kSlotReadyLatency) list.push_back({0, 0xFFFFFFFF, 0});
+      return list;
+    }
+    case regmap::kSlotNextHi:
+      if (!s.slot_on) return exact(0);
+      return s.next_copy_valid ? exact(s.next_copy) : open();
+    case regmap::kTestCtrl:
+      return exact(s.mode | (s.active ? 0x10u : 0u));
+    case regmap::kTestCw:
+      return exact(s.test_cw);
+    case regmap::kTestPn:
+      return exact(s.test_pn);
+    case regmap::kTestRepeat:
+      return exact(s.test_repeat);
+    case regmap::kQueueStatus:
+      return exact(static_cast<uint32_t>(s.queue.size()));
+    case regmap::kRecStatus:
+    case regmap::kRecTsLo:
+    case regmap::kRecTsHi: {
+      // With the FIFO empty only VALID is given, and the reset value until the first record
+      if (s.records.empty()) {
+        if (!s.records_seen) return exact(0);
+        return {{0, address == regmap::kRecStatus ? 1u : 0u, 0}};
+      }
+      const Completion& head = s.records.front();
+      if (address == regmap::kRecTsLo) return exact(static_cast<uint32_t>(head.timestamp));
+      if (address == regmap::kRecTsHi) return exact(static_cast<uint32_t>(head.timestamp >> 32) & 0xFF);
+      return exact(1u | (static_cast<uint32_t>(head.status) << 1) | (static_cast<uint32_t>(head.buffer) << 4) |
+                   (head.seq << 8));
+    }
+    default:
+      break;
+  }
+  if (address >= regmap::kDKey0 && address <= regmap::kDKey3) return exact(0);
+  if (is_staging(address)) return exact(field(s.staged, address));
+  return open();
+}
+
+// Reads: the state before the previous write counts when the read's address phase met its data phase,
+// and so does every event that may have happened by the sampling cycle
+void Model::read_register(const Beat& beat, const Register& r) {
+  uint64_t d = beat.data_cycle;
+  expect_response(beat, false, "read");
+
+  std::vector<const State*> bases{&state_};
+  if (last_write_.valid && last_write_.cycle + 1 >= d && last_write_.address != r.address)
+    bases.push_back(&last_write_.before);
+
+  // Events that may or may not have happened by the sampling cycle, in any order their windows allow;
+  // no operation leaves more than 12 of them open
+  std::vector<const Event*> open_events;
+  for (const Event& e : events_)
+    if (e.earliest <= d + 1) open_events.push_back(&e);
+  size_t count = std::min<size_t>(open_events.size(), 12);
+  std::vector<uint32_t> subsets;
+  for (uint32_t subset = 0; subset < (1u << count); subset++) {
+    bool possible = true;
+    for (size_t i = 0; i < count && possible; i++) {
+      if (!(subset >> i & 1)) continue;
+      for (size_t j = 0; j < count; j++)
+        if (!(subset >> j & 1) && open_events[j]->latest < open_events[i]->earliest) possible = false;
+    }
+    if (possible) subsets.push_back(subset);
+  }
+
+  bool matched = false;
+  Alternative hit{0, 0, 0};
+  uint32_t shown_value = 0;
+  uint32_t shown_mask = 0;
+  bool shown = false;
+  for (const State* base : bases) {
+    for (uint32_t subset : subsets) {
+      State s = *base;
+      for (size_t i = 0; i < count; i++)
+        if (subset >> i & 1) open_events[i]->apply(s);
+      for (uint64_t c : {d, d - 1}) {
+        for (const Alternative& alt : alternatives(s, r.address, c)) {
+          if (!shown) {
+            shown_value = alt.value;
+            shown_mask = alt.mask;
+            shown = true;
+          }
+          if (((beat.rdata ^ alt.value) & alt.mask) == 0) {
+            matched = true;
+            hit = alt;
+            break;
+          }
+        }
+        if (matched) break;
+      }
+      if (matched) break;
+    }
+    if (matched) break;
+  }
+  if (!matched) {
+    bench_.fail("%s: read 0x%08x, expected 0x%08x under mask 0x%08x", describe(beat).c_str(), beat.rdata, shown_value,
+                shown_mask);
+  }
+
+  // Copies into the high registers
+  if (r.address == regmap::kSystimeLo)
+    state_.systime_copy = matched ? hit.copy : static_cast<uint32_t>(time_at(d) >> 32) & 0xFF;
+  if (r.address == regmap::kSlotNextLo && state_.slot_on) {
+    state_.next_copy = hit.copy;
+    state_.next_copy_valid = matched;
+  }
+
+  // An open interrupt bit takes the value read when nothing else could have moved it
+  if (r.address == regmap::kIrqStatus && matched && subsets.size() == 1 && bases.size() == 1 && state_.irq_unknown) {
+    state_.irq = (state_.irq & ~state_.irq_unknown) | (beat.rdata & state_.irq_unknown);
+    state_.irq_unknown = 0;
+  }
+}
+
+void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned) {
+  State before = state_;
+  uint64_t d = beat.data_cycle;
+  int buffer = address >= regmap::kBuffer1 ? 1 : 0;
+  stats_.buffer_accesses++;
+  if (!aligned) {
+    expect_response(beat, true, "BAD_ACCESS");
+    set_error(state_, kErrBadAccess);
+    note_write(before, d, 0xFFFFFFFF);
+    stats_.bad_access++;
+    return;
+  }
+  if (state_.refs[static_cast<size_t>(buffer)] > 0) {
+    expect_response(beat, true, "BUF_OWNED");
+    if (!beat.write && beat.rdata != 0)
+      bench_.fail("%s: owned buffer read returns 0x%08x, expected 0", describe(beat).c_str(), beat.rdata);
+    set_error(state_, kErrBufOwned);
+    note_write(before, d, 0xFFFFFFFF);
+    stats_.owned_refusals++;
+    return;
+  }
+  expect_response(beat, false, "buffer access");
+
+  // Bytes on their lanes, little-endian
+  size_t word = 1024 * static_cast<size_t>(buffer) + (address & 0x3FC);
+  uint32_t lane = address & 3;
+  uint32_t bytes = 1u << beat.size;
+  for (uint32_t j = lane; j < lane + bytes; j++) {
+    uint8_t value = static_cast<uint8_t>(beat.wdata >> (8 * j));
+    if (beat.write) {
+      buffers_[word + j] = value;
+    } else if (static_cast<uint8_t>(beat.rdata >> (8 * j)) != buffers_[word + j]) {
+      bench_.fail("%s: byte lane %u reads 0x%02x, expected 0x%02x", describe(beat).c_str(), j,
+                  static_cast<uint8_t>(beat.rdata >> (8 * j)), buffers_[word + j]);
+      break;
+    }
+  }
+}
+
+// Returns true when the write must get an ERROR response
+bool Model::write_register(const Register& r, uint32_t value, uint64_t cycle) {
+  State& s = state_;
+  switch (r.address) {
+    case regmap::kCtrl:
+      control(value, cycle);
+      return false;
+    case regmap::kIrqStatus:
+      s.irq &= ~(value & 7);
+      s.irq_unknown &= ~(value & 7);
+      return false;
+    case regmap::kIrqEnable:
+      s.irq_enable = value & 7;
+      return false;
+    case regmap::kError:
+      s.error &= ~(value & 0x1FF);
+      return false;
+    case regmap::kTimeLoadLo:
+      s.time_load_lo = value & r.mask;
+      return false;
+    case regmap::kTimeLoadHi:
+      s.time_load_hi = value & r.mask;
+      return false;
+    case regmap::kTimeLoad:
+      if (busy(s) || s.slot_on) {
+        set_error(s, kErrTimeLoadBusy);
+        stats_.time_refused++;
+      } else {
+        epochs_.push_back({cycle + 1, (static_cast<uint64_t>(s.time_load_hi) << 32) | s.time_load_lo});
+        stats_.time_taken++;
+      }
+      return false;
+    case regmap::kSeqNext:
+      s.seq_next = value & r.mask;
+      return false;
+    case regmap::kSlotCtrl:
+      return slot_control(value, cycle);
+    case regmap::kSlotStartLo:
+    case regmap::kSlotStartHi:
+    case regmap::kSlotPeriod:
+    case regmap::kSlotCorr:
+    case regmap::kSlotSeed: {
+      if (s.slot_on) {
+        set_error(s, kErrSlotRefused);
+        stats_.slot_refused++;
+        return true;
+      }
+      uint32_t kept = value & r.mask;
+      if (r.address == regmap::kSlotStartLo) s.slot_start_lo = kept;
+      if (r.address == regmap::kSlotStartHi) s.slot_start_hi = kept;
+      if (r.address == regmap::kSlotPeriod) s.slot_period = kept;
+      if (r.address == regmap::kSlotCorr) s.slot_correction = kept;
+      if (r.address == regmap::kSlotSeed) s.slot_seed = kept;
+      return false;
+    }
+    case regmap::kTestCtrl:
+      return test_control(value, cycle);
+    case regmap::kTestCw:
+      s.test_cw = value & r.mask;
+      return false;
+    case regmap::kTestPn:
+      s.test_pn = value & r.mask;
+      return false;
+    case regmap::kTestRepeat:
+      s.test_repeat = value;
+      return false;
+    case regmap::kDescPush:
+      return push(cycle);
+    case regmap::kRecPop:
+      if (!s.records.empty()) {
+        s.records.pop_front();
+        stats_.popped++;
+      }
+      return false;
+    default:
+      break;
+  }
+  if (is_staging(r.address)) {
+    field(s.staged, r.address) = value & r.mask;
+    return false;
+  }
+
+  // Read-only registers ignore writes
+  if (r.access != Access::kReadOnly) bench_.fail("register %s has no write rule in the model", r.name);
+  stats_.ignored_writes++;
+  return false;
+}
+
+void Model::control(uint32_t value, uint64_t cycle) {
+  State& s = state_;
+  bool abort = value & 1;
+  bool flush = value & 2;
+  uint64_t applied = cycle + 1;
+  int aborted = 0;
+
+  // Abort: hold, the armed frame, and a stop request in repeated-frame mode
+  if (abort) {
+    stats_.aborts++;
+    schedule(applied, applied + 1, [](State& x) { x.hold = true; });
+    schedule(applied + kAbortHold, applied + kAbortHold + 1, [](State& x) { x.hold = false; });
+    if (s.armed) {
+      Completion record;
+      record.status = kStatusAborted;
+      record.buffer = s.armed_entry.buffer;
+      record.seq = s.armed_seq;
+      record.timestamp = s.armed_entry.timing == 2 && !s.decided ? 0 : s.armed_entry.t_r;
+      schedule(applied + 1, applied + 1, [record](State& x) {
+        x.armed = false;
+        write_record(x, record);
+      });
+      aborted = 1;
+      stats_.records++;
+    }
+    if (s.mode == kModeRepeat) {
+      schedule(applied, applied, [](State& x) {
+        x.mode = 0;
+        x.repeat_wait = false;
+      });
+      schedule(applied, applied + 3, [](State& x) { x.active = false; });
+    }
+  }
+
+  // Flush: the queue empties at once and its records follow one per cycle
+  if (flush) {
+    stats_.flushes++;
+    std::vector<Completion> flushed;
+    for (const QueueEntry& e : s.queue) {
+      Completion record;
+      record.status = kStatusFlushed;
+      record.buffer = e.buffer;
+      flushed.push_back(record);
+    }
+    if (!flushed.empty()) schedule(applied, applied, [](State& x) { x.queue.clear(); });
+    for (size_t i = 0; i < flushed.size(); i++) {
+      uint64_t at = applied + 1 + static_cast<uint64_t>(aborted) + i;
+      Completion record = flushed[i];
+      schedule(at, at, [record](State& x) { write_record(x, record); });
+      stats_.records++;
+    }
+  }
+
+  // Queued descriptors are armed again once the hold has passed
+  bool test_output = s.active && (s.mode == kModeCw || s.mode == kModePn);
+  if (abort && !flush && !s.queue.empty() && !test_output)
+    schedule_arm(applied + kAbortHold, applied + kAbortHold + kArmSlack);
+}
+
+bool Model::push(uint64_t cycle) {
+  State& s = state_;
+  if (s.queue.size() >= 4) {
+    set_error(s, kErrPushFull);
+    stats_.push_full++;
+    return true;
+  }
+  if (s.repeat_wait) stats_.repeat_pushes++;
+  bool invalid = fields_invalid(s.staged, s.slot_on);
+  if (!invalid && s.repeat_wait && s.taken_repeat < airtime(s.staged)) {
+    invalid = true;
+    stats_.push_interval++;
+  }
+  if (invalid) {
+    set_error(s, kErrPushInvalid);
+    stats_.push_invalid++;
+    return true;
+  }
+  if (s.repeat_wait)
+    bench_.fail("traffic let a repeated descriptor through in cycle %llu", static_cast<unsigned long long>(cycle));
+
+  // Latch the staged fields
+  QueueEntry e;
+  e.buffer = static_cast<int>((field(s.staged, regmap::kDFrame) >> 12) & 1);
+  e.timing = field(s.staged, regmap::kDTiming) & 3;
+  e.antd = field(s.staged, regmap::kDAntd) & 0xFFFF;
+  e.slot_offset = field(s.staged, regmap::kDSlotOffset);
+  e.t_r = (staged_time(s.staged) + e.antd) & kTimeRange;
+  bool idle_before = !s.armed && s.queue.empty() && !s.active && !s.hold;
+  s.queue.push_back(e);
+  s.refs[static_cast<size_t>(e.buffer)]++;
+  stats_.pushes_taken++;
+
+  // Arm at once on an idle transmitter, or when the slot timer first offers its starts
+  if (idle_before) {
+    uint64_t ready = s.run.enable_cycle + kSlotReadyLatency;
+    if (e.timing == 2 && cycle + kArmLatency < ready) schedule_arm(ready, ready + kArmSlack);
+    else if (events_.empty()) schedule_arm(cycle + kArmLatency, cycle + kArmLatency);
+    else schedule_arm(cycle + kArmLatency, pending_until() + kArmSlack);
+  }
+  return false;
+}
+
+bool Model::slot_control(uint32_t value, uint64_t cycle) {
+  State& s = state_;
+  bool enable = value & 1;
+  uint32_t fields = value & 0x1F02;
+  auto refuse = [&]() {
+    set_error(s, kErrSlotRefused);
+    stats_.slot_refused++;
+    return true;
+  };
+
+  // Timer on
+  if (s.slot_on) {
+    if (enable) return fields == s.slot_fields ? false : refuse();
+    if (slot_frame_waiting(s)) return refuse();
+    s.slot_on = false;
+    s.slot_fields = fields;
+    s.next_copy_valid = false;
+    return false;
+  }
+
+  // Timer off
+  if (!enable) {
+    s.slot_fields = fields;
+    return false;
+  }
+  uint64_t start = (static_cast<uint64_t>(s.slot_start_hi) << 32) | s.slot_start_lo;
+  uint64_t now = time_at(cycle);
+  uint64_t ahead = (start - now) & kTimeRange;
+  bool jitter = value & 2;
+  uint32_t width = (value >> 8) & 0x1F;
+  if (s.slot_period < kSlotPeriodMin || ahead < kSlotEnableLead * kUnitsPerCycle || ahead >= kHalfRange ||
+      (jitter && (s.slot_seed == 0 || width > 16)))
+    return refuse();
+  s.slot_on = true;
+  s.slot_fields = fields;
+  s.next_copy_valid = false;
+  s.run = TimerRun();
+  s.run.enable_cycle = cycle;
+  s.run.enable_time = now;
+  s.run.start = start;
+  s.run.period = s.slot_period;
+  s.run.correction = static_cast<int32_t>(s.slot_correction);
+  s.run.seed = s.slot_seed;
+  s.run.jitter = jitter;
+  s.run.width = width;
+  s.run.far = ahead >= kFarMin && ahead <= kFarMax;
+  stats_.slot_taken++;
+  return false;
+}
+
+bool Model::test_control(uint32_t value, uint64_t cycle) {
+  State& s = state_;
+  uint32_t mode = value & 3;
+  if (mode == 0) {
+    if (s.mode != 0) leave_mode(cycle);
+    return false;
+  }
+  if (mode == s.mode) return false;
+  if (s.mode != 0 || busy(s) || (mode == kModePn && (s.test_pn & 0x7FFF) == 0)) {
+    set_error(s, kErrModeRefused);
+    stats_.mode_refused++;
+    return true;
+  }
+
+  // Entry takes the test registers
+  s.mode = mode;
+  s.active = true;
+  s.taken_repeat = s.test_repeat;
+  s.repeat_wait = mode == kModeRepeat;
+  s.mode_entry = cycle;
+  stats_.mode_entries++;
+  if (mode != kModeRepeat) output_windows_.push_back({cycle, UINT64_MAX});
+  return false;
+}
+
+void Model::leave_mode(uint64_t cycle) {
+  State& s = state_;
+  uint32_t mode = s.mode;
+  s.mode = 0;
+  uint64_t earliest = cycle + 1;
+  uint64_t latest = cycle + 3;
+  if (mode == kModeCw) {
+    earliest = cycle + kCwLatency;
+    latest = earliest;
+  } else if (mode == kModePn) {
+    // The last word starts by max(c_s, c_l + PN_STOP_BOUND); its last tap is 43 samples later
+    latest = std::max(s.mode_entry + kPnStartDelay, cycle + kPnStopBound) + 10;
+  } else {
+    s.repeat_wait = false;
+  }
+  schedule(earliest, latest, [](State& x) { x.active = false; });
+  if (mode != kModeRepeat && !output_windows_.empty()) output_windows_.back().second = latest + 1;
+
+  // Descriptors queued during CW or PN are armed once the mode has wound down
+  if (!s.queue.empty() && !s.armed) schedule_arm(earliest, latest + kArmSlack);
+}
+
+// o_irq against IRQ_STATUS and IRQ_ENABLE, a few cycles after the last change
+void Model::check_irq_line() {
+  const State& s = state_;
+  if (s.irq_enable & s.irq_unknown) return;
+  bool want = (s.irq & s.irq_enable) != 0;
+  if (bench_.irq_out() != want)
+    bench_.fail("o_irq is %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", bench_.irq_out() ? 1 : 0, s.irq, s.irq_enable);
+}
+
+// Nothing reaches the lane bus or the enables outside CW and PN
+void Model::check_outputs() {
+  auto inside = [&](uint64_t cycle) {
+    for (const auto& w : output_windows_)
+      if (cycle >= w.first && cycle <= w.second) return true;
+    return false;
+  };
+  for (const auto& sample : bench_.seen()) {
+    uint64_t cycle = static_cast<uint64_t>(sample.first) / 5;
+    if (!inside(cycle)) {
+      bench_.fail("lane bus carries %d in cycle %llu outside every CW or PN window", sample.second,
+                  static_cast<unsigned long long>(cycle));
+      break;
+    }
+  }
+  for (int e = 0; e < 3; e++) {
+    for (const auto& edge : bench_.enable_edges(e)) {
+      if (edge.second && !inside(edge.first)) {
+        bench_.fail("enable %d rises in cycle %llu outside every CW or PN window", e,
+                    static_cast<unsigned long long>(edge.first));
+        break;
+      }
+    }
+  }
+  if (!bench_.rmarkers().empty())
+    bench_.fail("o_rmarker high in cycle %lld, though no frame was due",
+                static_cast<long long>(bench_.rmarkers().front() / 5));
+}
+
+// Traffic
+
+struct Options {
+  uint64_t seed;
+  int accesses;
+  int resets;
+  double other_waits;
+};
+
+enum Operation {
+  kReads,
+  kStagingWrite,
+  kBadAccess,
+  kReadOnlyWrite,
+  kClear,
+  kTimeLoadOp,
+  kPush,
+  kControl,
+  kRecords,
+  kTestMode,
+  kSlot,
+  kSequence,
+  kBuffer,
+  kIdle,
+  kIrqEnableOp,
+  kOperationCount
+};
+
+constexpr int kWeights[kOperationCount] = {22, 15, 6, 3, 5, 5, 10, 5, 5, 5, 6, 2, 5, 3, 2};
+
+// Operations whose outcome depends on state that scheduled events change
+bool needs_quiet(int op) {
+  return op == kClear || op == kTimeLoadOp || op == kPush || op == kControl || op == kRecords || op == kTestMode ||
+         op == kSlot || op == kSequence || op == kBuffer;
+}
+
+class Traffic {
+ public:
+  Traffic(Bench& bench, const Options& options) : b_(bench), model_(bench), rng_(options.seed), options_(options) {}
+  void run();
+
+ private:
+  uint32_t random32() { return static_cast<uint32_t>(rng_()); }
+  uint32_t below(uint32_t n) { return static_cast<uint32_t>(rng_() % n); }
+  bool chance(uint32_t percent) { return below(100) < percent; }
+
+  void read(uint32_t address, uint8_t size = 2);
+  void write(uint32_t address, uint32_t data, uint8_t size = 2);
+  void stage(uint32_t address, uint32_t data);
+  void noise();
+  void random_reads(int count);
+  void read_burst();
+  uint32_t any_register();
+  uint32_t staging_value(uint32_t address);
+  uint64_t next_data_cycle() const;
+  bool buffer_owned(int buffer) const { return model_.state().refs[static_cast<size_t>(buffer)] > 0; }
+
+  void step();
+  void send();
+  void reset();
+  void progress(bool last);
+
+  void op_reads();
+  void op_staging_write();
+  void op_bad_access();
+  void op_read_only_write();
+  void op_clear();
+  void op_time_load();
+  void op_push();
+  void make_valid();
+  void break_field();
+  void make_safe();
+  void op_control();
+  void op_records();
+  void op_test_mode();
+  void op_slot();
+  void op_sequence();
+  void op_buffer();
+  void op_idle();
+  void op_irq_enable();
+
+  Bench& b_;
+  Model model_;
+  std::mt19937_64 rng_;
+  Options options_;
+  std::vector<Beat> beats_;
+  Staging plan_{};
+  int next_report_ = 1000;
+};
+
+void Traffic::read(uint32_t address, uint8_t size) {
+  Beat beat;
+  beat.addr = address;
+  beat.size = size;
+  beats_.push_back(beat);
+}
+
+void Traffic::write(uint32_t address, uint32_t data, uint8_t size) {
+  Beat beat;
+  beat.addr = address;
+  beat.write = true;
+  beat.size = size;
+  beat.wdata = data;
+  beats_.push_back(beat);
+}
+
+// A staging write, tracked in the plan so that later steps see the staged value
+void Traffic::stage(uint32_t address, uint32_t data) {
+  write(address, data);
+  field(plan_, address) = data & find_register(address)->mask;
+}
+
+// An IDLE beat to this slave, or a transfer to another slave
+void Traffic::noise() {
+  Beat beat;
+  beat.addr = kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
+  beat.write = chance(50);
+  beat.wdata = random32();
+  if (chance(50)) beat.trans = kIdle;
+  else beat.sel = false;
+  beats_.push_back(beat);
+}
+
+uint32_t Traffic::any_register() {
+  static const uint32_t hot[] = {regmap::kStatus,      regmap::kError,     regmap::kIrqStatus,  regmap::kQueueStatus,
+                                 regmap::kRecStatus,   regmap::kSystimeLo, regmap::kSystimeHi,  regmap::kSlotNextLo,
+                                 regmap::kSlotNextHi,  regmap::kTestCtrl,  regmap::kSeqNext,    regmap::kSlotCtrl};
+  if (chance(35)) return hot[below(sizeof hot / sizeof hot[0])];
+  return kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
+}
+
+// Reads of any size, each on an address its size allows
+void Traffic::random_reads(int count) {
+  for (int i = 0; i < count; i++) {
+    if (chance(10)) noise();
+    uint32_t address = any_register();
+    uint32_t pick = below(100);
+    if (pick < 70) read(address, 2);
+    else if (pick < 85) read(address + 2 * below(2), 1);
+    else read(address + below(4), 0);
+  }
+}
+
+// An incrementing burst of reads, with a BUSY beat inside
+void Traffic::read_burst() {
+  uint32_t start = 4 * below(0x190 / 4);
+  int length = 3 + static_cast<int>(below(6));
+  int busy_at = chance(50) ? 1 + static_cast<int>(below(static_cast<uint32_t>(length - 1))) : -1;
+  for (int k = 0; k < length; k++) {
+    Beat beat;
+    beat.addr = start + 4 * static_cast<uint32_t>(k);
+    beat.trans = k == 0 ? kNonSeq : kSeq;
+    if (k == busy_at) {
+      Beat pause = beat;
+      pause.trans = kBusy;
+      beats_.push_back(pause);
+    }
+    beats_.push_back(beat);
+  }
+}
+
+uint64_t Traffic::next_data_cycle() const { return b_.cycle() + beats_.size() + 1; }
+
+// Field values around the limits, with reserved bits set now and then
+uint32_t Traffic::staging_value(uint32_t address) {
+  uint32_t reserved = chance(40) ? random32() : 0;
+  switch (address) {
+    case regmap::kDTiming:
+      return below(4) | (reserved & ~3u);
+    case regmap::kDFrame: {
+      uint32_t length = chance(40) ? below(7) : chance(10) ? 1023 : below(1024);
+      return length | (below(2) << 12) | (below(2) << 16) | (reserved & ~0x113FFu);
+    }
+    case regmap::kDPhy: {
+      uint32_t code = chance(70) ? below(18) : below(32);
+      uint32_t sfd = chance(10) ? 0 : below(256);
+      return below(4) | (below(2) << 4) | (code << 8) | (sfd << 16) | (reserved & ~0xFF1F13u);
+    }
+    case regmap::kDPreamble: {
+      static const uint32_t edges[] = {0, 15, 16, 17, 1023, 1024, 1025, 2047};
+      uint32_t preamble = chance(40) ? edges[below(8)] : 16 + below(1009);
+      return preamble | (reserved & ~0x7FFu);
+    }
+    case regmap::kDSts:
+      return below(4) | (below(4) << 4) | (reserved & ~0x33u);
+    case regmap::kDScrambler: {
+      uint32_t pick = below(10);
+      return pick == 0 ? 0 : pick == 1 ? 0x8000 : 1 + below(0x7FFF);
+    }
+    default:
+      return random32();
+  }
+}
+
+void Traffic::send() {
+  b_.set_push_waits(model_.state().repeat_wait ? kRepeatPushWait : 0);
+  b_.transfer(beats_);
+  for (const Beat& beat : beats_) model_.check(beat);
+  beats_.clear();
+}
+
+void Traffic::step() {
+  model_.settle(b_.cycle() + 1);
+  bool quiet = !model_.pending();
+  plan_ = model_.state().staged;
+
+  int total = 0;
+  for (int w : kWeights) total += w;
+  int pick = static_cast<int>(below(static_cast<uint32_t>(total)));
+  int op = 0;
+  while (pick >= kWeights[op]) pick -= kWeights[op++];
+
+  // While events are due, wait for them or keep to reads and plain writes
+  if (needs_quiet(op) && !quiet) {
+    if (chance(50)) {
+      uint64_t until = model_.pending_until() + 3;
+      b_.idle(until > b_.cycle() ? until - b_.cycle() : 1);
+      return;
+    }
+    static const int safe[] = {kReads, kStagingWrite, kBadAccess, kReadOnlyWrite};
+    op = safe[below(4)];
+  }
+
+  switch (op) {
+    case kReads: op_reads(); break;
+    case kStagingWrite: op_staging_write(); break;
+    case kBadAccess: op_bad_access(); break;
+    case kReadOnlyWrite: op_read_only_write(); break;
+    case kClear: op_clear(); break;
+    case kTimeLoadOp: op_time_load(); break;
+    case kPush: op_push(); break;
+    case kControl: op_control(); break;
+    case kRecords: op_records(); break;
+    case kTestMode: op_test_mode(); break;
+    case kSlot: op_slot(); break;
+    case kSequence: op_sequence(); break;
+    case kBuffer: op_buffer(); break;
+    case kIdle: op_idle(); break;
+    default: op_irq_enable(); break;
+  }
+  if (!beats_.empty()) send();
+}
+
+void Traffic::op_reads() {
+  if (chance(20)) read_burst();
+  random_reads(1 + static_cast<int>(below(5)));
+}
+
+void Traffic::op_staging_write() {
+  static const uint32_t plain[] = {regmap::kTimeLoadLo, regmap::kTimeLoadHi, regmap::kTestCw,     regmap::kTestPn,
+                                   regmap::kTestRepeat, regmap::kIrqEnable,  regmap::kSlotStartLo, regmap::kSlotStartHi,
+                                   regmap::kSlotPeriod, regmap::kSlotCorr,   regmap::kSlotSeed};
+
+  // A write burst over the staging registers, past the unmapped words among them
+  if (chance(15)) {
+    uint32_t start = regmap::kDTiming + 4 * below(18);
+    int length = 2 + static_cast<int>(below(5));
+    for (int k = 0; k < length && start + 4 * static_cast<uint32_t>(k) <= regmap::kDLoEn + 4; k++) {
+      Beat beat;
+      beat.addr = start + 4 * static_cast<uint32_t>(k);
+      beat.trans = k == 0 ? kNonSeq : kSeq;
+      beat.write = true;
+      beat.wdata = is_staging(beat.addr) ? staging_value(beat.addr) : random32();
+      beats_.push_back(beat);
+    }
+    random_reads(static_cast<int>(below(3)));
+    return;
+  }
+
+  uint32_t address;
+  if (chance(70)) {
+    do {
+      address = regmap::kDTiming + 4 * below(static_cast<uint32_t>(kStagingCount));
+    } while (!find_register(address));
+  } else {
+    address = plain[below(sizeof plain / sizeof plain[0])];
+  }
+  write(address, is_staging(address) ? staging_value(address) : random32());
+  if (chance(70)) {
+    uint8_t size = static_cast<uint8_t>(below(3));
+    read(address + (size == 0 ? below(4) : size == 1 ? 2 * below(2) : 0), size);
+  }
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_bad_access() {
+  bool repeat = model_.state().repeat_wait;
+  uint32_t address;
+  do {
+    address = kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
+  } while (repeat && address == regmap::kDescPush);
+
+  switch (below(5)) {
+    case 0:
+      // Narrow write to a register
+      if (chance(50)) write(address + below(4), random32(), 0);
+      else write(address + 2 * below(2), random32(), 1);
+      break;
+    case 1:
+      // Unaligned access
+      if (chance(50)) {
+        Beat beat;
+        beat.addr = address + 1 + 2 * below(2);
+        beat.size = 1;
+        beat.write = chance(50);
+        beat.wdata = random32();
+        beats_.push_back(beat);
+      } else {
+        Beat beat;
+        beat.addr = address + 1 + below(3);
+        beat.write = chance(50);
+        beat.wdata = random32();
+        beats_.push_back(beat);
+      }
+      break;
+    case 2: {
+      // HSIZE above a word
+      Beat beat;
+      beat.addr = address;
+      beat.size = static_cast<uint8_t>(3 + below(5));
+      beat.write = chance(50);
+      beat.wdata = random32();
+      beats_.push_back(beat);
+      break;
+    }
+    case 3: {
+      // Unmapped word
+      uint32_t hole;
+      do {
+        hole = 4 * below(0x800 / 4);
+      } while (find_register(hole));
+      Beat beat;
+      beat.addr = hole;
+      beat.write = chance(50);
+      beat.wdata = random32();
+      beat.size = static_cast<uint8_t>(below(3));
+      beats_.push_back(beat);
+      break;
+    }
+    default: {
+      // Unaligned or too wide on a buffer that is free, so the refusal has one reason
+      if (model_.pending()) {
+        write(address + 1, random32(), 1);
+        break;
+      }
+      int buffer = static_cast<int>(below(2));
+      if (buffer_owned(buffer)) {
+        write(address + 3, random32(), 2);
+        break;
+      }
+      Beat beat;
+      beat.addr = (buffer ? regmap::kBuffer1 : regmap::kBuffer0) + 4 * below(256);
+      beat.write = chance(50);
+      beat.wdata = random32();
+      if (chance(50)) beat.size = static_cast<uint8_t>(3 + below(5));
+      else beat.addr += 1 + below(3);
+      beats_.push_back(beat);
+      break;
+    }
+  }
+  random_reads(static_cast<int>(below(3)));
+}
+
+void Traffic::op_read_only_write() {
+  static const uint32_t read_only[] = {regmap::kId,         regmap::kVersion,     regmap::kStatus,     regmap::kSystimeLo,
+                                       regmap::kSystimeHi,  regmap::kSlotNextLo,  regmap::kSlotNextHi, regmap::kQueueStatus,
+                                       regmap::kRecStatus,  regmap::kRecTsLo,     regmap::kRecTsHi};
+  uint32_t address = read_only[below(sizeof read_only / sizeof read_only[0])];
+  write(address, chance(50) ? 0xFFFFFFFF : random32());
+  read(address);
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_clear() {
+  uint32_t mask = chance(40) ? 0xFFFFFFFF : random32();
+  if (chance(50)) write(regmap::kError, mask);
+  else write(regmap::kIrqStatus, mask);
+  read(regmap::kError);
+  read(regmap::kIrqStatus);
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_time_load() {
+  if (chance(80)) {
+    uint32_t low = chance(20) ? 0xFFFFFFFF - below(1u << 20) : random32();
+    write(regmap::kTimeLoadLo, low);
+    write(regmap::kTimeLoadHi, chance(20) ? 0xFF | (random32() & ~0xFFu) : random32());
+  }
+  write(regmap::kTimeLoad, random32());
+  read(regmap::kSystimeLo);
+  read(regmap::kSystimeHi);
+  read(regmap::kError);
+  random_reads(static_cast<int>(below(2)));
+}
+
+// Valid values for every staged field that fails a push check
+void Traffic::make_valid() {
+  const State& s = model_.state();
+  uint32_t timing = field(plan_, regmap::kDTiming) & 3;
+  if (timing == 3 || (timing == 2 && !s.slot_on)) stage(regmap::kDTiming, 1);
+
+  uint32_t frame = field(plan_, regmap::kDFrame);
+  uint32_t length = frame & 0x3FF;
+  bool header = (frame >> 16) & 1;
+  if (length == 1 || (header && length >= 1 && length <= 4) || chance(25)) {
+    header = chance(50);
+    length = chance(30) ? 0 : (header ? 5 : 2) + below(header ? 1019 : 1022);
+    stage(regmap::kDFrame, length | (below(2) << 12) | (header ? 1u << 16 : 0));
+  }
+
+  uint32_t phy = field(plan_, regmap::kDPhy);
+  if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0)
+    stage(regmap::kDPhy, below(3) | (below(2) << 4) | (below(18) << 8) | ((1 + below(255)) << 16));
+
+  uint32_t preamble = field(plan_, regmap::kDPreamble);
+  if (preamble < 16 || preamble > 1024) stage(regmap::kDPreamble, 16 + below(1009));
+
+  uint32_t sts = field(plan_, regmap::kDSts);
+  if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) stage(regmap::kDSts, below(3) | (below(3) << 4));
+
+  if (field(plan_, regmap::kDScrambler) == 0) stage(regmap::kDScrambler, 1 + below(0x7FFF));
+}
+
+// One field out of range
+void Traffic::break_field() {
+  const State& s = model_.state();
+  uint32_t phy = field(plan_, regmap::kDPhy);
+  uint32_t frame = field(plan_, regmap::kDFrame) & ~0x103FFu;
+  uint32_t sts = field(plan_, regmap::kDSts);
+  switch (below(11)) {
+    case 0:
+      stage(regmap::kDTiming, 3 | (random32() & ~3u));
+      break;
+    case 1:
+      if (!s.slot_on) stage(regmap::kDTiming, 2);
+      else stage(regmap::kDTiming, 3);
+      break;
+    case 2:
+      stage(regmap::kDFrame, frame | 1 | (below(2) << 16));
+      break;
+    case 3:
+      stage(regmap::kDFrame, frame | (1 + below(4)) | (1u << 16));
+      break;
+    case 4:
+      stage(regmap::kDPhy, phy | 3);
+      break;
+    case 5:
+      stage(regmap::kDPhy, (phy & ~0x1F00u) | ((18 + below(14)) << 8));
+      break;
+    case 6:
+      stage(regmap::kDPhy, phy & ~0xFF0000u);
+      break;
+    case 7: {
+      static const uint32_t outside[] = {0, 15, 1025, 2047};
+      stage(regmap::kDPreamble, outside[below(4)]);
+      break;
+    }
+    case 8:
+      stage(regmap::kDSts, sts | 3);
+      break;
+    case 9:
+      stage(regmap::kDSts, sts | 0x30);
+      break;
+    default:
+      stage(regmap::kDScrambler, chance(50) ? 0 : 0x8000);
+      break;
+  }
+}
+
+// An accepted descriptor must stay far in the future, so that no frame reaches the air
+void Traffic::make_safe() {
+  const State& s = model_.state();
+  uint32_t timing = field(plan_, regmap::kDTiming) & 3;
+  bool slot_ready = s.slot_on && s.run.far && b_.cycle() > s.run.enable_cycle + kSlotReadyLatency + 4;
+  if (timing == 0 || (timing == 2 && !slot_ready)) {
+    stage(regmap::kDTiming, 1);
+    timing = 1;
+  }
+  if (timing != 1) return;
+  uint64_t antd = field(plan_, regmap::kDAntd) & 0xFFFF;
+  uint64_t first = (staged_time(plan_) + antd - lead_span(plan_)) & kTimeRange;
+  uint64_t now = model_.time_at(next_data_cycle() + 2);
+  uint64_t ahead = (first - now) & kTimeRange;
+  if (ahead >= kFarMin && ahead <= kHalfRange - kFarMin) return;
+  first = (now + kFarMax + (rng_() & (kFarMin - 1))) & kTimeRange;
+  uint64_t scheduled = (first + lead_span(plan_) - antd) & kTimeRange;
+  stage(regmap::kDTimeLo, static_cast<uint32_t>(scheduled));
+  stage(regmap::kDTimeHi, static_cast<uint32_t>(scheduled >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
+}
+
+void Traffic::op_push() {
+  const State& s = model_.state();
+  uint32_t style = below(100);
+  if (style < 45 || (s.repeat_wait && style < 80)) {
+    make_valid();
+  } else if (style < 80) {
+    make_valid();
+    break_field();
+  }
+
+  // A push the model would take: far in the future, and never a repeated descriptor
+  bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on) &&
+               !(s.repeat_wait && s.taken_repeat < airtime(plan_));
+  if (taken && s.repeat_wait) break_field();
+  else if (taken) make_safe();
+
+  write(regmap::kDescPush, random32());
+  if (chance(60)) read(regmap::kQueueStatus);
+  if (chance(60)) read(regmap::kError);
+  if (chance(50)) read(regmap::kStatus);
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_control() {
+  static const uint32_t values[] = {1, 2, 3, 3, 3, 0};
+  uint32_t value = chance(80) ? values[below(6)] : random32();
+  write(regmap::kCtrl, value);
+  random_reads(static_cast<int>(below(3)));
+  read(regmap::kStatus);
+  read(regmap::kRecStatus);
+}
+
+void Traffic::op_records() {
+  int count = 1 + static_cast<int>(below(3));
+  for (int i = 0; i < count; i++) {
+    read(regmap::kRecStatus);
+    read(regmap::kRecTsLo);
+    read(regmap::kRecTsHi);
+    if (chance(85)) write(regmap::kRecPop, random32());
+  }
+  read(regmap::kStatus);
+}
+
+void Traffic::op_test_mode() {
+  const State& s = model_.state();
+  if (chance(30)) write(regmap::kTestCw, random32());
+  if (chance(35)) {
+    uint32_t seed = chance(30) ? 0 : random32() & 0x7FFF;
+    write(regmap::kTestPn, seed | (random32() & ~0x7FFFu));
+  }
+
+  // Mode: leave, repeat the mode set, or ask for another
+  uint32_t mode;
+  if (s.mode != 0) {
+    uint32_t pick = below(100);
+    mode = pick < 50 ? 0 : pick < 70 ? s.mode : 1 + below(3);
+  } else {
+    mode = below(4);
+  }
+
+  // Repetition interval around the airtime of the staged descriptor
+  if (mode == kModeRepeat && s.mode == 0 && chance(75)) {
+    uint32_t interval = random32();
+    if (!fields_invalid(plan_, s.slot_on) && chance(70)) {
+      uint64_t a = airtime(plan_);
+      interval = static_cast<uint32_t>(a - 1 + below(2));
+    } else if (chance(50)) {
+      interval = below(1u << 20);
+    }
+    write(regmap::kTestRepeat, interval);
+  }
+  write(regmap::kTestCtrl, mode | (chance(30) ? random32() & ~3u : 0));
+  read(regmap::kTestCtrl);
+  read(regmap::kStatus);
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_slot() {
+  const State& s = model_.state();
+  uint32_t variant = below(100);
+  uint32_t reserved = chance(30) ? random32() & ~0x1F03u : 0;
+  uint32_t jitter = below(2);
+  uint32_t width = chance(80) ? below(17) : chance(50) ? 17 : 31;
+
+  if (variant < 45) {
+    // Configure, then enable with S_0 placed against the time of the enabling write
+    uint32_t pick = below(100);
+    uint32_t period = random32();
+    if (pick < 10) period = kSlotPeriodMin - 1;
+    else if (pick < 20) period = kSlotPeriodMin;
+    else if (pick < 70) period = kSlotPeriodMin + below(1u << 20);
+    else if (pick < 80) period = below(kSlotPeriodMin);
+    int32_t correction = static_cast<int32_t>(random32());
+    if (chance(20)) correction = 0;
+    else if (chance(70)) correction = static_cast<int32_t>(below(2000001)) - 1000000;
+    uint32_t seed = chance(15) ? 0 : random32() & 0xFFFF;
+    int refused = 0;
+    if (chance(85)) {
+      write(regmap::kSlotPeriod, period);
+      write(regmap::kSlotCorr, static_cast<uint32_t>(correction));
+      write(regmap::kSlotSeed, seed | (chance(30) ? random32() & ~0xFFFFu : 0));
+      refused += s.slot_on ? 3 : 0;
+    }
+    uint64_t lead = kSlotEnableLead * kUnitsPerCycle;
+    uint64_t ahead;
+    switch (below(10)) {
+      case 0: ahead = lead - 16; break;
+      case 1: ahead = lead - 1; break;
+      case 2: ahead = lead; break;
+      case 3: ahead = lead + 1 + below(15); break;
+      case 4: ahead = lead + below(1u << 22); break;
+      case 5: ahead = kHalfRange - 1 - below(1000); break;
+      case 6: ahead = kHalfRange + (rng_() & (kHalfRange - 1)); break;
+      case 7: ahead = rng_() & kTimeRange; break;
+      default: ahead = kFarMin + (rng_() & ((kFarMax - kFarMin) - 1)); break;
+    }
+    refused += s.slot_on ? 2 : 0;
+    uint64_t enable_cycle = next_data_cycle() + 2 + static_cast<uint64_t>(refused);
+    uint64_t start = (model_.time_at(enable_cycle) + ahead) & kTimeRange;
+    write(regmap::kSlotStartLo, static_cast<uint32_t>(start));
+    write(regmap::kSlotStartHi, static_cast<uint32_t>(start >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
+    write(regmap::kSlotCtrl, 1 | (jitter << 1) | (width << 8) | reserved);
+  } else if (variant < 75) {
+    // Turn off, storing the jitter fields
+    write(regmap::kSlotCtrl, (jitter << 1) | (width << 8) | reserved);
+  } else if (variant < 90) {
+    // Enabling write while on, with the fields kept or changed
+    uint32_t fields = chance(60) ? s.slot_fields : (jitter << 1) | (width << 8);
+    write(regmap::kSlotCtrl, 1 | fields | reserved);
+  } else {
+    write(regmap::kSlotPeriod, random32());
+    write(regmap::kSlotStartLo, random32());
+  }
+  read(regmap::kSlotCtrl);
+  read(regmap::kStatus);
+  read(regmap::kSlotNextLo);
+  read(regmap::kSlotNextHi);
+  read(regmap::kError);
+}
+
+void Traffic::op_sequence() {
+  write(regmap::kSeqNext, random32());
+  read(regmap::kSeqNext, static_cast<uint8_t>(below(3)));
+  random_reads(static_cast<int>(below(2)));
+}
+
+void Traffic::op_buffer() {
+  int buffer = static_cast<int>(below(2));
+  uint32_t base = buffer ? regmap::kBuffer1 : regmap::kBuffer0;
+
+  // An owned buffer gets one access, which must be refused
+  if (buffer_owned(buffer)) {
+    uint8_t size = static_cast<uint8_t>(below(3));
+    uint32_t offset = 4 * below(256) + (size == 0 ? below(4) : size == 1 ? 2 * below(2) : 0);
+    if (chance(50)) write(base + offset, random32(), size);
+    else read(base + offset, size);
+    read(regmap::kError);
+    read(regmap::kStatus);
+    return;
+  }
+
+  // Word bursts with a BUSY beat, then single accesses of every size
+  if (chance(30)) {
+    uint32_t start = 4 * below(240);
+    bool writing = chance(50);
+    for (int k = 0; k < 8; k++) {
+      Beat beat;
+      beat.addr = base + start + 4 * static_cast<uint32_t>(k);
+      beat.trans = k == 0 ? kNonSeq : kSeq;
+      beat.write = writing;
+      beat.wdata = random32();
+      if (k == 4) {
+        Beat pause = beat;
+        pause.trans = kBusy;
+        beats_.push_back(pause);
+      }
+      beats_.push_back(beat);
+    }
+  }
+  int count = 1 + static_cast<int>(below(5));
+  for (int i = 0; i < count; i++) {
+    uint8_t size = static_cast<uint8_t>(below(3));
+    uint32_t offset = 4 * below(256) + (size == 0 ? below(4) : size == 1 ? 2 * below(2) : 0);
+    if (chance(50)) write(base + offset, random32(), size);
+    else read(base + offset, size);
+  }
+}
+
+void Traffic::op_idle() {
+  uint32_t pick = below(100);
+  uint64_t cycles = pick < 70 ? 3 + below(20) : pick < 97 ? 100 + below(3000) : 20000;
+  b_.idle(cycles);
+  model_.settle(b_.cycle() + 1);
+  if (!model_.pending()) model_.check_irq_line();
+}
+
+void Traffic::op_irq_enable() {
+  write(regmap::kIrqEnable, random32());
+  read(regmap::kIrqEnable);
+  send();
+  b_.idle(3);
+  model_.settle(b_.cycle() + 1);
+  if (!model_.pending()) model_.check_irq_line();
+}
+
+// Reset in mid-traffic, with an address phase in the last reset cycle or a transfer right after reset
+void Traffic::reset() {
+  uint64_t start = b_.cycle();
+  int cycles = 1 + static_cast<int>(below(6));
+  if (chance(40)) {
+    std::printf("  reset for %d cycles in cycle %llu, then traffic from the first cycle after it\n", cycles,
+                static_cast<unsigned long long>(start));
+    b_.reset(cycles);
+    model_.reset(b_.cycle(), start);
+    model_.stats().resets++;
+    random_reads(1 + static_cast<int>(below(4)));
+    send();
+    return;
+  }
+
+  // The held transfer is performed on the reset state
+  std::printf("  reset for %d cycles in cycle %llu with an address phase in its last cycle\n", cycles,
+              static_cast<unsigned long long>(start));
+  switch (below(12)) {
+    case 0: write(regmap::kSeqNext, random32()); break;
+    case 1: write(regmap::kDescPush, random32()); break;
+    case 2: write(regmap::kTimeLoad, random32()); break;
+    case 3: write(regmap::kTestCtrl, 1 + below(3)); break;
+    case 4: write(regmap::kCtrl, 3); break;
+    case 5: write(regmap::kIrqEnable, 7); break;
+    case 6: write(regmap::kError, 0x1FF); break;
+    case 7: write(regmap::kDPhy, random32()); break;
+    case 8: write(regmap::kSeqNext, random32(), 0); break;
+    case 9: read(regmap::kSystimeLo); break;
+    case 10: read(regmap::kStatus); break;
+    default: read(any_register()); break;
+  }
+  random_reads(1 + static_cast<int>(below(3)));
+  b_.set_push_waits(0);
+  b_.reset_with_transfers(cycles, beats_);
+  model_.reset(b_.reset_end(), start);
+  model_.stats().resets++;
+  model_.stats().held++;
+  for (const Beat& beat : beats_) model_.check(beat);
+  beats_.clear();
+}
+
+void Traffic::progress(bool last) {
+  const Stats& st = model_.stats();
+  std::printf("  %s%d accesses by cycle %llu: %d ERROR responses, pushes %d taken, %d full, %d invalid, %d resets\n",
+              last ? "done, " : "", st.accesses, static_cast<unsigned long long>(b_.cycle()), st.errors, st.pushes_taken,
+              st.push_full, st.push_invalid, st.resets);
+  std::fflush(stdout);
+}
+
+void Traffic::run() {
+  b_.set_other_slave_waits(options_.other_waits);
+  model_.reset(b_.reset_end(), b_.cycle());
+
+  std::vector<int> reset_points;
+  for (int i = 1; i <= options_.resets; i++) reset_points.push_back(options_.accesses * i / (options_.resets + 1));
+  size_t next_reset = 0;
+
+  while (model_.stats().accesses < options_.accesses) {
+    if (b_.failures() >= 30) {
+      std::printf("  stopping after %d failures\n", b_.failures());
+      break;
+    }
+    if (next_reset < reset_points.size() && model_.stats().accesses >= reset_points[next_reset]) {
+      next_reset++;
+      reset();
+      continue;
+    }
+    step();
+    if (model_.stats().accesses >= next_report_) {
+      progress(false);
+      next_report_ += 1000;
+    }
+  }
+  b_.set_other_slave_waits(0.0);
+  b_.idle(4);
+  model_.settle(b_.cycle() + 1);
+  if (!model_.pending()) model_.check_irq_line();
+  model_.check_outputs();
+  progress(true);
+
+  // Every kind of outcome must have come up
+  const Stats& st = model_.stats();
+  const std::pair<const char*, int> outcomes[] = {
+      {"accepted push", st.pushes_taken},      {"PUSH_FULL", st.push_full},          {"PUSH_INVALID", st.push_invalid},
+      {"taken time load", st.time_taken},      {"refused time load", st.time_refused}, {"slot timer start", st.slot_taken},
+      {"SLOT_REFUSED", st.slot_refused},       {"test-mode entry", st.mode_entries},  {"MODE_REFUSED", st.mode_refused},
+      {"completion record", st.records},       {"BUF_OWNED", st.owned_refusals},      {"BAD_ACCESS", st.bad_access},
+      {"ignored write", st.ignored_writes},    {"REC_POP", st.popped},                {"reset", st.resets}};
+  for (const auto& outcome : outcomes)
+    if (outcome.second == 0) b_.fail("no %s in %d accesses", outcome.first, st.accesses);
+  std::printf("  reads %d, writes %d, noise beats %d, buffer accesses %d, aborts %d, flushes %d, records %d, pops %d, "
+              "held transfers %d\n",
+              st.reads, st.writes, st.noise, st.buffer_accesses, st.aborts, st.flushes, st.records, st.popped, st.held);
+  std::printf("  time loads %d taken, %d refused; slot %d started, %d refused; modes %d entered, %d refused; "
+              "repeat pushes %d, %d short of the airtime\n",
+              st.time_taken, st.time_refused, st.slot_taken, st.slot_refused, st.mode_entries, st.mode_refused,
+              st.repeat_pushes, st.push_interval);
+}
+
+void run_traffic(Bench& b, const Options& options) {
+  std::printf("  seed %llu, %d accesses, %d resets, other slave waits %.2f\n", static_cast<unsigned long long>(options.seed),
+              options.accesses, options.resets, options.other_waits);
+  Traffic traffic(b, options);
+  traffic.run();
+}
+
+}  // namespace
+
+std::vector<Test> register_tests(const std::string& /*build*/) {
+  return {
+      {"regs_random_1", [](Bench& b) { run_traffic(b, {101, 8000, 2, 0.0}); }, ""},
+      {"regs_random_2", [](Bench& b) { run_traffic(b, {202, 8000, 3, 0.0}); }, ""},
+      {"regs_random_3", [](Bench& b) { run_traffic(b, {303, 8000, 8, 0.0}); }, ""},
+      {"regs_random_4", [](Bench& b) { run_traffic(b, {404, 8000, 4, 0.3}); }, ""},
+  };
+}
