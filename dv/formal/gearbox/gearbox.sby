@@ -1,13 +1,12 @@
 [tasks]
-order_prove order prove
-rate_prove rate prove
-order_bmc order bmc
-rate_cover rate cover
+prove
+bmc
+cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 24
+bmc: depth 30
 cover: mode cover
 cover: depth 30
 
@@ -17,11 +16,11 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS --top al_gearbox_formal -G NONZERO_CHIPS=0 al_pkg.sv al_gearbox.sv al_gearbox_formal.sv
-rate: read_slang -D SYNTHESIS --top al_gearbox_formal -G NONZERO_CHIPS=1 al_pkg.sv al_gearbox.sv al_gearbox_formal.sv
+read_slang -D SYNTHESIS --top al_gearbox_formal al_pkg.sv al_gearbox.sv al_gearbox_check.sv al_gearbox_formal.sv
 prep -top al_gearbox_formal
 
 [files]
-rtl/al_pkg.sv
-rtl/al_gearbox.sv
-dv/formal/gearbox/al_gearbox_formal.sv
+../../../rtl/al_pkg.sv
+../../../rtl/al_gearbox.sv
+al_gearbox_check.sv
+al_gearbox_formal.sv

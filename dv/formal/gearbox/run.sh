@@ -1,29 +1,38 @@
 #!/bin/bash
-# Run the gearbox proofs and print a summary line
+# Run one gearbox proof task and print a summary line
 set -u
 
-root=$(cd "$(dirname "$0")/../../.." && pwd)
-work=${1:?usage: run.sh BUILD_DIR}
-rm -rf "$work"
+task=${1:?usage: run.sh TASK BUILD_DIR}
+work=${2:?usage: run.sh TASK BUILD_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
 mkdir -p "$work"
-cd "$work" || exit 1
+work=$(cd "$work" && pwd)
+log="$work/$task.log"
 
-# Point the file list at the source tree
-sed "s#^rtl/#$root/rtl/#; s#^dv/#$root/dv/#" "$root/dv/formal/gearbox/gearbox.sby" > gearbox.sby
+# Run from the source folder, so that the file list resolves
+echo "gearbox formal: task $task, log in $log"
+start=$(date +%s)
+(cd "$here" && timeout 600 sby -f -d "$work/$task" gearbox.sby "$task") > "$log" 2>&1
+code=$?
+elapsed=$(($(date +%s) - start))
 
-passed=0
-failed=0
-for task in order_prove rate_prove order_bmc rate_cover; do
-  echo "formal: $task"
-  if timeout 600 sby -f gearbox.sby "$task" > "$task.log" 2>&1 && grep -q "DONE (PASS" "$task.log"; then
-    echo "PASS: $task"
-    passed=$((passed + 1))
-  else
-    echo "FAIL: $task (see $work/$task.log)"
-    tail -5 "$task.log"
-    failed=$((failed + 1))
-  fi
-done
+# Name what was proved, reached or failed
+status=$(ls "$work/$task"/PASS "$work/$task"/FAIL "$work/$task"/UNKNOWN "$work/$task"/ERROR 2>/dev/null | head -1)
+if [ -n "$status" ]; then
+  grep -E "assertion|cover statement" "$status" | sed -E 's/ at [^ ]+( step [0-9]+)?$/\1/; s/al_gearbox_formal\.//; s/\\//g'
+fi
+if [ -f "$work/$task/model/design_aiger.ywa" ]; then
+  python3 -c 'import json, sys; print("assertions in the model:", " ".join(a[-1].split(".")[-1] for a in json.load(open(sys.argv[1]))["asserts"]))' \
+    "$work/$task/model/design_aiger.ywa"
+fi
 
-echo "$passed passed, $failed failed"
-[ "$failed" -eq 0 ]
+# Only a finished run that reports PASS counts
+if [ "$code" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
+  echo "gearbox $task: passed in $elapsed s"
+  echo "gearbox $task: 1 passed, 0 failed"
+  exit 0
+fi
+echo "gearbox $task: failed with exit code $code after $elapsed s"
+tail -5 "$log"
+echo "gearbox $task: 0 passed, 1 failed"
+exit 1
