@@ -20,9 +20,13 @@ Weaknesses
        cycles) are bounded checks of depth 28 at reduced sizes: a fixed lead
        of 8 cycles, leads up to 31, one frame, and times within 2^27 units of
        the wrap. The full sizes are covered by simulation only.
-   * - Gearbox proof
-     - ``formal-gearbox`` leaves out the underrun path, takes the start
-       parity as a free input, and its 5-in-4 count assumes nonzero chips.
+   * - Limits of the gearbox proof
+     - ``formal-gearbox`` replaces frame control, the scheduler and the
+       test-mode multiplexer by a model of their rules. It assumes that no go
+       comes before a starved frame's last word has been dropped, which the
+       scheduler's lead guarantees. Frame control carries no assertion that
+       ties the go parity to the frame that the go starts; the link holds by
+       construction and is checked by the gearbox bench.
    * - Unit testbenches written with their RTL
      - ``test-host`` and the timing model of ``test-sched`` were written
        together with the RTL they check, so they are not independent of the

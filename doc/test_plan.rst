@@ -94,8 +94,13 @@ Test targets
        short preambles and payloads weighted
      - the reference model
    * - ``formal-gearbox``
-     - chips out in order equal chips in at their slots, 5 chips per 4
-       cycles, first chip on its lane
+     - unbounded, by chip position: every chip, zero chips included, leaves
+       at its own sample slot and lane, none dropped, duplicated or moved, 5
+       positions per 4 cycles, first chip on its lane, an empty FIFO at a
+       chip's time ends that frame with no later chip of it, flags and frame
+       parity, with the start parity driven as frame control drives it (tasks
+       ``formal-gearbox-prove``, ``formal-gearbox-bmc`` and
+       ``formal-gearbox-cover``)
      - proof
    * - ``formal-late``
      - a frame is emitted at exactly its time or not at all (tasks
