@@ -29,14 +29,17 @@ $(RX_CHANNEL_TEST): dv/rx_channel/tb_channel.cpp dv/rx_channel/channel.h $(RX_CH
 	$(CXX) $(RX_CHANNEL_CXXFLAGS) $< $(RX_CHANNEL_LIB) $(MODEL_LIB) -o $@
 
 .PHONY: rx-channel test-rx-channel test-rx-channel-py
-rx-channel: $(RX_CHANNEL_LIB) $(RX_CHANNEL_CLI)
+# Several test targets start at once, so the build is serialised by a lock
+rx-channel:
+	@mkdir -p $(RX_CHANNEL_DIR)
+	flock $(RX_CHANNEL_DIR).lock $(MAKE) --no-print-directory $(RX_CHANNEL_LIB) $(RX_CHANNEL_CLI) $(RX_CHANNEL_TEST) $(MODEL_CLI)
 
 # Self-checks of the C++ model
-test-rx-channel: $(RX_CHANNEL_TEST)
+test-rx-channel: rx-channel
 	$(RX_CHANNEL_TEST)
 
 # Independent NumPy waveform against the command line's samples
-test-rx-channel-py: $(RX_CHANNEL_CLI) $(MODEL_CLI)
+test-rx-channel-py: rx-channel
 	@mkdir -p $(RX_CHANNEL_PY_DIR)
 	CHANNEL_CLI=$(RX_CHANNEL_CLI) MODEL_CLI=$(MODEL_CLI) WORK_DIR=$(RX_CHANNEL_PY_DIR) PYTHONDONTWRITEBYTECODE=1 \
 	  $(PYTHON) dv/rx_channel/check_channel.py
