@@ -1,0 +1,607 @@
+Receiver interface specification
+================================
+
+The beacon receiver ``al_uwb_rx`` is the receive half of an Alloa-UWB tag. It
+sits beside the transmitter ``al_uwb_tx`` on the same clock and system time.
+You open a receive window, immediately or at a time, and the receiver looks
+for an anchor's frame in the ADC samples, decodes its PHR and PSDU into one
+of its two RX buffers, and leaves a record with the arrival time of the
+frame's RMARKER on the transmitter's time grid. The frames it takes are
+ordinary frames of the transmitter's air interface without an STS, as
+specified in the transmitter's interface specification from "Frame format"
+on. This page specifies everything that can be seen at the ports and in the
+registers. Where a rule names a constant in capitals (for example
+``RX_START_LATENCY``), its value is given in the constants table and in the
+package ``al_rx_pkg``.
+
+Clock, reset and ports
+----------------------
+
+The receiver has one clock, ``i_clk`` at 399.36 MHz, and one synchronous
+active-low reset, ``i_rst_n``, both shared with the transmitter. The AHB-Lite
+port runs on the same clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``i_clk``
+     - in
+     - 1
+     - clock, 399.36 MHz
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``i_hsel``, ``i_haddr``, ``i_htrans``, ``i_hwrite``, ``i_hsize``,
+       ``i_hburst``, ``i_hprot``, ``i_hwdata``, ``i_hready``
+     - in
+     - 1, 12, 2, 1, 3, 3, 4, 32, 1
+     - AHB-Lite slave, 4 KiB window
+   * - ``o_hrdata``, ``o_hreadyout``, ``o_hresp``
+     - out
+     - 32, 1, 1
+     - AHB-Lite slave
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, active high
+   * - ``i_time``
+     - in
+     - 40
+     - the transmitter's ``o_time``, a registered copy of its system time
+   * - ``i_tx_en``
+     - in
+     - 1
+     - the transmitter's ``o_tx_en``, which has priority over reception
+   * - ``i_adc_valid``
+     - in
+     - 1
+     - an ADC word is present
+   * - ``i_adc_i``, ``i_adc_q``
+     - in
+     - 5 x 6 each
+     - signed I and Q samples, ``[l]`` is lane ``l``, lane 0 earliest
+   * - ``o_rx_en``
+     - out
+     - 1
+     - enable of the receive AFE and ADC
+
+Every output other than the AHB-Lite read path comes from a flop.
+
+Constants
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Meaning
+   * - ``RX_TIME_OFFSET_UNITS``
+     - 80 units
+     - the system time in a cycle minus ``i_time`` in that cycle
+   * - ``RX_SAMPLE_UNITS``
+     - 32 units
+     - one ADC sample (998.4 MS/s)
+   * - ``RX_START_LATENCY``
+     - 5 cycles
+     - from the data phase of a start to the first cycle in which ``o_rx_en`` can be high
+   * - ``RX_END_LATENCY``
+     - 2 cycles
+     - from the cycle that ends a window to the first cycle in which its record is readable
+   * - ``RX_RECORD_LATENCY_MAX``
+     - 2,000 cycles
+     - from the cycle in which the ADC word holding the frame's last chip is presented to the cycle that ends its window
+   * - ``PULSE_PEAK_UNITS``
+     - 240 units
+     - from tap 0 of a chip to the peak of its pulse, for both pulse shapes
+   * - ``SFD_LIMIT_SYMBOLS``
+     - 1,040 symbols
+     - longest search for the SFD, counted from the first symbol of the detecting integration
+   * - ``SYMBOL_SAMPLES``
+     - 1,016 samples
+     - one preamble symbol (508 chips of two samples)
+   * - ``RX_RECORD_DEPTH``
+     - 4 records
+     - depth of the record FIFO
+
+Time and the ADC bus
+--------------------
+
+The receiver uses the transmitter's 40-bit system time, in units of 1/16 DAC
+sample (31.3 ps), which advances by 80 every cycle. ``i_time`` is one register
+stage late, so in the cycle in which ``i_time`` reads ``T`` the system time is
+``T + RX_TIME_OFFSET_UNITS``. Every time on this page is a system time, and
+``S(c)`` is the system time in cycle ``c``. A time ``A`` is at or past a time
+``B`` when ``(A - B) mod 2^40`` is below 2^39.
+
+The ADC samples complex baseband at 998.4 MS/s, two samples per chip. A word
+of five samples covers two cycles, so ``i_adc_valid`` is high in every second
+cycle while the ADC runs and never in two consecutive cycles. The sample on
+lane ``l`` of a word presented in the cycle in which ``i_time`` reads ``T`` is
+the sample at time ``T + 80 + 32 l``. A testbench can therefore tag every
+sample with its absolute time. The ADC must run without a gap while
+``o_rx_en`` is high and the lead has passed, and words presented while
+``o_rx_en`` is low are ignored.
+
+Do not load the transmitter's system time while a window is pending or open,
+because the window's times would then refer to the old count.
+
+Registers
+---------
+
+All registers are 32 bits wide at word addresses. Reserved bits read 0 and
+ignore writes. Register reads of any size return the addressed word on the
+bus lanes. Register writes must be 32 bits wide. Writes to read-only
+registers are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x414C5552
+     - block identifier
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00000001
+     - 15:0 minor, 31:16 major (0.1, not yet released)
+   * - 0x008
+     - ``CTRL``
+     - WO
+     - 0
+     - 0 ``START``, 1 ``STOP``, 4 ``AT_TIME`` (write 1 to issue, reads 0)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - 2:0 ``PHASE``, 3 ``RX_EN``, 4 buffer 0 owned, 5 buffer 1 owned,
+       6 buffer 0 held, 7 buffer 1 held
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - 0 ``DONE`` (a record was stored), 1 ``ERROR`` (a bit of ``ERROR`` was set)
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - 1:0 enables for the ``IRQ_STATUS`` bits
+   * - 0x018
+     - ``ERROR``
+     - W1C
+     - 0
+     - 0 ``START_BUSY``, 1 ``NO_BUFFER``, 2 ``CONFIG_INVALID``,
+       3 ``BUF_OWNED``, 4 ``BAD_ACCESS``, 5 ``RECORD_OVF``
+   * - 0x100
+     - ``W_OPEN_LO``
+     - RW
+     - 0
+     - ``T_open`` 31:0
+   * - 0x104
+     - ``W_OPEN_HI``
+     - RW
+     - 0
+     - 7:0 ``T_open`` 39:32
+   * - 0x108
+     - ``W_TIMEOUT``
+     - RW
+     - 0
+     - window timeout ``W`` in time units
+   * - 0x10C
+     - ``W_PHY``
+     - RW
+     - 0
+     - 1:0 ``SYMLEN`` (0: 512, 1: 128 chips), 4 ``BURST`` (0: 62.4 MHz,
+       1: 124.8 MHz), 12:8 ``CODE``, 23:16 ``SFD``
+   * - 0x110
+     - ``W_SCRAMBLER``
+     - RW
+     - 0
+     - 14:0 scrambler seed
+   * - 0x114
+     - ``W_ANTD``
+     - RW
+     - 0
+     - 15:0 RX antenna delay in time units
+   * - 0x118
+     - ``W_ACQ``
+     - RW
+     - 0x00081818
+     - 7:0 ``THRESHOLD`` (4 fractional bits), 13:8 ``SYMBOLS`` (``N``),
+       21:16 ``VERIFY`` (``N_v``)
+   * - 0x11C
+     - ``W_CIR``
+     - RW
+     - 0x00001010
+     - 5:0 ``SYMBOLS`` (``E``), 15:8 ``FP`` (first-path fraction in units
+       of 1/256)
+   * - 0x120
+     - ``W_LEAD``
+     - RW
+     - 0
+     - 11:0 ``o_rx_en`` lead ``L`` in cycles
+   * - 0x180
+     - ``REC_STATUS``
+     - RO
+     - 0
+     - head record: 0 ``VALID``, 3:1 status, 4 buffer, 5 ``HELD``,
+       25:16 PSDU length
+   * - 0x184
+     - ``REC_TS_LO``
+     - RO
+     - 0
+     - head record timestamp 31:0
+   * - 0x188
+     - ``REC_TS_HI``
+     - RO
+     - 0
+     - 7:0 head record timestamp 39:32
+   * - 0x18C
+     - ``REC_PATH``
+     - RO
+     - 0
+     - 6:0 first-path index, 31:16 peak magnitude
+   * - 0x190
+     - ``REC_CFO``
+     - RO
+     - 0
+     - 11:0 carrier-offset estimate (signed), 23:16 RS corrections
+   * - 0x194
+     - ``REC_POP``
+     - WO
+     -
+     - any write removes the head record (ignored when empty)
+   * - 0x198
+     - ``REC_COUNT``
+     - RO
+     - 0
+     - 2:0 records in the FIFO (0 to 4)
+   * - 0x800 to 0xBFF
+     - RX buffer 0
+     - RW
+     -
+     - 1 KiB receive buffer
+   * - 0xC00 to 0xFFF
+     - RX buffer 1
+     - RW
+     -
+     - 1 KiB receive buffer
+
+Any other address in 0x000 to 0x7FF is unmapped. The record registers read 0
+while the FIFO is empty.
+
+Window configuration
+~~~~~~~~~~~~~~~~~~~~
+
+The ``W_`` registers hold the configuration of the next window. A start takes
+all of them together, so a write during a window reaches only the next one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Use
+   * - ``CODE``, ``SFD``, ``SYMLEN``, ``BURST``, ``W_SCRAMBLER``
+     - the frame's code index, SFD polarity byte, payload symbol length,
+       burst mode and scrambler seed, with the transmitter's meanings
+   * - ``W_ANTD``
+     - subtracted from the RMARKER's arrival to give the timestamp
+   * - ``W_ACQ``
+     - acquisition threshold (a multiple of the mean hypothesis energy),
+       integration ``N`` and verify integration ``N_v`` in preamble symbols
+   * - ``W_CIR``
+     - ``E``, the preamble symbols of the channel estimate, and the first-path
+       fraction of the strongest tap
+   * - ``W_LEAD``, ``W_OPEN``, ``W_TIMEOUT``
+     - the window's timing (section Windows)
+
+A start is refused with ``CONFIG_INVALID`` when ``CODE`` is above 17,
+``SYMLEN`` is 2 or 3, ``SFD`` is 0, ``W_SCRAMBLER`` is 0, or ``N``, ``N_v``
+or ``E`` is 0. How the acquisition, channel-estimate and first-path fields
+are used is given in the receiver's microarchitecture document.
+
+Commands
+--------
+
+A write to ``CTRL`` with ``START`` set opens a window, at ``T_open`` from
+``W_OPEN`` when ``AT_TIME`` is set and immediately otherwise. The start is
+refused with an ERROR response, sets one bit of ``ERROR`` and changes
+nothing when, in this order of precedence:
+
+#. a window is pending or open (``START_BUSY``), which includes a start
+   whose data phase was in the previous cycle,
+#. neither buffer is free (``NO_BUFFER``),
+#. the configuration is invalid (``CONFIG_INVALID``).
+
+A refused write has no effect at all, so a ``STOP`` in the same write is not
+applied. A write with ``STOP`` set ends the open or pending window with an
+ABORTED record. The stop is applied in the cycle after its data phase, and a
+stop that finds no window is ignored. A write with both bits set while no
+window is open starts a window and ignores the stop.
+
+Windows
+-------
+
+Let ``c_d`` be the data-phase cycle of a taken start and ``L`` the lead from
+``W_LEAD``. For an immediate window ``T_open = S(c_d + RX_START_LATENCY) + 80 L``.
+The window then runs as follows.
+
+#. It is pending until ``o_rx_en`` rises. ``o_rx_en`` rises in cycle ``c_r``,
+   the first cycle from ``c_d + RX_START_LATENCY`` on in which ``S(c) + 80 L``
+   is at or past ``T_open``. An immediate window rises in exactly
+   ``c_d + RX_START_LATENCY``, and an at-time window whose ``T_open`` is
+   nearer than that, or already past, rises then too, with a shorter lead.
+#. Sampling starts at ``T_open``. Window sample 0 is the first ADC sample at
+   or after ``T_open`` in the words presented while ``o_rx_en`` is high,
+   and the samples after it follow without a gap.
+#. The receiver acquires the preamble, estimates the carrier offset and the
+   channel, finds the SFD and fixes the RMARKER time.
+#. It demodulates the PHR and the payload. ``o_rx_en`` falls after the
+   frame's last chip while the decoders finish.
+#. It writes the PSDU into its RX buffer and ends with a record.
+
+``STATUS.PHASE`` gives the window's phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Code
+     - From
+   * - ``IDLE``
+     - 0
+     - reset, and the cycle after a window ends
+   * - ``PENDING``
+     - 1
+     - cycle ``c_d + 1``
+   * - ``LEAD``
+     - 2
+     - ``c_r``, while the system time is before ``T_open``
+   * - ``SEARCH``
+     - 3
+     - the first cycle from ``c_r`` on whose time is at or past ``T_open``
+   * - ``SFD``
+     - 4
+     - the cycle after the preamble is locked
+   * - ``DATA``
+     - 5
+     - the cycle after the SFD is found
+   * - ``DECODE``
+     - 6
+     - the cycle after the frame's last chip, with ``o_rx_en`` low
+
+``o_rx_en`` is high exactly in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``.
+
+Let ``c_t`` be the first cycle from ``c_r + 1`` on whose time is at or past
+``T_open + W``. A window that has not locked the preamble in a cycle before
+``c_t`` ends with TIMEOUT, and ``o_rx_en`` is low from ``c_t``. After lock the
+timeout no longer applies.
+
+Window symbol ``m`` covers window samples ``1016 m`` to ``1016 m + 1015``. Let
+``d`` be the first symbol of the integration that detected the preamble. A
+window that has not found the SFD when it takes window sample
+``1016 (d + 1040)`` ends with SFD_TIMEOUT. A 1,024-symbol preamble that starts
+inside the window and its SFD fit within this limit with room for the
+decision.
+
+End of a window
+~~~~~~~~~~~~~~~
+
+Every taken start ends in exactly one record. The cycle that ends a window,
+``c_e``, is the cycle of the event in the table. ``o_rx_en`` is low from
+``c_e + 1``. In cycle ``c_e + 1`` the record is written, the window's units
+are stopped and the buffer leaves hardware ownership. From
+``c_e + RX_END_LATENCY`` the record is readable, ``IRQ_STATUS.DONE`` is set
+and ``PHASE`` has been ``IDLE`` for a cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Status
+     - Code
+     - Event in cycle ``c_e``
+   * - ``OK``
+     - 0
+     - the decoders end, every RS block decoded and the FCS right
+   * - ``TIMEOUT``
+     - 1
+     - cycle ``c_t - 1`` without lock
+   * - ``SFD_TIMEOUT``
+     - 2
+     - the SFD limit is reached, or the preamble is lost before the SFD
+   * - ``PHR_ERROR``
+     - 3
+     - the PHR is not decodable, or announces a length above 1023, a rate or
+       burst mode other than the configured one, or an STS
+   * - ``CRC_ERROR``
+     - 4
+     - the decoders end with an RS block not decodable or a wrong FCS
+   * - ``BLOCKED``
+     - 5
+     - ``i_tx_en`` acts (section Transmitter priority)
+   * - ``ABORTED``
+     - 6
+     - a stop is applied
+
+When several events meet in one cycle, the window's own outcome (timeout, SFD
+limit or loss, PHR error, decoders' end) comes first, then the stop, then
+``i_tx_en``. A lock in the cycle ``c_t - 1`` and an SFD in the cycle the limit
+is reached are taken, so they prevent the timeouts. The frame's last chip in
+the cycle of a stop does not prevent the ABORTED record.
+
+The decoders end within ``RX_RECORD_LATENCY_MAX`` cycles of the ADC word that
+holds the frame's last chip.
+
+Timestamp
+~~~~~~~~~
+
+The RMARKER's arrival is the time of the end of the SFD's last symbol at the
+peak tap of the first path, on the ADC sample grid, less
+``PULSE_PEAK_UNITS``. The timestamp is that arrival less ``W_ANTD``, modulo
+2^40. The transmitter's ``T_r`` is tap 0 of the RMARKER chip and both pulse
+shapes peak 240 units later, so a beacon whose RMARKER left the anchor at
+``T_r`` and reached this tag's ADC through a delay ``t + W_ANTD`` reads
+``T_r + t``, within half an ADC sample in a clean channel.
+
+Records
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - status
+     - 3
+     - the window's outcome
+   * - buffer
+     - 1
+     - the RX buffer the window used
+   * - ``HELD``
+     - 1
+     - set for OK and CRC_ERROR, whose buffer is held until the record is popped
+   * - PSDU length
+     - 10
+     - from the PHR once a good PHR is decoded, else 0
+   * - timestamp
+     - 40
+     - as above once the SFD is found, else 0
+   * - first-path index
+     - 7
+     - tap of the first path in the correlator window, once the SFD is found, else 0
+   * - peak magnitude
+     - 16
+     - magnitude of the first path's peak tap in the channel estimate, once the SFD is found, else 0
+   * - carrier-offset estimate
+     - 12
+     - signed phase turn per preamble symbol in units of 2^-12 cycle, once the SFD is found, else 0
+   * - RS corrections
+     - 8
+     - symbols corrected in the PHR and payload, saturating at 255, once the decoders end, else 0
+
+A value found in the cycle that ends the window is still recorded. The
+record FIFO holds ``RX_RECORD_DEPTH`` records and ``REC_COUNT`` gives how many
+it holds. The head record is read from ``REC_STATUS`` to ``REC_CFO`` and
+removed by ``REC_POP``. A record that finds the FIFO full is dropped, sets
+``ERROR.RECORD_OVF`` and releases its buffer, and ``IRQ_STATUS.DONE`` is not
+set for it.
+
+RX buffers
+----------
+
+A window takes RX buffer 0 when it is free and buffer 1 otherwise. Byte ``k``
+of the PSDU, its FCS included, is byte lane ``k mod 4`` of word ``k / 4``.
+The bytes of the last word that follow the PSDU read 0, and later words keep
+their previous contents. A CRC_ERROR record keeps the bytes as decoded.
+
+A buffer is owned by the hardware from cycle ``c_d + 1`` of the window that
+takes it through cycle ``c_e + 1`` of that window. A host access whose address
+phase or first data-phase cycle falls in a cycle in which its buffer is owned
+gets an ERROR response, sets ``ERROR.BUF_OWNED``, has no effect and reads 0.
+The other buffer can be accessed as usual meanwhile.
+
+After an OK or CRC_ERROR record is stored, its buffer is held: readable and
+writable by the host, but never taken by a window, until that record is
+popped. Every other record, and a dropped one, releases the buffer when it
+is written. You can therefore read a received PSDU before or after you pop
+its record, and start the next window before you read it.
+
+Transmitter priority
+--------------------
+
+``i_tx_en`` acts only in the cycle before ``o_rx_en`` would rise (cycle
+``c_r - 1``) and in every cycle in which ``o_rx_en`` is high. If it is high
+in ``c_r - 1``, ``o_rx_en`` never rises and the window ends BLOCKED in that
+cycle. If it is high in a later cycle ``c`` with ``o_rx_en`` high, the window
+ends BLOCKED in ``c`` and ``o_rx_en`` is low from ``c + 1``. A pending window
+ignores ``i_tx_en`` before ``c_r - 1``, so it stays pending across a blink,
+and a window in ``DECODE`` ignores it, so a slot frame whose lead starts
+while the decoders finish does not disturb the reception.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - W_ register write while a window is pending or open
+     - taken; affects only later windows
+   * - start whose data phase is the cycle ``c_e + 1`` of a window, when its
+       record is written
+     - the window counts as ended, but its buffer is still owned, so the start
+       takes the other buffer, or is refused with ``NO_BUFFER`` when that one
+       is held
+   * - ``REC_POP`` in the cycle a record is written
+     - both take effect: on an empty FIFO the pop is ignored and the new
+       record is kept, and on a full FIFO the pop frees the entry that the
+       record takes, with no ``RECORD_OVF``
+   * - stop applied in the cycle ``c_e`` a window ends by its own event
+     - the window's own record, the stop has no effect
+   * - stop applied in cycle ``c_r - 1``
+     - ABORTED, ``o_rx_en`` never rises
+   * - host access to a buffer in the cycle its ownership starts or ends
+     - ERROR when the address phase or first data-phase cycle is in
+       ``c_d + 1`` to ``c_e + 1``; a read whose address phase is ``c_d`` gets
+       ERROR, one whose address phase is ``c_e + 2`` is served
+   * - W1C of an ``IRQ_STATUS`` or ``ERROR`` bit in the cycle it is set again
+     - the bit stays set
+   * - ``i_tx_en`` rising in cycle ``c_r``
+     - ``o_rx_en`` is high in ``c_r`` alone, BLOCKED
+   * - ``i_tx_en`` high in cycle ``c_r - 1``
+     - ``o_rx_en`` never rises, BLOCKED
+   * - ``i_tx_en`` high in the cycle of the frame's last chip
+     - the window goes on to ``DECODE`` and ends with its decoders
+   * - ``i_tx_en`` high in the cycle of a timeout, a PHR error or a stop
+     - TIMEOUT, PHR_ERROR or ABORTED
+   * - read of an RX buffer whose address phase meets a write's data phase on the same buffer
+     - the read waits one cycle
+   * - byte or halfword write to an RX buffer
+     - one wait state (read-modify-write)
+
+AHB-Lite port
+-------------
+
+The port accepts every ``HSIZE`` up to a word and every ``HTRANS``. IDLE and
+BUSY transfers get a zero-wait OKAY. ``HBURST`` and ``HPROT`` are ignored.
+An access is answered ERROR, with no effect and ``ERROR.BAD_ACCESS`` set, when
+it is unaligned, when ``HSIZE`` is above 2, when it addresses an unmapped
+register, or when it writes a register with fewer than 32 bits. An ERROR is
+the usual two-cycle response: ``o_hreadyout`` low with ``o_hresp`` high, then
+both high. Register accesses have no wait state.
+
+Reset
+-----
+
+From the first clock edge with ``i_rst_n`` low until reset ends, every
+output is low, including ``o_hreadyout`` (the AHB-Lite outputs are low from
+the first reset cycle itself). The AHB-Lite address phase is still captured
+during reset whenever ``i_hready`` is high. Such a transfer's data phase is
+held with ``o_hreadyout`` low until reset ends, and the transfer is then
+performed on the reset state. A transfer whose address phase is in the first
+cycle after reset is taken normally. Reset ends any window without a record,
+clears the records and frees both buffers. RX buffer contents are not
+cleared.
+
+Signal processing
+-----------------
+
+The acquisition, carrier-offset and channel estimation, SFD search,
+demodulation and decoding units are specified in the receiver's
+microarchitecture document, together with the exact use of the ``W_ACQ`` and
+``W_CIR`` fields and the scales of the record's first-path, peak and
+carrier-offset fields.
