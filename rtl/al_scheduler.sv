@@ -110,17 +110,23 @@ module al_scheduler
   logic [    CANDIDATES-1:0][  TIME_W-1:0] d_dec_r;
   logic [  TIME_W-LOW_W-1:0]               imm_hi_inc_r;
   logic [         AFE_N-1:0][  NEED_W-1:0] need_high_r;
-  logic [         AFE_N-1:0][   THR_W-1:0] need_high_units_r;
+  logic [         AFE_N-1:0][     LOW_W:0] imm_low_high_r;
+  logic [         AFE_N-1:0][     LOW_W:0] imm_low_low_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] imm_start_high_r;
+  logic [         AFE_N-1:0][   THR_W-1:0] imm_start_low_r;
   logic [         AFE_N-1:0][   THR_W-1:0] thr_high_r;
   logic [         AFE_N-1:0][  NEED_W-1:0] need_high_nxt;
-  logic [         AFE_N-1:0][   THR_W-1:0] need_high_units_nxt;
+  logic [         AFE_N-1:0][     LOW_W:0] imm_low_high_nxt;
+  logic [         AFE_N-1:0][     LOW_W:0] imm_low_low_nxt;
+  logic [         AFE_N-1:0][   THR_W-1:0] imm_start_high_nxt;
+  logic [         AFE_N-1:0][   THR_W-1:0] imm_start_low_nxt;
   logic [         AFE_N-1:0][   THR_W-1:0] thr_high_nxt;
 
   // Decision cycle
   logic [         AFE_N-1:0][  NEED_W-1:0] need_sel;
-  logic [         AFE_N-1:0][   THR_W-1:0] need_units_sel;
+  logic [         AFE_N-1:0][     LOW_W:0] imm_low_sel;
+  logic [         AFE_N-1:0][   THR_W-1:0] imm_start_sel;
   logic [        NEED_W-1:0]               need_max;
-  logic [         THR_W-1:0]               need_max_units;
   logic [           LOW_W:0]               imm_low;
   logic [        TIME_W-1:0]               imm_t_r;
   logic [         THR_W-1:0]               imm_start;
@@ -226,20 +232,27 @@ module al_scheduler
   // Need of a high enable, from its count one cycle before the decision.
   // A high enable in the decision cycle has count min(h + 1, 4095) there, and
   // h + 1 unsaturated gives the same need because a lead is at most 4095.
+  // The immediate RMARKER sum and start distance are formed here for each
+  // enable and state, so that the decision cycle only selects and carries no
+  // adder behind the enable states.
   always_comb begin
     for (int e = 0; e < AFE_N; e++) begin
       logic [ NEED_W:0] covered;
       logic [THR_W-1:0] covered_units;
       covered = (NEED_W + 1)'(i_afe_high_cycles[e]) + 1'b1;
       covered_units = cycles_to_units(THR_W'(covered));
+      imm_low_low_nxt[e] = (LOW_W + 1)'(imm_base_r[LOW_W-1:0]) + (LOW_W + 1)'(lead_units_r[e]);
+      imm_start_low_nxt[e] = START_THR + lead_units_r[e];
       if ((NEED_W + 1)'(lead_r[e]) > covered) begin
-        need_high_nxt[e]       = NEED_W'((NEED_W + 1)'(lead_r[e]) - covered);
-        need_high_units_nxt[e] = lead_units_r[e] - covered_units;
-        thr_high_nxt[e]        = thr_low_r[e] - covered_units;
+        need_high_nxt[e]      = NEED_W'((NEED_W + 1)'(lead_r[e]) - covered);
+        imm_low_high_nxt[e]   = imm_low_low_nxt[e] - (LOW_W + 1)'(covered_units);
+        imm_start_high_nxt[e] = imm_start_low_nxt[e] - covered_units;
+        thr_high_nxt[e]       = thr_low_r[e] - covered_units;
       end else begin
-        need_high_nxt[e]       = '0;
-        need_high_units_nxt[e] = '0;
-        thr_high_nxt[e]        = FIXED_THR;
+        need_high_nxt[e]      = '0;
+        imm_low_high_nxt[e]   = (LOW_W + 1)'(imm_base_r[LOW_W-1:0]);
+        imm_start_high_nxt[e] = START_THR;
+        thr_high_nxt[e]       = FIXED_THR;
       end
     end
   end
@@ -250,18 +263,22 @@ module al_scheduler
       for (int x = 0; x < CANDIDATES; x++) begin
         d_dec_r[x] <= diff_r[x] - TIME_W'(span_r);
       end
-      imm_hi_inc_r      <= imm_base_r[TIME_W-1:LOW_W] + 1'b1;
-      need_high_r       <= need_high_nxt;
-      need_high_units_r <= need_high_units_nxt;
-      thr_high_r        <= thr_high_nxt;
+      imm_hi_inc_r     <= imm_base_r[TIME_W-1:LOW_W] + 1'b1;
+      need_high_r      <= need_high_nxt;
+      imm_low_high_r   <= imm_low_high_nxt;
+      imm_low_low_r    <= imm_low_low_nxt;
+      imm_start_high_r <= imm_start_high_nxt;
+      imm_start_low_r  <= imm_start_low_nxt;
+      thr_high_r       <= thr_high_nxt;
     end
   end
 
   // Select each need by the enable state of the decision cycle
   always_comb begin
     for (int e = 0; e < AFE_N; e++) begin
-      need_sel[e]       = i_afe_high[e] ? need_high_r[e] : lead_r[e];
-      need_units_sel[e] = i_afe_high[e] ? need_high_units_r[e] : lead_units_r[e];
+      need_sel[e]      = i_afe_high[e] ? need_high_r[e] : lead_r[e];
+      imm_low_sel[e]   = i_afe_high[e] ? imm_low_high_r[e] : imm_low_low_r[e];
+      imm_start_sel[e] = i_afe_high[e] ? imm_start_high_r[e] : imm_start_low_r[e];
     end
   end
 
@@ -274,21 +291,22 @@ module al_scheduler
     tx_ge_lo = need_sel[AFE_TX] >= need_sel[AFE_LO];
     pa_ge_lo = need_sel[AFE_PA] >= need_sel[AFE_LO];
     if (tx_ge_pa && tx_ge_lo) begin
-      need_max       = need_sel[AFE_TX];
-      need_max_units = need_units_sel[AFE_TX];
+      need_max  = need_sel[AFE_TX];
+      imm_low   = imm_low_sel[AFE_TX];
+      imm_start = imm_start_sel[AFE_TX];
     end else if (!tx_ge_pa && pa_ge_lo) begin
-      need_max       = need_sel[AFE_PA];
-      need_max_units = need_units_sel[AFE_PA];
+      need_max  = need_sel[AFE_PA];
+      imm_low   = imm_low_sel[AFE_PA];
+      imm_start = imm_start_sel[AFE_PA];
     end else begin
-      need_max       = need_sel[AFE_LO];
-      need_max_units = need_units_sel[AFE_LO];
+      need_max  = need_sel[AFE_LO];
+      imm_low   = imm_low_sel[AFE_LO];
+      imm_start = imm_start_sel[AFE_LO];
     end
   end
 
   // Immediate RMARKER time, with a carry select on the upper bits
-  assign imm_low = (LOW_W + 1)'(imm_base_r[LOW_W-1:0]) + (LOW_W + 1)'(need_max_units);
   assign imm_t_r = {imm_low[LOW_W] ? imm_hi_inc_r : imm_base_r[TIME_W-1:LOW_W], imm_low[LOW_W-1:0]};
-  assign imm_start = START_THR + need_max_units;
 
   // Late rule and rises due at the decision, for both candidates in parallel
   always_comb begin
