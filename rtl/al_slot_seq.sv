@@ -132,15 +132,21 @@ module al_slot_seq
 
   // Shift the generator into the offered pair
   always_ff @(posedge i_clk) begin
-    if (i_enable) begin
-      count_r <= '0;
-    end else if (advance) begin
+    if (!i_enable && advance) begin
       cand_r[0]        <= cand_r[1];
       cand_r[1].start  <= start_r;
       cand_r[1].jitter <= lfsr_r & jitter_mask_r;
-      if (ready_r) begin
-        count_r <= count_r + 1'b1;
-      end
+    end
+  end
+
+  // Clear the count in the first warm-up cycle rather than on the enable, which
+  // arrives late from the register file's start check. The count is read only
+  // while ready, so the cycle's delay is not visible.
+  always_ff @(posedge i_clk) begin
+    if (warm_r == WARM_W'(1)) begin
+      count_r <= '0;
+    end else if (advance && ready_r) begin
+      count_r <= count_r + 1'b1;
     end
   end
 
