@@ -84,7 +84,7 @@ Constants
      - from the cycle an abort is applied to the last cycle that can carry a sample of an aborted frame
    * - ``ABORT_HOLD``
      - 16 cycles
-     - no frame is armed in the ``ABORT_HOLD`` cycles after an abort is applied
+     - from the cycle an abort is applied to the first cycle in which a frame can be armed again
    * - ``RECORD_LATENCY``
      - 4 cycles
      - a frame's completion record is readable at most this many cycles after the lane-bus cycle that carries its last sample
@@ -96,7 +96,7 @@ Constants
      - smallest distance from the enabling write to the first slot start
    * - ``SLOT_READY_LATENCY``
      - 40 cycles
-     - from the data phase of the enabling write to the first cycle in which slot frames can be armed
+     - from the data phase of the enabling write to the first cycle in which the slot timer offers its starts
    * - ``SLOT_STEP_LATENCY``
      - 2 cycles
      - from the cycle in which the system time reaches a slot start to the cycle in which the next pair of starts is offered
@@ -111,7 +111,7 @@ Constants
      - latest lane-bus cycle, after the data phase of the write that leaves PN mode, of tap 0 of the last PN word's first chip
    * - ``REPEAT_PUSH_WAIT``
      - 4 cycles
-     - wait states of the first ``DESC_PUSH`` after repeated-frame mode is entered
+     - wait states of each ``DESC_PUSH`` word write in repeated-frame mode until a push is accepted
 
 Time and the lane bus
 ---------------------
@@ -130,9 +130,10 @@ You load the system time by writing ``TIME_LOAD_LO`` and ``TIME_LOAD_HI`` and
 then any value to ``TIME_LOAD``. The load is taken only while the transmitter
 is idle (``STATUS.BUSY`` is 0) and the slot timer is off. Otherwise the load
 is ignored and ``ERROR.TIME_LOAD_BUSY`` is set. The transmitter is busy while
-the descriptor queue is not empty, a frame is armed, in flight or waiting for
-its record, an abort was applied in the last ``ABORT_HOLD`` cycles, or a
-test mode is on or still winding down (``TEST_CTRL.ACTIVE``). A taken load makes the system time read
+the descriptor queue is not empty, while a frame is armed, in flight or waiting
+for its record, and while a test mode is on or still winding down
+(``TEST_CTRL.ACTIVE``). An abort applied in cycle ``c_a`` also makes it busy
+in cycles ``c_a + 1`` to ``c_a + ABORT_HOLD - 1``. A taken load makes the system time read
 ``{TIME_LOAD_HI[7:0], TIME_LOAD_LO[31:4], 4'b0}`` in the cycle after the
 data phase of the ``TIME_LOAD`` write.
 
@@ -369,8 +370,11 @@ Registers
 ---------
 
 All registers are 32 bits wide at word addresses. Reserved bits read 0 and
-ignore writes. Register reads of any size return the addressed word on the
-bus lanes. Register writes must be 32 bits wide.
+ignore writes. A read of any size, of a register or of a TX buffer, returns
+the whole addressed word on all four byte lanes. Register writes must be 32
+bits wide. A write-only register reads 0, and a read that gets OKAY has no
+effect other than the copy that a ``SYSTIME_LO`` or ``SLOT_NEXT_LO`` read
+makes.
 
 .. list-table::
    :header-rows: 1
@@ -407,8 +411,9 @@ bus lanes. Register writes must be 32 bits wide.
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 ``DONE`` (a record was written), 1 ``LATE`` (a LATE record was
-       written), 2 ``ERROR`` (a bit of ``ERROR`` was set)
+     - 0 ``DONE`` (a record was stored in the FIFO), 1 ``LATE`` (a LATE
+       record was stored), 2 ``ERROR`` (an event set a bit of ``ERROR``,
+       whether or not that bit was already set)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -492,7 +497,7 @@ bus lanes. Register writes must be 32 bits wide.
      - RO
      - 0
      - 7:0 ``S_k`` 39:32, 31:8 slot index ``k`` modulo 2^24, as copied by the
-       last ``SLOT_NEXT_LO`` read
+       last ``SLOT_NEXT_LO`` read since the timer was enabled
    * - 0x060
      - ``TEST_CTRL``
      - RW
@@ -593,7 +598,7 @@ bus lanes. Register writes must be 32 bits wide.
    * - 0x160
      - ``DESC_PUSH``
      - WO
-     - 
+     - 0
      - any write pushes the staged descriptor
    * - 0x164
      - ``QUEUE_STATUS``
@@ -604,21 +609,22 @@ bus lanes. Register writes must be 32 bits wide.
      - ``REC_STATUS``
      - RO
      - 0
-     - head record: 0 ``VALID``, 3:1 status, 4 buffer, 15:8 sequence number
+     - head record: 0 ``VALID``, 3:1 status, 4 buffer, 15:8 sequence
+       number, all 0 while the FIFO is empty
    * - 0x184
      - ``REC_TS_LO``
      - RO
      - 0
-     - head record timestamp 31:0
+     - head record timestamp 31:0, 0 while the FIFO is empty
    * - 0x188
      - ``REC_TS_HI``
      - RO
      - 0
-     - 7:0 head record timestamp 39:32
+     - 7:0 head record timestamp 39:32, 0 while the FIFO is empty
    * - 0x18C
      - ``REC_POP``
      - WO
-     - 
+     - 0
      - any write removes the head record (ignored when empty)
    * - 0x800 to 0xBFF
      - TX buffer 0
@@ -633,14 +639,43 @@ bus lanes. Register writes must be 32 bits wide.
 
 Any other address in 0x000 to 0x7FF is unmapped.
 
+Read and write timing
+~~~~~~~~~~~~~~~~~~~~~
+
+A transfer takes effect in its data-phase cycle. For an OKAY response this is
+the cycle in which ``o_hreadyout`` is high, and for an ERROR response it is
+the first of its two cycles, so a push with wait states counts from the cycle
+that ends them. Every rule on this page that names the data phase of a
+transfer means this cycle.
+
+A register read returns the state in its data-phase cycle ``c``. It sees every
+write with an earlier data phase, including a write in cycle ``c - 1`` to any
+register. ``SYSTIME_LO`` returns the system time of cycle ``c``, and the
+``STATUS`` enable bits return the enable outputs of cycle ``c``. Internal
+events and status bits follow two rules:
+
+* An event said to happen in cycle ``c`` (an arm, a decision, a record
+  written, a buffer reference released, an abort or flush applied) is seen
+  by reads from cycle ``c + 1`` on. A read in cycle ``c`` returns the state
+  before it.
+* A status bit said to rise or fall in cycle ``c`` reads its new value from
+  cycle ``c`` on.
+
+For example, a push with data phase ``w`` on an idle transmitter is counted by
+``QUEUE_STATUS`` from cycle ``w + 1``. It is armed in ``w + 1``, so
+``QUEUE_STATUS`` no longer counts it and ``SEQ_NEXT`` has moved on from
+``w + 2``. ``o_irq`` is high in exactly the cycles in which the
+``IRQ_STATUS`` and ``IRQ_ENABLE`` values that a read would return share a set
+bit, so it follows a change of either register with no further delay.
+
 Descriptor push
 ~~~~~~~~~~~~~~~
 
 The staging registers ``D_*`` keep their values after a push, so you write
 only what changes. A write to ``DESC_PUSH`` checks the staged values and, if
 they pass, copies all of them into the next queue entry and takes a reference
-on the named TX buffer. It completes OKAY with no wait state, except for
-the first push after repeated-frame mode is entered, which has
+on the named TX buffer. It completes OKAY with no wait state, except in
+repeated-frame mode until a push is accepted, where every push has
 ``REPEAT_PUSH_WAIT`` wait states (section Test modes). A push to a full
 queue gets an ERROR response, sets ``PUSH_FULL`` and changes nothing. Otherwise
 a push with an invalid field gets an ERROR response, sets ``PUSH_INVALID`` and
@@ -653,7 +688,7 @@ changes nothing. A field is invalid when:
 * ``R`` is below 16 or above 1024,
 * ``D_STS.MODE`` is 3, or ``D_STS.SEGMENTS`` is 3,
 * ``D_SCRAMBLER`` is 0,
-* it is the first push after repeated-frame mode is entered and the
+* it is a push in repeated-frame mode before one has been accepted, and the
   repetition interval is shorter than the frame's airtime.
 
 A frame uses only the values it latched at push. A staging register write
@@ -696,8 +731,9 @@ frames are written in arm order. The buffer reference of a frame is released
 in the cycle its record is written (repetitions keep theirs, see section
 Test modes), and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
 LATE record) is set in that cycle. The record FIFO holds 8 records. A record
-that finds it full is dropped and sets ``ERROR.RECORD_OVF``; the buffer is
-still released.
+that finds it full is dropped. It sets ``ERROR.RECORD_OVF``, and so
+``IRQ_STATUS.ERROR``, but neither ``DONE`` nor ``LATE``, and its buffer
+reference is still released.
 
 Abort and flush
 ~~~~~~~~~~~~~~~
@@ -708,7 +744,9 @@ an ABORTED record, written in arm order with any LATE records still pending.
 No chip whose tap 0 would reach the lane bus in cycle ``c_a + PIPE`` or later
 is emitted. Chips with tap 0 in earlier cycles are emitted in full, so the
 lane bus returns to 0 by cycle ``c_a + ABORT_TAIL``. Queued descriptors are
-kept, and the next one is armed no earlier than ``c_a + ABORT_HOLD``.
+kept. The first of them is armed in cycle ``c_a + ABORT_HOLD``, or later only
+while a test mode holds the queue or a slot frame at its head waits for the
+slot timer's first starts.
 
 A write of ``CTRL.FLUSH`` is applied in the same cycle ``c_a``. Every
 descriptor still in the queue in that cycle is dropped with a FLUSHED record,
@@ -735,6 +773,9 @@ Where requests meet
    * - host access to a TX buffer referenced by a queued, armed or on-air
        descriptor
      - ERROR, ``BUF_OWNED``, no effect; reads return 0
+   * - TX buffer access in whose address phase or first data-phase cycle
+       ``STATUS`` would show the buffer owned, while it is free in the other
+     - ERROR, ``BUF_OWNED``, as for an owned buffer
    * - ``TIME_LOAD`` while busy
      - ignored, ``TIME_LOAD_BUSY``
    * - ``TIME_LOAD`` whose data phase follows a ``DESC_PUSH`` data phase
@@ -749,6 +790,15 @@ Where requests meet
      - the armed frame takes the old value, and ``SEQ_NEXT`` then holds the written value
    * - W1C of an ``IRQ_STATUS`` or ``ERROR`` bit in the cycle it is set again
      - the bit stays set
+   * - event that sets an ``ERROR`` bit that is already set
+     - ``IRQ_STATUS.ERROR`` is set again
+   * - ``DESC_PUSH`` whose data phase is the cycle ``c_a`` in which an abort
+       is applied, on an otherwise idle transmitter
+     - taken and queued, and armed in ``c_a + ABORT_HOLD``
+   * - ``TIME_LOAD`` or a write that enters a test mode, with its data phase
+       in ``c_a``, on an otherwise idle transmitter
+     - taken, because the abort holds the transmitter busy only from
+       ``c_a + 1``
    * - ``REC_POP`` in the cycle a record is written
      - both take effect: on an empty FIFO the pop is ignored and the new
        record is kept, and on a full FIFO the pop frees the entry that the
@@ -778,7 +828,7 @@ Where requests meet
    * - ``TEST_CTRL`` write of the mode already set
      - OKAY, no effect
    * - ``DESC_PUSH`` while CW or PN runs, or behind the repeated descriptor
-     - taken and queued; armed after the mode has been left
+     - taken and queued, and armed when the mode is left (section Test modes)
    * - ``CTRL.FLUSH`` in repeated-frame mode
      - the queued descriptors are flushed, the repeated descriptor is not
    * - ``CTRL.ABORT`` in repeated-frame mode
@@ -787,7 +837,7 @@ Where requests meet
      - no effect on the test mode, which has no armed frame
    * - stop request in the cycle a repetition is armed
      - that repetition is sent, and no later one is armed
-   * - host access to the repeated descriptor's TX buffer before the mode has been left
+   * - host access to the repeated descriptor's TX buffer before its release is seen
      - ERROR, ``BUF_OWNED``, no effect
 
 TDMA slot timer
@@ -816,8 +866,8 @@ cycle ``c`` first reads at or past ``S_k`` (``(T - S_k) mod 2^40 < 2^39``),
 the timer offers ``S_{k+1}`` and ``S_{k+2}`` from cycle
 ``c + SLOT_STEP_LATENCY`` on, and ``S_k`` is still offered before that. A
 slot frame takes the pair offered in its arm cycle (section Frame timing).
-``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI`` read the first start of the offered
-pair and its index ``k``, and read 0 while the timer is off.
+``SLOT_NEXT_LO`` reads the first start of the offered pair, and a read of it
+copies the start's bits 39:32 and its index ``k`` into ``SLOT_NEXT_HI``.
 
 You set ``SLOT_START``, ``SLOT_PERIOD``, ``SLOT_CORR`` and
 ``SLOT_JITTER_SEED`` while the timer is off, then write ``SLOT_CTRL`` with
@@ -831,8 +881,10 @@ You set ``SLOT_START``, ``SLOT_PERIOD``, ``SLOT_CORR`` and
 * ``JITTER`` is set and ``SLOT_JITTER_SEED`` is 0 or ``JITTER_WIDTH`` is
   above 16.
 
-Otherwise the timer starts with slot 0, and slot frames can be armed from
-``SLOT_READY_LATENCY`` cycles after the write. While the timer is on, the
+Otherwise the timer starts with slot 0. It offers its first pair, ``S_0``
+and ``S_1``, from cycle ``w + SLOT_READY_LATENCY``, where ``w`` is the data
+phase of the enabling write, and a slot frame queued before that is armed in
+that cycle when nothing else holds the queue. While the timer is on, the
 slot registers are read-only, a system-time load is refused, and the timer
 can be turned off (``SLOT_CTRL`` with ``ENABLE`` clear) only while no slot
 frame is queued or armed and undecided. A write that turns it off takes
@@ -843,9 +895,15 @@ stores ``JITTER`` and ``JITTER_WIDTH``, and so does a taken disabling write.
 ``JITTER_WIDTH`` holds all five bits, and a width above 16 is refused only
 when an enabling write also sets ``JITTER``. A write to a slot register while
 the timer is on is refused even when it writes the value already there.
-``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI`` read 0 until the timer offers its first
-pair, and writes to them are ignored with OKAY. A ``TIME_LOAD`` refused
-because the timer is on completes OKAY, as one refused while busy does.
+Writes to ``SLOT_NEXT_LO`` and ``SLOT_NEXT_HI`` are ignored with OKAY. A
+``TIME_LOAD`` refused because the timer is on completes OKAY, as one refused
+while busy does.
+
+``SLOT_NEXT_LO`` reads 0 while the timer is off and before it offers its
+first pair, and a read in that time copies 0. ``SLOT_NEXT_HI`` reads 0 while
+the timer is off, and after each enabling write until the first
+``SLOT_NEXT_LO`` read that follows it, so it never returns a copy taken in an
+earlier run of the timer.
 
 Test modes
 ----------
@@ -862,8 +920,9 @@ ignored.
 Every entry takes ``TEST_CW``, ``TEST_PN`` and ``TEST_REPEAT`` together, so a
 later write to them reaches only the next entry. Reset clears them and the
 values taken. ``CTRL.ABORT`` does not end CW or PN. No CW or PN output
-writes a completion record. Pushes during CW and PN are queued, and are
-armed once the mode has been left.
+writes a completion record. Pushes during CW and PN are queued. The first of
+them is armed in the cycle in which ``ACTIVE`` falls, or in
+``c_a + ABORT_HOLD`` when the hold of an abort ends later.
 
 CW
 ~~
@@ -900,9 +959,9 @@ Repeated frame
 
 Repeated-frame mode sends one descriptor again and again, each time as a full
 frame with its own sequence number, record and timestamp. The first
-descriptor pushed after entry is the repeated descriptor. Every push from
-entry until one is accepted (a refused one included) has
-``REPEAT_PUSH_WAIT`` wait states, in which its airtime
+descriptor pushed after entry is the repeated descriptor. Every word write
+to ``DESC_PUSH`` from entry until a push is accepted (a refused one included)
+has ``REPEAT_PUSH_WAIT`` wait states, in which its airtime
 
 ``A = 64 * (508 (R + 8) + C_STS + 78 L_PHR + C_PAY)``
 
@@ -910,7 +969,7 @@ is compared with ``TEST_REPEAT``, where ``C_STS`` is the STS's chip count (0
 without STS) and ``C_PAY`` is ``(6 S + 6) L`` (0 for a blink). A push whose
 interval is below ``A`` is refused with ``PUSH_INVALID``. At its arm, the
 repeated descriptor leaves the queue as usual but keeps its buffer reference
-until the mode has been left.
+until its release after a stop request.
 
 Repetition 0 is timed by its descriptor like any frame. Repetition ``k``
 then has ``T_r(k) = T_r(0) + k * TEST_REPEAT`` (modulo 2^40), where
@@ -926,16 +985,19 @@ repetition sends nothing, and the next one is tried. Every record of a
 repetition leaves the buffer owned.
 
 Writing ``MODE`` = 0, or ``CTRL.ABORT``, is a stop request, and ``MODE``
-reads 0 after either. No repetition is
-armed after the cycle of the stop request's data phase (for ``CTRL.ABORT``,
-after ``c_a``). The repetitions already armed finish (or end ABORTED after
-``CTRL.ABORT``), and the buffer reference is released with the last of
-their records. When no repetition is armed or waiting for its record, the
-reference is released in the cycle after the stop request. ``ACTIVE`` falls
-in the cycle after the release, and the queued descriptors are then armed
-as usual. A stop request before the repeated descriptor has been armed leaves
-the mode at once, and that descriptor is then sent once, as an ordinary
-frame. ``CTRL.FLUSH`` drops only the queued descriptors.
+reads 0 from the cycle after its data phase. No repetition is armed after the
+cycle of the stop request's data phase (for ``CTRL.ABORT``, after ``c_a``).
+The repetitions already armed finish (or end ABORTED after ``CTRL.ABORT``),
+and the buffer reference is released in the cycle the last of their records
+is written. When no repetition is armed or waiting for its record, the
+reference is released in the cycle after the stop request's data phase.
+With a release in cycle ``r``, ``ACTIVE`` falls in cycle ``r + 2``, one cycle
+after the release is seen. The first queued descriptor is armed in cycle
+``r + 1``, one cycle before ``ACTIVE`` falls, or in ``c_a + ABORT_HOLD`` after
+``CTRL.ABORT``. A stop request before the repeated descriptor has been armed
+leaves the mode at once, so ``ACTIVE`` falls in the cycle after its data
+phase, and that descriptor is then sent once, as an ordinary frame.
+``CTRL.FLUSH`` drops only the queued descriptors.
 
 AHB-Lite port
 -------------
@@ -944,10 +1006,14 @@ The port accepts every ``HSIZE`` up to a word and every ``HTRANS``. IDLE and
 BUSY transfers get a zero-wait OKAY. ``HBURST`` and ``HPROT`` are ignored.
 An access is answered ERROR, with no effect and ``ERROR.BAD_ACCESS`` set, when
 it is unaligned, when ``HSIZE`` is above 2, when it addresses an unmapped
-register, or when it writes a register with fewer than 32 bits. An ERROR is
-the usual two-cycle response: ``o_hreadyout`` low with ``o_hresp`` high, then
-both high. Register accesses have no wait state, except the first push in
-repeated-frame mode.
+register, or when it writes a register with fewer than 32 bits. This check
+comes before every other one, so such an access sets ``BAD_ACCESS`` alone,
+also on an owned TX buffer, at a full queue or at a slot register while the
+timer is on. An ERROR is the usual two-cycle response: ``o_hreadyout`` low
+with ``o_hresp`` high, then both high. Register accesses have no wait state,
+except the word writes to ``DESC_PUSH`` in repeated-frame mode until a push
+is accepted. A narrow or unaligned write to ``DESC_PUSH`` gets its
+``BAD_ACCESS`` ERROR at once, also in that mode, and is not a push.
 
 Reset
 -----

@@ -119,8 +119,9 @@ Host port (``al_host_port``)
 
 The transmitter is busy when the queue is not empty, ``i_tx_busy`` is high
 or ``TEST_CTRL.ACTIVE`` is 1. A record with ``keep`` set leaves its buffer
-reference in place. The first push after repeated-frame mode is entered is
-held for ``REPEAT_PUSH_WAIT`` cycles, in which the register file computes the
+reference in place. Every word write to ``DESC_PUSH`` from the entry into
+repeated-frame mode until a push is accepted is held for
+``REPEAT_PUSH_WAIT`` cycles, in which the register file computes the
 staged descriptor's airtime in a short pipeline, because the division of the
 symbol count into RS blocks does not fit one cycle. ``CTRL.ABORT`` in
 repeated-frame mode also clears ``o_test_mode``.

@@ -22,10 +22,8 @@ constexpr uint64_t kFarMin = uint64_t{1} << 36;
 constexpr uint64_t kFarMax = uint64_t{1} << 38;
 constexpr uint64_t kUnitsPerCycle = 80;
 constexpr uint64_t kSymbolUnits = 32512;
-
-// An arm that waits for ABORT_HOLD or a test-mode exit has no latest cycle in the specification,
-// so the model allows this many cycles and the traffic keeps away from the register state meanwhile
-constexpr uint64_t kArmSlack = 48;
+constexpr uint64_t kPnFallMin = 8;   // cycles from c_s to tap 31 of the first word's last chip
+constexpr uint64_t kPnFallMax = 10;  // cycles from the last word's tap 0 to the enables' fall
 
 // Register map
 namespace regmap {
@@ -92,6 +90,7 @@ constexpr uint32_t kErrSlotRefused = 1u << 7;
 constexpr uint32_t kErrModeRefused = 1u << 8;
 constexpr uint32_t kIrqDone = 1u << 0;
 constexpr uint32_t kIrqError = 1u << 2;
+constexpr uint32_t kIrqAll = 0x7;
 
 // Record status codes
 constexpr int kStatusAborted = 2;
@@ -302,7 +301,6 @@ struct Completion {
 
 struct State {
   uint32_t irq = 0;
-  uint32_t irq_unknown = 0;  // bits whose value the specification leaves open
   uint32_t irq_enable = 0;
   uint32_t error = 0;
   uint32_t time_load_lo = 0;
@@ -319,8 +317,8 @@ struct State {
   uint32_t slot_correction = 0;
   uint32_t slot_seed = 0;
   TimerRun run;
-  bool next_copy_valid = false;
   uint32_t next_copy = 0;
+  bool next_copied = false;  // a SLOT_NEXT_LO read in this run
 
   // Test modes
   uint32_t mode = 0;
@@ -338,10 +336,11 @@ struct State {
   bool armed = false;
   QueueEntry armed_entry;
   uint32_t armed_seq = 0;
-  uint64_t armed_cycle = 0;
   bool decided = false;
   std::deque<Completion> records;
-  bool records_seen = false;
+  int record_drops = 0;
+  int quiet_drops = 0;  // drops with IRQ_STATUS.DONE clear
+  int error_repeats = 0;
   std::array<int, 2> refs{};
   bool hold = false;
 };
@@ -354,27 +353,22 @@ bool slot_frame_waiting(const State& s) {
   return s.armed && s.armed_entry.timing == 2 && !s.decided;
 }
 
-// ERROR bit set; IRQ_STATUS.ERROR is left open when the bit was already set
+// Every ERROR event sets IRQ_STATUS.ERROR, also when its bit is already set
 void set_error(State& s, uint32_t bit) {
-  if (!(s.error & bit)) {
-    s.error |= bit;
-    s.irq |= kIrqError;
-    s.irq_unknown &= ~kIrqError;
-  } else if (!(s.irq & kIrqError)) {
-    s.irq_unknown |= kIrqError;
-  }
+  if ((s.error & bit) && !(s.irq & kIrqError)) s.error_repeats++;
+  s.error |= bit;
+  s.irq |= kIrqError;
 }
 
-// A record written into the FIFO, or dropped when it is full
+// A record stored in the FIFO, or dropped when it is full without DONE
 void write_record(State& s, const Completion& record) {
-  s.records_seen = true;
   if (s.records.size() < 8) {
     s.records.push_back(record);
     s.irq |= kIrqDone;
-    s.irq_unknown &= ~kIrqDone;
   } else {
+    if (!(s.irq & kIrqDone)) s.quiet_drops++;
     set_error(s, kErrRecordOvf);
-    if (!(s.irq & kIrqDone)) s.irq_unknown |= kIrqDone;
+    s.record_drops++;
   }
   s.refs[static_cast<size_t>(record.buffer)]--;
 }
@@ -406,6 +400,16 @@ struct Stats {
   int resets = 0;
   int held = 0;
   int noise = 0;
+  int owned_bad_access = 0;
+  int narrow_repeat_pushes = 0;
+  int narrow_buffer_reads = 0;
+  int held_arms = 0;
+  int irq_checks = 0;
+  int abort_requests = 0;
+  int owned_edges = 0;
+  int empty_record_reads = 0;
+  int write_only_reads = 0;
+  int next_hi_before_copy = 0;
 };
 
 struct Alternative {
@@ -421,6 +425,7 @@ class Model {
   void reset(uint64_t epoch, uint64_t reset_start);
   void settle(uint64_t cycle);
   bool pending() const { return !events_.empty(); }
+  bool open_at(uint64_t cycle) const;
   uint64_t pending_until() const;
   const State& state() const { return state_; }
   Stats& stats() { return stats_; }
@@ -428,31 +433,36 @@ class Model {
   void check(const Beat& beat);
   void check_irq_line();
   void check_outputs();
+  int record_drops() const { return drops_ + state_.record_drops; }
+  int quiet_drops() const { return quiet_drops_ + state_.quiet_drops; }
+  int error_repeats() const { return repeats_ + state_.error_repeats; }
 
  private:
+  // An event is seen by reads from a cycle in [first, last]. PN events take that cycle from the
+  // enables' fall, max(fall, floor) + extra, once the bench has passed it.
+  using Action = std::function<void(State&, uint64_t)>;  // state, cycle from which reads see it
   struct Event {
-    uint64_t earliest;
-    uint64_t latest;
-    std::function<void(State&)> apply;
-  };
-  struct LastWrite {
-    bool valid = false;
-    uint64_t cycle = 0;
-    uint32_t address = 0;
-    State before;
+    uint64_t first;
+    uint64_t last;
+    Action apply;
+    bool pn = false;
+    uint64_t floor = 0;
+    uint64_t extra = 0;
   };
   struct Epoch {
     uint64_t from;
     uint64_t time;
   };
 
-  void schedule(uint64_t earliest, uint64_t latest, std::function<void(State&)> apply);
-  void schedule_arm(uint64_t earliest, uint64_t latest);
+  void schedule(uint64_t first, uint64_t last, Action apply);
+  void schedule_pn(uint64_t floor, uint64_t extra, Action apply);
+  void schedule_arm(uint64_t arm_cycle);
+  void schedule_arm_after_pn(uint64_t floor);
+  void resolve_pn();
   void expect_response(const Beat& beat, bool error, const char* reason);
-  void note_write(const State& before, uint64_t cycle, uint32_t address);
   void read_register(const Beat& beat, const Register& r);
   bool write_register(const Register& r, uint32_t value, uint64_t cycle);
-  void buffer_access(const Beat& beat, uint32_t address, bool aligned);
+  void buffer_access(const Beat& beat, uint32_t address, bool aligned, bool owned_before);
   void control(uint32_t value, uint64_t cycle);
   bool push(uint64_t cycle);
   bool slot_control(uint32_t value, uint64_t cycle);
@@ -464,17 +474,27 @@ class Model {
   Bench& bench_;
   State state_;
   std::vector<Event> events_;
-  LastWrite last_write_;
   std::vector<Epoch> epochs_;
   std::array<uint8_t, 2048> buffers_{};
   std::vector<std::pair<uint64_t, uint64_t>> output_windows_;
   Stats stats_;
+  uint64_t arm_free_from_ = 0;  // first cycle after the last abort's hold
+  bool pn_leaving_ = false;     // PN left, enables not yet seen to fall
+  uint64_t pn_leave_cycle_ = 0;
+  uint64_t pn_fall_latest_ = 0;
+  int drops_ = 0;
+  int quiet_drops_ = 0;
+  int repeats_ = 0;
 };
 
 void Model::reset(uint64_t epoch, uint64_t reset_start) {
+  drops_ += state_.record_drops;
+  quiet_drops_ += state_.quiet_drops;
+  repeats_ += state_.error_repeats;
   state_ = State();
   events_.clear();
-  last_write_.valid = false;
+  arm_free_from_ = 0;
+  pn_leaving_ = false;
   epochs_.assign(1, {epoch, 0});
   for (auto& window : output_windows_) window.second = std::min(window.second, reset_start + 1);
 }
@@ -486,46 +506,111 @@ uint64_t Model::time_at(uint64_t cycle) const {
   return 0;
 }
 
-// Apply the events that every read from this cycle on must see
-void Model::settle(uint64_t cycle) {
-  while (!events_.empty() && events_.front().latest + 2 <= cycle) {
-    events_.front().apply(state_);
-    if (last_write_.valid) events_.front().apply(last_write_.before);
-    events_.erase(events_.begin());
+// Fix the PN events on the cycle in which tx_en falls after the leaving write
+void Model::resolve_pn() {
+  if (!pn_leaving_) return;
+  uint64_t fall = 0;
+  bool seen = false;
+  for (const auto& edge : bench_.enable_edges(0)) {
+    if (!edge.second && edge.first > pn_leave_cycle_) {
+      fall = edge.first;
+      seen = true;
+      break;
+    }
   }
+  if (seen && fall > pn_fall_latest_)
+    bench_.fail("PN enables fall in cycle %llu, after the bound of cycle %llu", static_cast<unsigned long long>(fall),
+                static_cast<unsigned long long>(pn_fall_latest_));
+
+  // Without the edge the fall is no earlier than the cycle the bench has not yet monitored
+  uint64_t known = seen ? fall : bench_.cycle();
+  for (Event& e : events_) {
+    if (!e.pn) continue;
+    uint64_t at = std::max(known, e.floor) + e.extra;
+    if (seen) {
+      e.first = at;
+      e.last = at;
+      e.pn = false;
+    } else {
+      e.first = std::max(e.first, at);
+    }
+  }
+  if (seen) pn_leaving_ = false;
+  std::stable_sort(events_.begin(), events_.end(), [](const Event& a, const Event& b) { return a.first < b.first; });
+}
+
+// Apply the events that every read from this cycle on sees
+void Model::settle(uint64_t cycle) {
+  resolve_pn();
+  while (!events_.empty() && events_.front().last <= cycle) {
+    Event e = events_.front();
+    events_.erase(events_.begin());
+    e.apply(state_, e.first);
+  }
+}
+
+bool Model::open_at(uint64_t cycle) const {
+  for (const Event& e : events_)
+    if (e.first <= cycle) return true;
+  return false;
 }
 
 uint64_t Model::pending_until() const {
   uint64_t until = 0;
-  for (const Event& e : events_) until = std::max(until, e.latest);
+  for (const Event& e : events_) until = std::max(until, e.last);
   return until;
 }
 
-void Model::schedule(uint64_t earliest, uint64_t latest, std::function<void(State&)> apply) {
-  auto at = std::find_if(events_.begin(), events_.end(), [&](const Event& e) { return e.earliest > earliest; });
-  events_.insert(at, Event{earliest, latest, std::move(apply)});
+void Model::schedule(uint64_t first, uint64_t last, Action apply) {
+  auto at = std::find_if(events_.begin(), events_.end(), [&](const Event& e) { return e.first > first; });
+  events_.insert(at, Event{first, last, std::move(apply)});
 }
 
-void Model::schedule_arm(uint64_t earliest, uint64_t latest) {
-  schedule(earliest, latest, [earliest](State& s) {
-    if (s.armed || s.queue.empty()) return;
-    s.armed_entry = s.queue.front();
-    s.queue.pop_front();
-    s.armed = true;
-    s.armed_seq = s.seq_next;
-    s.seq_next = (s.seq_next + 1) & 0xFF;
-    s.armed_cycle = earliest;
-    s.decided = false;
-  });
-  schedule(earliest + kDecideLatency, latest + kDecideLatency, [](State& s) {
-    if (!s.armed || s.decided) return;
-    QueueEntry& e = s.armed_entry;
-    if (e.timing == 2) {
-      uint64_t k = offered_index(s.run, s.armed_cycle);
-      e.t_r = (slot_start(s.run, k) + e.slot_offset + slot_jitter(s.run, k) + e.antd) & kTimeRange;
-    }
-    s.decided = true;
-  });
+// Seen from max(fall, floor) + extra, with the fall between its bounds until the bench shows it
+void Model::schedule_pn(uint64_t floor, uint64_t extra, Action apply) {
+  Event e{0, 0, std::move(apply)};
+  e.pn = true;
+  e.floor = floor;
+  e.extra = extra;
+  uint64_t earliest = std::max(state_.mode_entry + kPnStartDelay + kPnFallMin, pn_leave_cycle_ + 1);
+  e.first = std::max(earliest, floor) + extra;
+  e.last = std::max(pn_fall_latest_, floor) + extra;
+  auto at = std::find_if(events_.begin(), events_.end(), [&](const Event& x) { return x.first > e.first; });
+  events_.insert(at, std::move(e));
+}
+
+// Arm the queue head
+void arm_head(State& s, uint64_t /*seen*/) {
+  if (s.armed || s.queue.empty()) return;
+  s.armed_entry = s.queue.front();
+  s.queue.pop_front();
+  s.armed = true;
+  s.armed_seq = s.seq_next;
+  s.seq_next = (s.seq_next + 1) & 0xFF;
+  s.decided = false;
+}
+
+// A slot frame takes the pair offered in its arm cycle
+void decide_head(State& s, uint64_t seen) {
+  if (!s.armed || s.decided) return;
+  QueueEntry& e = s.armed_entry;
+  if (e.timing == 2) {
+    uint64_t k = offered_index(s.run, seen - 1 - kDecideLatency);
+    e.t_r = (slot_start(s.run, k) + e.slot_offset + slot_jitter(s.run, k) + e.antd) & kTimeRange;
+  }
+  s.decided = true;
+}
+
+// An arm in a known cycle, seen from the next one
+void Model::schedule_arm(uint64_t arm_cycle) {
+  schedule(arm_cycle + 1, arm_cycle + 1, arm_head);
+  schedule(arm_cycle + 1 + kDecideLatency, arm_cycle + 1 + kDecideLatency, decide_head);
+}
+
+// An arm in the cycle in which PN's enables fall, or when the abort hold ends if that is later
+void Model::schedule_arm_after_pn(uint64_t floor) {
+  schedule_pn(floor, 1, arm_head);
+  schedule_pn(floor, 1 + kDecideLatency, decide_head);
 }
 
 std::string Model::describe(const Beat& beat) const {
@@ -548,19 +633,14 @@ void Model::expect_response(const Beat& beat, bool error, const char* reason) {
                 beat.error ? "ERROR" : "OKAY");
 }
 
-void Model::note_write(const State& before, uint64_t cycle, uint32_t address) {
-  last_write_.valid = true;
-  last_write_.cycle = cycle;
-  last_write_.address = address;
-  last_write_.before = before;
-}
-
-// Check one finished beat and apply it
+// Check one finished beat and apply it. The bench gives the last cycle of the data phase, and a
+// transfer takes effect in the first ERROR cycle; a TX buffer access checks ownership in its first
+// data-phase cycle and in its address phase.
 void Model::check(const Beat& beat) {
   uint64_t d = beat.data_cycle;
-  settle(d);
   bool transfer = beat.trans == kNonSeq || beat.trans == kSeq;
   if (!beat.sel || !transfer) {
+    settle(d);
     stats_.noise++;
     return;
   }
@@ -571,18 +651,24 @@ void Model::check(const Beat& beat) {
   uint32_t address = beat.addr & 0xFFF;
   bool aligned = beat.size <= 2 && (address & ((1u << beat.size) - 1)) == 0;
   if (address >= regmap::kBuffer0) {
-    buffer_access(beat, address, aligned);
+    uint64_t first = d - static_cast<uint64_t>(beat.waits);
+    settle(first - 1);
+    int buffer = address >= regmap::kBuffer1 ? 1 : 0;
+    bool owned_before = state_.refs[static_cast<size_t>(buffer)] > 0;
+    settle(first);
+    buffer_access(beat, address, aligned, owned_before);
     return;
   }
+  d = beat.error ? d - 1 : d;
+  settle(d);
 
   // Unaligned, too wide, unmapped or narrow writes
   const Register* r = find_register(address & ~3u);
   if (!aligned || !r || (beat.write && beat.size != 2)) {
-    State before = state_;
     expect_response(beat, true, "BAD_ACCESS");
     set_error(state_, kErrBadAccess);
-    note_write(before, d, 0xFFFFFFFF);
     stats_.bad_access++;
+    if ((address & ~3u) == regmap::kDescPush && beat.write && state_.repeat_wait) stats_.narrow_repeat_pushes++;
     return;
   }
 
@@ -590,15 +676,12 @@ void Model::check(const Beat& beat) {
     read_register(beat, *r);
     return;
   }
-  State before = state_;
   bool error = write_register(*r, beat.wdata, d);
   expect_response(beat, error, error ? "refused write" : "write");
-  note_write(before, d, r->address);
 }
 
 std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, uint64_t cycle) const {
   auto exact = [](uint32_t value) { return std::vector<Alternative>{{value, 0xFFFFFFFF, 0}}; };
-  auto open = []() { return std::vector<Alternative>{{0, 0, 0}}; };
   switch (address) {
     case regmap::kId:
       return exact(0x414C5558);
@@ -606,10 +689,9 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       return exact(0x00010000);
     case regmap::kCtrl:
     case regmap::kTimeLoad:
-      return exact(0);
     case regmap::kDescPush:
     case regmap::kRecPop:
-      return open();
+      return exact(0);
     case regmap::kStatus: {
       uint32_t value = busy(s) ? 1 : 0;
       value |= static_cast<uint32_t>(s.queue.size()) << 1;
@@ -623,7 +705,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       return exact(value);
     }
     case regmap::kIrqStatus:
-      return {{s.irq, ~s.irq_unknown, 0}};
+      return exact(s.irq);
     case regmap::kIrqEnable:
       return exact(s.irq_enable);
     case regmap::kError:
@@ -653,19 +735,15 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
     case regmap::kSlotSeed:
       return exact(s.slot_seed);
     case regmap::kSlotNextLo: {
-      if (!s.slot_on) return exact(0);
+      // The first pair is offered from SLOT_READY_LATENCY cycles after the enabling write
+      if (!s.slot_on || cycle < s.run.enable_cycle + kSlotReadyLatency) return exact(0);
       uint64_t k = offered_index(s.run, cycle);
       uint64_t start = slot_start(s.run, k);
       uint32_t copy = static_cast<uint32_t>((start >> 32) & 0xFF) | static_cast<uint32_t>((k & 0xFFFFFF) << 8);
-      std::vector<Alternative> list{{static_cast<uint32_t>(start), 0xFFFFFFFF, copy}};
-
-      // The first pair may be offered at any cycle before SLOT_READY_LATENCY
-      if (cycle <= s.run.enable_cycle + kSlotReadyLatency) list.push_back({0, 0xFFFFFFFF, 0});
-      return list;
+      return {{static_cast<uint32_t>(start), 0xFFFFFFFF, copy}};
     }
     case regmap::kSlotNextHi:
-      if (!s.slot_on) return exact(0);
-      return s.next_copy_valid ? exact(s.next_copy) : open();
+      return exact(s.slot_on ? s.next_copy : 0);
     case regmap::kTestCtrl:
       return exact(s.mode | (s.active ? 0x10u : 0u));
     case regmap::kTestCw:
@@ -679,11 +757,8 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
     case regmap::kRecStatus:
     case regmap::kRecTsLo:
     case regmap::kRecTsHi: {
-      // With the FIFO empty only VALID is given, and the reset value until the first record
-      if (s.records.empty()) {
-        if (!s.records_seen) return exact(0);
-        return {{0, address == regmap::kRecStatus ? 1u : 0u, 0}};
-      }
+      // Every field reads 0 while the FIFO is empty
+      if (s.records.empty()) return exact(0);
       const Completion& head = s.records.front();
       if (address == regmap::kRecTsLo) return exact(static_cast<uint32_t>(head.timestamp));
       if (address == regmap::kRecTsHi) return exact(static_cast<uint32_t>(head.timestamp >> 32) & 0xFF);
@@ -695,24 +770,19 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
   }
   if (address >= regmap::kDKey0 && address <= regmap::kDKey3) return exact(0);
   if (is_staging(address)) return exact(field(s.staged, address));
-  return open();
+  bench_.fail("register 0x%03x has no read rule in the model", address);
+  return {{0, 0, 0}};
 }
 
-// Reads: the state before the previous write counts when the read's address phase met its data phase,
-// and so does every event that may have happened by the sampling cycle
+// Reads return the state of their data-phase cycle. The events that a read may or may not see
+// are those still open in that cycle, taken in any order their windows allow.
 void Model::read_register(const Beat& beat, const Register& r) {
   uint64_t d = beat.data_cycle;
   expect_response(beat, false, "read");
 
-  std::vector<const State*> bases{&state_};
-  if (last_write_.valid && last_write_.cycle + 1 >= d && last_write_.address != r.address)
-    bases.push_back(&last_write_.before);
-
-  // Events that may or may not have happened by the sampling cycle, in any order their windows allow;
-  // no operation leaves more than 12 of them open
   std::vector<const Event*> open_events;
   for (const Event& e : events_)
-    if (e.earliest <= d + 1) open_events.push_back(&e);
+    if (e.first <= d) open_events.push_back(&e);
   size_t count = std::min<size_t>(open_events.size(), 12);
   std::vector<uint32_t> subsets;
   for (uint32_t subset = 0; subset < (1u << count); subset++) {
@@ -720,94 +790,91 @@ void Model::read_register(const Beat& beat, const Register& r) {
     for (size_t i = 0; i < count && possible; i++) {
       if (!(subset >> i & 1)) continue;
       for (size_t j = 0; j < count; j++)
-        if (!(subset >> j & 1) && open_events[j]->latest < open_events[i]->earliest) possible = false;
+        if (!(subset >> j & 1) && open_events[j]->last < open_events[i]->first) possible = false;
     }
     if (possible) subsets.push_back(subset);
   }
 
   bool matched = false;
   Alternative hit{0, 0, 0};
-  uint32_t shown_value = 0;
-  uint32_t shown_mask = 0;
-  bool shown = false;
-  for (const State* base : bases) {
-    for (uint32_t subset : subsets) {
-      State s = *base;
-      for (size_t i = 0; i < count; i++)
-        if (subset >> i & 1) open_events[i]->apply(s);
-      for (uint64_t c : {d, d - 1}) {
-        for (const Alternative& alt : alternatives(s, r.address, c)) {
-          if (!shown) {
-            shown_value = alt.value;
-            shown_mask = alt.mask;
-            shown = true;
-          }
-          if (((beat.rdata ^ alt.value) & alt.mask) == 0) {
-            matched = true;
-            hit = alt;
-            break;
-          }
-        }
-        if (matched) break;
+  Alternative shown{0, 0, 0};
+  bool have_shown = false;
+  for (uint32_t subset : subsets) {
+    State s = state_;
+    for (size_t i = 0; i < count; i++)
+      if (subset >> i & 1) open_events[i]->apply(s, open_events[i]->first);
+    for (const Alternative& alt : alternatives(s, r.address, d)) {
+      if (!have_shown) {
+        shown = alt;
+        have_shown = true;
       }
-      if (matched) break;
+      if (((beat.rdata ^ alt.value) & alt.mask) == 0) {
+        matched = true;
+        hit = alt;
+        break;
+      }
     }
     if (matched) break;
   }
   if (!matched) {
-    bench_.fail("%s: read 0x%08x, expected 0x%08x under mask 0x%08x", describe(beat).c_str(), beat.rdata, shown_value,
-                shown_mask);
+    bench_.fail("%s: read 0x%08x, expected 0x%08x under mask 0x%08x", describe(beat).c_str(), beat.rdata, shown.value,
+                shown.mask);
+    hit = shown;
   }
 
   // Copies into the high registers
-  if (r.address == regmap::kSystimeLo)
-    state_.systime_copy = matched ? hit.copy : static_cast<uint32_t>(time_at(d) >> 32) & 0xFF;
+  if (r.address == regmap::kSystimeLo) state_.systime_copy = hit.copy;
   if (r.address == regmap::kSlotNextLo && state_.slot_on) {
     state_.next_copy = hit.copy;
-    state_.next_copy_valid = matched;
+    state_.next_copied = true;
   }
 
-  // An open interrupt bit takes the value read when nothing else could have moved it
-  if (r.address == regmap::kIrqStatus && matched && subsets.size() == 1 && bases.size() == 1 && state_.irq_unknown) {
-    state_.irq = (state_.irq & ~state_.irq_unknown) | (beat.rdata & state_.irq_unknown);
-    state_.irq_unknown = 0;
-  }
+  // Reads whose value the specification gives for an empty FIFO, a write-only register or a new run
+  bool record = r.address >= regmap::kRecStatus && r.address <= regmap::kRecTsHi;
+  if (record && state_.records.empty()) stats_.empty_record_reads++;
+  if (r.access == Access::kWriteOnly) stats_.write_only_reads++;
+  if (r.address == regmap::kSlotNextHi && state_.slot_on && !state_.next_copied) stats_.next_hi_before_copy++;
 }
 
-void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned) {
-  State before = state_;
-  uint64_t d = beat.data_cycle;
+void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned, bool owned_before) {
   int buffer = address >= regmap::kBuffer1 ? 1 : 0;
+  bool owned_now = state_.refs[static_cast<size_t>(buffer)] > 0;
+  bool owned = owned_before || owned_now;
+  if (owned_before != owned_now) stats_.owned_edges++;
   stats_.buffer_accesses++;
+
+  // The access check comes before ownership
   if (!aligned) {
     expect_response(beat, true, "BAD_ACCESS");
     set_error(state_, kErrBadAccess);
-    note_write(before, d, 0xFFFFFFFF);
     stats_.bad_access++;
+    if (owned) stats_.owned_bad_access++;
     return;
   }
-  if (state_.refs[static_cast<size_t>(buffer)] > 0) {
+  if (owned) {
     expect_response(beat, true, "BUF_OWNED");
     if (!beat.write && beat.rdata != 0)
       bench_.fail("%s: owned buffer read returns 0x%08x, expected 0", describe(beat).c_str(), beat.rdata);
     set_error(state_, kErrBufOwned);
-    note_write(before, d, 0xFFFFFFFF);
     stats_.owned_refusals++;
     return;
   }
   expect_response(beat, false, "buffer access");
 
-  // Bytes on their lanes, little-endian
+  // Bytes on their lanes, little-endian; a read of any size returns the whole word
   size_t word = 1024 * static_cast<size_t>(buffer) + (address & 0x3FC);
   uint32_t lane = address & 3;
   uint32_t bytes = 1u << beat.size;
-  for (uint32_t j = lane; j < lane + bytes; j++) {
-    uint8_t value = static_cast<uint8_t>(beat.wdata >> (8 * j));
-    if (beat.write) {
-      buffers_[word + j] = value;
-    } else if (static_cast<uint8_t>(beat.rdata >> (8 * j)) != buffers_[word + j]) {
-      bench_.fail("%s: byte lane %u reads 0x%02x, expected 0x%02x", describe(beat).c_str(), j,
-                  static_cast<uint8_t>(beat.rdata >> (8 * j)), buffers_[word + j]);
+  if (beat.write) {
+    for (uint32_t j = lane; j < lane + bytes; j++) buffers_[word + j] = static_cast<uint8_t>(beat.wdata >> (8 * j));
+    return;
+  }
+  if (beat.size < 2) stats_.narrow_buffer_reads++;
+  for (uint32_t j = 0; j < 4; j++) {
+    if (static_cast<uint8_t>(beat.rdata >> (8 * j)) != buffers_[word + j]) {
+      bench_.fail("%s: byte lane %u reads 0x%02x, expected 0x%02x%s", describe(beat).c_str(), j,
+                  static_cast<uint8_t>(beat.rdata >> (8 * j)), buffers_[word + j],
+                  j >= lane && j < lane + bytes ? "" : " (a lane outside the access)");
       break;
     }
   }
@@ -821,11 +888,10 @@ bool Model::write_register(const Register& r, uint32_t value, uint64_t cycle) {
       control(value, cycle);
       return false;
     case regmap::kIrqStatus:
-      s.irq &= ~(value & 7);
-      s.irq_unknown &= ~(value & 7);
+      s.irq &= ~(value & kIrqAll);
       return false;
     case regmap::kIrqEnable:
-      s.irq_enable = value & 7;
+      s.irq_enable = value & kIrqAll;
       return false;
     case regmap::kError:
       s.error &= ~(value & 0x1FF);
@@ -908,18 +974,20 @@ void Model::control(uint32_t value, uint64_t cycle) {
   uint64_t applied = cycle + 1;
   int aborted = 0;
 
-  // Abort: hold, the armed frame, and a stop request in repeated-frame mode
+  // Abort: busy from c_a + 1 to c_a + ABORT_HOLD - 1, the armed frame, and a stop request in
+  // repeated-frame mode, which leaves the mode at once because no repeated descriptor is armed
   if (abort) {
     stats_.aborts++;
-    schedule(applied, applied + 1, [](State& x) { x.hold = true; });
-    schedule(applied + kAbortHold, applied + kAbortHold + 1, [](State& x) { x.hold = false; });
+    arm_free_from_ = applied + kAbortHold;
+    schedule(applied + 1, applied + 1, [](State& x, uint64_t) { x.hold = true; });
+    schedule(applied + kAbortHold, applied + kAbortHold, [](State& x, uint64_t) { x.hold = false; });
     if (s.armed) {
       Completion record;
       record.status = kStatusAborted;
       record.buffer = s.armed_entry.buffer;
       record.seq = s.armed_seq;
       record.timestamp = s.armed_entry.timing == 2 && !s.decided ? 0 : s.armed_entry.t_r;
-      schedule(applied + 1, applied + 1, [record](State& x) {
+      schedule(applied + 2, applied + 2, [record](State& x, uint64_t) {
         x.armed = false;
         write_record(x, record);
       });
@@ -927,15 +995,13 @@ void Model::control(uint32_t value, uint64_t cycle) {
       stats_.records++;
     }
     if (s.mode == kModeRepeat) {
-      schedule(applied, applied, [](State& x) {
-        x.mode = 0;
-        x.repeat_wait = false;
-      });
-      schedule(applied, applied + 3, [](State& x) { x.active = false; });
+      s.mode = 0;
+      s.repeat_wait = false;
+      s.active = false;
     }
   }
 
-  // Flush: the queue empties at once and its records follow one per cycle
+  // Flush: the queue empties in c_a and its records follow one per cycle
   if (flush) {
     stats_.flushes++;
     std::vector<Completion> flushed;
@@ -945,19 +1011,18 @@ void Model::control(uint32_t value, uint64_t cycle) {
       record.buffer = e.buffer;
       flushed.push_back(record);
     }
-    if (!flushed.empty()) schedule(applied, applied, [](State& x) { x.queue.clear(); });
+    if (!flushed.empty()) schedule(applied + 1, applied + 1, [](State& x, uint64_t) { x.queue.clear(); });
     for (size_t i = 0; i < flushed.size(); i++) {
-      uint64_t at = applied + 1 + static_cast<uint64_t>(aborted) + i;
+      uint64_t seen = applied + 2 + static_cast<uint64_t>(aborted) + i;
       Completion record = flushed[i];
-      schedule(at, at, [record](State& x) { write_record(x, record); });
+      schedule(seen, seen, [record](State& x, uint64_t) { write_record(x, record); });
       stats_.records++;
     }
   }
 
-  // Queued descriptors are armed again once the hold has passed
+  // Queued descriptors are armed again when the hold ends, unless CW or PN holds them longer
   bool test_output = s.active && (s.mode == kModeCw || s.mode == kModePn);
-  if (abort && !flush && !s.queue.empty() && !test_output)
-    schedule_arm(applied + kAbortHold, applied + kAbortHold + kArmSlack);
+  if (abort && !flush && !s.queue.empty() && !test_output) schedule_arm(arm_free_from_);
 }
 
 bool Model::push(uint64_t cycle) {
@@ -993,12 +1058,13 @@ bool Model::push(uint64_t cycle) {
   s.refs[static_cast<size_t>(e.buffer)]++;
   stats_.pushes_taken++;
 
-  // Arm at once on an idle transmitter, or when the slot timer first offers its starts
+  // On an idle transmitter the arm follows at once, or when an abort's hold or the slot timer's
+  // first pair allows it
   if (idle_before) {
-    uint64_t ready = s.run.enable_cycle + kSlotReadyLatency;
-    if (e.timing == 2 && cycle + kArmLatency < ready) schedule_arm(ready, ready + kArmSlack);
-    else if (events_.empty()) schedule_arm(cycle + kArmLatency, cycle + kArmLatency);
-    else schedule_arm(cycle + kArmLatency, pending_until() + kArmSlack);
+    uint64_t arm = std::max(cycle + kArmLatency, arm_free_from_);
+    if (arm > cycle + kArmLatency) stats_.held_arms++;
+    if (e.timing == 2) arm = std::max(arm, s.run.enable_cycle + kSlotReadyLatency);
+    schedule_arm(arm);
   }
   return false;
 }
@@ -1019,7 +1085,7 @@ bool Model::slot_control(uint32_t value, uint64_t cycle) {
     if (slot_frame_waiting(s)) return refuse();
     s.slot_on = false;
     s.slot_fields = fields;
-    s.next_copy_valid = false;
+    s.next_copy = 0;
     return false;
   }
 
@@ -1038,7 +1104,8 @@ bool Model::slot_control(uint32_t value, uint64_t cycle) {
     return refuse();
   s.slot_on = true;
   s.slot_fields = fields;
-  s.next_copy_valid = false;
+  s.next_copy = 0;
+  s.next_copied = false;
   s.run = TimerRun();
   s.run.enable_cycle = cycle;
   s.run.enable_time = now;
@@ -1078,35 +1145,43 @@ bool Model::test_control(uint32_t value, uint64_t cycle) {
   return false;
 }
 
+// ACTIVE falls CW_LATENCY cycles after leaving CW, with PN's enables, and at once in repeated-frame
+// mode, whose descriptor is never armed here. Descriptors queued meanwhile are armed in that cycle.
 void Model::leave_mode(uint64_t cycle) {
   State& s = state_;
   uint32_t mode = s.mode;
   s.mode = 0;
-  uint64_t earliest = cycle + 1;
-  uint64_t latest = cycle + 3;
+  bool arm = !s.queue.empty() && !s.armed;
   if (mode == kModeCw) {
-    earliest = cycle + kCwLatency;
-    latest = earliest;
+    uint64_t fall = cycle + kCwLatency;
+    schedule(fall, fall, [](State& x, uint64_t) { x.active = false; });
+    if (!output_windows_.empty()) output_windows_.back().second = fall + 1;
+    if (arm) schedule_arm(std::max(fall, arm_free_from_));
   } else if (mode == kModePn) {
-    // The last word starts by max(c_s, c_l + PN_STOP_BOUND); its last tap is 43 samples later
-    latest = std::max(s.mode_entry + kPnStartDelay, cycle + kPnStopBound) + 10;
+    // The last word starts by max(c_s, c_l + PN_STOP_BOUND), and its enables fall within 10 cycles
+    pn_leaving_ = true;
+    pn_leave_cycle_ = cycle;
+    pn_fall_latest_ = std::max(s.mode_entry + kPnStartDelay, cycle + kPnStopBound) + kPnFallMax;
+    schedule_pn(0, 0, [](State& x, uint64_t) { x.active = false; });
+    if (!output_windows_.empty()) output_windows_.back().second = pn_fall_latest_ + 1;
+    if (arm) schedule_arm_after_pn(arm_free_from_);
   } else {
     s.repeat_wait = false;
+    s.active = false;
   }
-  schedule(earliest, latest, [](State& x) { x.active = false; });
-  if (mode != kModeRepeat && !output_windows_.empty()) output_windows_.back().second = latest + 1;
-
-  // Descriptors queued during CW or PN are armed once the mode has wound down
-  if (!s.queue.empty() && !s.armed) schedule_arm(earliest, latest + kArmSlack);
 }
 
-// o_irq against IRQ_STATUS and IRQ_ENABLE, a few cycles after the last change
+// o_irq against IRQ_STATUS and IRQ_ENABLE in the current cycle, which no open event may change
 void Model::check_irq_line() {
+  uint64_t now = bench_.cycle();
+  settle(now);
+  if (open_at(now)) return;
   const State& s = state_;
-  if (s.irq_enable & s.irq_unknown) return;
+  stats_.irq_checks++;
   bool want = (s.irq & s.irq_enable) != 0;
   if (bench_.irq_out() != want)
-    bench_.fail("o_irq is %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", bench_.irq_out() ? 1 : 0, s.irq, s.irq_enable);
+    bench_.fail("o_irq is %d in cycle %llu with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x", bench_.irq_out() ? 1 : 0,
+                static_cast<unsigned long long>(now), s.irq, s.irq_enable);
 }
 
 // Nothing reaches the lane bus or the enables outside CW and PN
@@ -1163,15 +1238,16 @@ enum Operation {
   kBuffer,
   kIdle,
   kIrqEnableOp,
+  kOverflow,
   kOperationCount
 };
 
-constexpr int kWeights[kOperationCount] = {22, 15, 6, 3, 5, 5, 10, 5, 5, 5, 6, 2, 5, 3, 2};
+constexpr int kWeights[kOperationCount] = {22, 15, 6, 3, 5, 5, 10, 5, 5, 5, 6, 2, 5, 3, 2, 2};
 
 // Operations whose outcome depends on state that scheduled events change
 bool needs_quiet(int op) {
   return op == kClear || op == kTimeLoadOp || op == kPush || op == kControl || op == kRecords || op == kTestMode ||
-         op == kSlot || op == kSequence || op == kBuffer;
+         op == kSlot || op == kSequence || op == kBuffer || op == kOverflow;
 }
 
 class Traffic {
@@ -1189,6 +1265,7 @@ class Traffic {
   void stage(uint32_t address, uint32_t data);
   void noise();
   void random_reads(int count);
+  void watch(int count);
   void read_burst();
   uint32_t any_register();
   uint32_t staging_value(uint32_t address);
@@ -1211,6 +1288,7 @@ class Traffic {
   void break_field();
   void make_safe();
   void op_control();
+  void abort_then_request();
   void op_records();
   void op_test_mode();
   void op_slot();
@@ -1218,6 +1296,7 @@ class Traffic {
   void op_buffer();
   void op_idle();
   void op_irq_enable();
+  void op_overflow();
 
   Bench& b_;
   Model model_;
@@ -1281,6 +1360,13 @@ void Traffic::random_reads(int count) {
   }
 }
 
+// Back-to-back reads of the registers that show holds, arms and test-mode exits
+void Traffic::watch(int count) {
+  static const uint32_t watched[] = {regmap::kStatus,    regmap::kStatus,   regmap::kQueueStatus,
+                                     regmap::kSeqNext,   regmap::kTestCtrl, regmap::kSystimeLo};
+  for (int k = 0; k < count; k++) read(watched[below(sizeof watched / sizeof watched[0])]);
+}
+
 // An incrementing burst of reads, with a BUSY beat inside
 void Traffic::read_burst() {
   uint32_t start = 4 * below(0x190 / 4);
@@ -1332,15 +1418,21 @@ uint32_t Traffic::staging_value(uint32_t address) {
   }
 }
 
+// A batch holds either word writes to DESC_PUSH, which wait in repeated-frame mode, or narrow
+// ones, which the bench then checks for an ERROR without wait states
 void Traffic::send() {
-  b_.set_push_waits(model_.state().repeat_wait ? kRepeatPushWait : 0);
+  bool narrow_push = false;
+  for (const Beat& beat : beats_)
+    if (beat.write && (beat.addr & 0xFFF) == regmap::kDescPush && beat.size != 2) narrow_push = true;
+  b_.set_push_waits(model_.state().repeat_wait && !narrow_push ? kRepeatPushWait : 0);
   b_.transfer(beats_);
   for (const Beat& beat : beats_) model_.check(beat);
   beats_.clear();
+  model_.check_irq_line();
 }
 
 void Traffic::step() {
-  model_.settle(b_.cycle() + 1);
+  model_.settle(b_.cycle());
   bool quiet = !model_.pending();
   plan_ = model_.state().staged;
 
@@ -1376,7 +1468,8 @@ void Traffic::step() {
     case kSequence: op_sequence(); break;
     case kBuffer: op_buffer(); break;
     case kIdle: op_idle(); break;
-    default: op_irq_enable(); break;
+    case kIrqEnableOp: op_irq_enable(); break;
+    default: op_overflow(); break;
   }
   if (!beats_.empty()) send();
 }
@@ -1424,13 +1517,16 @@ void Traffic::op_staging_write() {
 }
 
 void Traffic::op_bad_access() {
+  // While pushes wait in repeated-frame mode, DESC_PUSH often gets a narrow or unaligned write
   bool repeat = model_.state().repeat_wait;
-  uint32_t address;
-  do {
-    address = kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
-  } while (repeat && address == regmap::kDescPush);
+  uint32_t address = kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
+  uint32_t variant = below(5);
+  if (repeat && chance(70)) {
+    address = regmap::kDescPush;
+    variant = below(2);
+  }
 
-  switch (below(5)) {
+  switch (variant) {
     case 0:
       // Narrow write to a register
       if (chance(50)) write(address + below(4), random32(), 0);
@@ -1478,16 +1574,8 @@ void Traffic::op_bad_access() {
       break;
     }
     default: {
-      // Unaligned or too wide on a buffer that is free, so the refusal has one reason
-      if (model_.pending()) {
-        write(address + 1, random32(), 1);
-        break;
-      }
+      // Unaligned or too wide on a buffer, owned or free, which gets BAD_ACCESS alone
       int buffer = static_cast<int>(below(2));
-      if (buffer_owned(buffer)) {
-        write(address + 3, random32(), 2);
-        break;
-      }
       Beat beat;
       beat.addr = (buffer ? regmap::kBuffer1 : regmap::kBuffer0) + 4 * below(256);
       beat.write = chance(50);
@@ -1652,21 +1740,72 @@ void Traffic::op_push() {
 }
 
 void Traffic::op_control() {
+  const State& s = model_.state();
+  if (!busy(s) && !model_.pending() && chance(35)) {
+    abort_then_request();
+    return;
+  }
+  // With the record FIFO full, clear the interrupt and error bits first, so that dropped records
+  // show that they set RECORD_OVF and IRQ_STATUS.ERROR but not DONE
+  bool full = s.records.size() == 8;
+  if (full && chance(70)) {
+    write(regmap::kIrqStatus, kIrqAll);
+    if (chance(50)) write(regmap::kError, 0x1FF);
+  }
   static const uint32_t values[] = {1, 2, 3, 3, 3, 0};
   uint32_t value = chance(80) ? values[below(6)] : random32();
   write(regmap::kCtrl, value);
+  if ((value & 1) && s.mode == kModeRepeat) read(regmap::kTestCtrl);
+
+  // Read the last flushed descriptor's buffer across its release, so that one access meets it,
+  // or watch the end of an abort's hold
+  if ((value & 2) && !s.queue.empty() && chance(60)) {
+    uint32_t base = s.queue.back().buffer ? regmap::kBuffer1 : regmap::kBuffer0;
+    for (int k = 0; k < 8; k++) read(base + 4 * below(256));
+  } else if ((value & 1) && chance(s.queue.empty() ? 20 : 90)) {
+    watch(20);
+  }
   random_reads(static_cast<int>(below(3)));
   read(regmap::kStatus);
   read(regmap::kRecStatus);
+  if (full) {
+    for (int k = 0; k < 4; k++) read(regmap::kIrqStatus);
+    read(regmap::kError);
+  }
+}
+
+// An abort on an idle transmitter with a push, a time load or a mode entry in the cycle c_a in
+// which it is applied, then STATUS and the other results in every cycle of the hold
+void Traffic::abort_then_request() {
+  uint32_t pick = below(3);
+  if (pick == 0) {
+    make_valid();
+    make_safe();
+  } else if (pick == 1 && chance(70)) {
+    write(regmap::kTimeLoadLo, random32());
+    write(regmap::kTimeLoadHi, random32());
+  } else if (pick == 2 && chance(50)) {
+    write(regmap::kTestPn, (1 + below(0x7FFF)) | (random32() & ~0x7FFFu));
+  }
+  write(regmap::kCtrl, 1 | (chance(30) ? 2u : 0u));
+  if (pick == 0) write(regmap::kDescPush, random32());
+  else if (pick == 1) write(regmap::kTimeLoad, random32());
+  else write(regmap::kTestCtrl, 1 + below(3));
+
+  watch(20);
+  read(regmap::kError);
+  model_.stats().abort_requests++;
 }
 
 void Traffic::op_records() {
+  // Pop less often while the FIFO is half full, so that it overflows now and then
   int count = 1 + static_cast<int>(below(3));
+  uint32_t pop = model_.state().records.size() >= 4 ? 40 : 85;
   for (int i = 0; i < count; i++) {
     read(regmap::kRecStatus);
     read(regmap::kRecTsLo);
     read(regmap::kRecTsHi);
-    if (chance(85)) write(regmap::kRecPop, random32());
+    if (chance(pop)) write(regmap::kRecPop, random32());
   }
   read(regmap::kStatus);
 }
@@ -1702,6 +1841,9 @@ void Traffic::op_test_mode() {
   write(regmap::kTestCtrl, mode | (chance(30) ? random32() & ~3u : 0));
   read(regmap::kTestCtrl);
   read(regmap::kStatus);
+
+  // Watch the exit, past the latest fall of PN's enables
+  if (mode == 0 && s.mode != 0 && chance(s.queue.empty() ? 30 : 90)) watch(36);
   random_reads(static_cast<int>(below(2)));
 }
 
@@ -1750,6 +1892,12 @@ void Traffic::op_slot() {
     write(regmap::kSlotStartLo, static_cast<uint32_t>(start));
     write(regmap::kSlotStartHi, static_cast<uint32_t>(start >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
     write(regmap::kSlotCtrl, 1 | (jitter << 1) | (width << 8) | reserved);
+
+    // Read SLOT_NEXT_LO in every cycle up to the first pair, and SLOT_NEXT_HI before and after it
+    if (chance(25)) {
+      read(regmap::kSlotNextHi);
+      for (int k = 0; k < kSlotReadyLatency + 3; k++) read(regmap::kSlotNextLo);
+    }
   } else if (variant < 75) {
     // Turn off, storing the jitter fields
     write(regmap::kSlotCtrl, (jitter << 1) | (width << 8) | reserved);
@@ -1763,6 +1911,7 @@ void Traffic::op_slot() {
   }
   read(regmap::kSlotCtrl);
   read(regmap::kStatus);
+  if (chance(50)) read(regmap::kSlotNextHi);
   read(regmap::kSlotNextLo);
   read(regmap::kSlotNextHi);
   read(regmap::kError);
@@ -1820,8 +1969,7 @@ void Traffic::op_idle() {
   uint32_t pick = below(100);
   uint64_t cycles = pick < 70 ? 3 + below(20) : pick < 97 ? 100 + below(3000) : 20000;
   b_.idle(cycles);
-  model_.settle(b_.cycle() + 1);
-  if (!model_.pending()) model_.check_irq_line();
+  model_.check_irq_line();
 }
 
 void Traffic::op_irq_enable() {
@@ -1829,8 +1977,26 @@ void Traffic::op_irq_enable() {
   read(regmap::kIrqEnable);
   send();
   b_.idle(3);
-  model_.settle(b_.cycle() + 1);
-  if (!model_.pending()) model_.check_irq_line();
+  model_.check_irq_line();
+}
+
+// Fill the queue and abort and flush it, which fills the record FIFO within two rounds. With the
+// FIFO full, IRQ_STATUS is cleared first, so that every record of the round is dropped with DONE clear.
+void Traffic::op_overflow() {
+  const State& s = model_.state();
+  if (s.repeat_wait) {
+    op_records();
+    return;
+  }
+  make_valid();
+  make_safe();
+  for (size_t k = s.queue.size(); k < 4; k++) write(regmap::kDescPush, random32());
+  bool full = s.records.size() == 8;
+  if (full) write(regmap::kIrqStatus, kIrqAll);
+  write(regmap::kCtrl, 3);
+  for (int k = 0; k < 6; k++) read(k % 2 ? regmap::kIrqStatus : regmap::kStatus);
+  read(regmap::kError);
+  read(regmap::kRecStatus);
 }
 
 // Reset in mid-traffic, with an address phase in the last reset cycle or a transfer right after reset
@@ -1909,8 +2075,7 @@ void Traffic::run() {
   }
   b_.set_other_slave_waits(0.0);
   b_.idle(4);
-  model_.settle(b_.cycle() + 1);
-  if (!model_.pending()) model_.check_irq_line();
+  model_.check_irq_line();
   model_.check_outputs();
   progress(true);
 
@@ -1921,7 +2086,19 @@ void Traffic::run() {
       {"taken time load", st.time_taken},      {"refused time load", st.time_refused}, {"slot timer start", st.slot_taken},
       {"SLOT_REFUSED", st.slot_refused},       {"test-mode entry", st.mode_entries},  {"MODE_REFUSED", st.mode_refused},
       {"completion record", st.records},       {"BUF_OWNED", st.owned_refusals},      {"BAD_ACCESS", st.bad_access},
-      {"ignored write", st.ignored_writes},    {"REC_POP", st.popped},                {"reset", st.resets}};
+      {"ignored write", st.ignored_writes},    {"REC_POP", st.popped},                {"reset", st.resets},
+      {"dropped record", model_.record_drops()},
+      {"dropped record with DONE clear", model_.quiet_drops()},
+      {"ERROR event on a set bit", model_.error_repeats()},
+      {"BAD_ACCESS on an owned buffer", st.owned_bad_access},
+      {"narrow push in repeated-frame mode", st.narrow_repeat_pushes},
+      {"narrow buffer read", st.narrow_buffer_reads},
+      {"request in c_a", st.abort_requests},
+      {"arm held by an abort", st.held_arms},
+      {"ownership change within a buffer access", st.owned_edges},
+      {"record read with the FIFO empty", st.empty_record_reads},
+      {"read of a write-only register", st.write_only_reads},
+      {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy}};
   for (const auto& outcome : outcomes)
     if (outcome.second == 0) b_.fail("no %s in %d accesses", outcome.first, st.accesses);
   std::printf("  reads %d, writes %d, noise beats %d, buffer accesses %d, aborts %d, flushes %d, records %d, pops %d, "
@@ -1931,6 +2108,14 @@ void Traffic::run() {
               "repeat pushes %d, %d short of the airtime\n",
               st.time_taken, st.time_refused, st.slot_taken, st.slot_refused, st.mode_entries, st.mode_refused,
               st.repeat_pushes, st.push_interval);
+  std::printf("  records dropped %d (%d with DONE clear), ERROR events on a set bit %d, BAD_ACCESS on owned "
+              "buffers %d, narrow pushes in repeated-frame mode %d, narrow buffer reads %d, requests in c_a %d, "
+              "arms held by a hold %d, buffer ownership changes within an access %d, o_irq checks %d\n",
+              model_.record_drops(), model_.quiet_drops(), model_.error_repeats(), st.owned_bad_access,
+              st.narrow_repeat_pushes, st.narrow_buffer_reads, st.abort_requests, st.held_arms, st.owned_edges,
+              st.irq_checks);
+  std::printf("  record reads with the FIFO empty %d, write-only reads %d, SLOT_NEXT_HI reads before a copy %d\n",
+              st.empty_record_reads, st.write_only_reads, st.next_hi_before_copy);
 }
 
 void run_traffic(Bench& b, const Options& options) {
