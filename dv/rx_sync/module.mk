@@ -1,0 +1,46 @@
+# Preamble datapath tests: front, search, acquisition, correlator bank, channel estimate and SFD
+
+RX_SYNC_DIR := $(BUILD)/rx_sync
+RX_SYNC_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
+	rtl/rx/al_rx_front.sv rtl/rx/al_rx_search_stage.sv rtl/rx/al_rx_search_wht.sv rtl/rx/al_rx_search.sv \
+	rtl/rx/al_rx_acq.sv \
+	$(filter-out rtl/rx/al_rx_corr_bank_pkg.sv,$(sort $(wildcard rtl/rx/al_rx_corr_bank*.sv))) \
+	$(sort $(wildcard rtl/rx/al_rx_chest*.sv)) $(sort $(wildcard rtl/rx/al_rx_sfd*.sv))
+RX_SYNC_BENCH := dv/rx_sync/al_rx_sync_tb.sv dv/rx_sync/tb_sync.cpp
+RX_SYNC_BIN := $(RX_SYNC_DIR)/Val_rx_sync_tb
+RX_SYNC_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+31
+
+# The whole preamble path under one bench top, driven by the channel model
+$(RX_SYNC_BIN): $(RX_SYNC_RTL) $(RX_SYNC_BENCH) dv/rx_sync/waivers.vlt dv/cov/coverage_dump.h \
+		$(RX_CHANNEL_LIB) $(MODEL_LIB) dv/rx_channel/channel.h $(MODEL_HDR)
+	@mkdir -p $(RX_SYNC_DIR)
+	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal \
+	  --x-initial unique --x-assign unique \
+	  -CFLAGS "$(CXXOPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/rx_channel" \
+	  -LDFLAGS "$(CURDIR)/$(RX_CHANNEL_LIB) $(CURDIR)/$(MODEL_LIB)" \
+	  --top-module al_rx_sync_tb --Mdir $(RX_SYNC_DIR) -o Val_rx_sync_tb \
+	  dv/rx_sync/waivers.vlt $(RX_SYNC_RTL) $(RX_SYNC_BENCH)
+
+.PHONY: test-rx-sync test-rx-sync-sweep
+test-rx-sync: $(RX_SYNC_BIN)
+	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS)
+
+# Random windows over every setting, outside the test list
+test-rx-sync-sweep: $(RX_SYNC_BIN)
+	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --sweep
+
+TESTS += test-rx-sync
+
+# Design read of the channel estimate and the SFD unit as synthesis sees them, outside the test list
+RX_CHEST_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
+	$(sort $(wildcard rtl/rx/al_rx_chest*.sv))
+RX_SFD_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv \
+	rtl/rx/al_rx_chest_cordic.sv rtl/rx/al_rx_chest_divider.sv $(sort $(wildcard rtl/rx/al_rx_sfd*.sv))
+
+.PHONY: elab-rx-sync
+elab-rx-sync:
+	@mkdir -p $(RX_SYNC_DIR)
+	@printf '%s\n' $(RX_CHEST_RTL) > $(RX_SYNC_DIR)/chest.f
+	@printf '%s\n' $(RX_SFD_RTL) > $(RX_SYNC_DIR)/sfd.f
+	$(call ELAB_CHECK,al_rx_chest,$(RX_SYNC_DIR)/chest.f,syn/macros.v)
+	$(call ELAB_CHECK,al_rx_sfd,$(RX_SYNC_DIR)/sfd.f,syn/macros.v)

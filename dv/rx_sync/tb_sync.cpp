@@ -1,0 +1,765 @@
+// Preamble datapath testbench
+
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Val_rx_sync_tb.h"
+#include "channel.h"
+#include "verilated.h"
+#include "../cov/coverage_dump.h"
+
+namespace {
+
+using al_channel::Channel;
+using al_channel::Config;
+
+constexpr int64_t kTimeMask = (int64_t{1} << 40) - 1;
+constexpr int kSymbolUnits = 32512;
+constexpr int kSymbolSamples = 1016;
+constexpr int kWordUnits = 160;
+constexpr int kLanes = 5;
+constexpr int kRakeTaps = 32;
+constexpr int kPeakUnits = 240;
+
+// Limits of the checks
+constexpr double kArrivalLimit = 32.0;      // units, one ADC sample
+constexpr double kStartLimit = 0.25;        // samples, candidate start and first path against the truth
+constexpr double kCfoLimit = 1.0 / 1024;    // turns per preamble symbol
+constexpr double kPhaseLimit = 1.0 / 64;    // turns, phase handed to the demodulator
+constexpr int kCandidateLead = 64;          // cycles before the word that carries the candidate start
+constexpr double kAcqSymbolsLimit = 64.0;   // first preamble symbol in the window to the first rake symbol
+constexpr int64_t kWatchdogCycles = 40000000;
+
+// One window of the bench
+struct Case {
+  std::string name;
+  int code = 0;
+  int preamble = 128;
+  uint8_t sfd = 0x01;
+  int shape = 0;
+  double tau = 0.0;            // arrival delay in units
+  double carrier_ppm = 0.0;
+  double carrier_phase = 0.0;
+  double clock_ppm = 0.0;
+  double open_symbols = -4.0;  // window opening against the first chip's arrival, in symbols
+  int64_t time_offset = 0;     // added to every time the design sees
+  double silent_after = -1.0;  // frame symbols after which the samples are zero, for a lost preamble
+  int cir_symbols = 16;
+  int fp_threshold = 0x40;
+  std::vector<al_channel::Path> paths{al_channel::Path{}};
+  double ebn0_db = -1.0;       // noise at this Eb/N0 when not negative
+  enum class Stop { kNone, kAbortInEstimate, kResetInEstimate } stop = Stop::kNone;
+};
+
+// One decided symbol of the SFD unit
+struct TraceRow {
+  int symbol = 0;
+  bool negative = false;
+  int phase_error = 0;
+  int detect = 0;
+  int offset = 0;
+  double tau = 0.0;
+};
+
+// What the design did in a window
+struct Observed {
+  bool locked = false;
+  int64_t lock_time = 0;
+  int lock_hyp = 0;
+  bool estimated = false;
+  int64_t est_time = 0;
+  int cfo = 0;
+  int phase_symbol = 0;
+  int rake_symbol = 0;
+  int fp_tap = 0;
+  int fp_rake = 0;
+  int fp_frac = 0;
+  int window = 0;
+  int peak = 0;
+  int peak_tap = 0;
+  int gain = 0;
+  int cir_beats = 0;
+  std::vector<std::complex<double>> cir;
+  int steps_late = 0;
+  int steps_early = 0;
+  int candidates = 0;
+  int late_candidates = 0;
+  int64_t candidate_lead = INT64_MAX;
+  int64_t last_group_cycle = 0;
+  int64_t sfd_latency = 0;
+  int sfd_count = 0;
+  int64_t sfd_cycle = 0;
+  int64_t arrival = 0;
+  int sfd_fp_index = 0;
+  int sfd_peak = 0;
+  int sfd_cfo = 0;
+  uint32_t sfd_start = 0;
+  int sfd_fp_rake = 0;
+  int sfd_phase = 0;
+  int sfd_timing = 0;
+  int sfd_drift = 0;
+  int lost_count = 0;
+  bool bank_error = false;
+  int events_after_stop = 0;
+  int64_t origin = 0;
+  std::vector<TraceRow> trace;
+};
+
+int64_t sign_extend(uint64_t value, int width) {
+  uint64_t mask = (width == 64) ? ~uint64_t{0} : ((uint64_t{1} << width) - 1);
+  value &= mask;
+  uint64_t top = uint64_t{1} << (width - 1);
+  return static_cast<int64_t>((value ^ top) - top);
+}
+
+// Signed distance of two 40-bit times
+int64_t time_difference(int64_t a, int64_t b) { return sign_extend(static_cast<uint64_t>(a - b), 40); }
+
+// Distance of two turns, wrapped to a half turn
+double turn_difference(double a, double b) {
+  double d = a - b;
+  return d - std::round(d);
+}
+
+struct Tally {
+  int passed = 0;
+  int failed = 0;
+  void record(const std::string& name, bool ok) {
+    printf("%s: %s\n", ok ? "PASS" : "FAIL", name.c_str());
+    fflush(stdout);
+    ok ? passed++ : failed++;
+  }
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint32_t seed) : context_(context), rng_(seed) {
+    dut_ = std::make_unique<Val_rx_sync_tb>(context_);
+    idle_inputs();
+    reset();
+  }
+
+  ~Bench() { dut_->final(); }
+
+  std::mt19937& rng() { return rng_; }
+  int64_t cycles() const { return cycles_; }
+  bool watchdog_expired() const { return cycles_ > kWatchdogCycles; }
+
+  void reset() {
+    dut_->i_rst_n = 0;
+    for (int i = 0; i < 4; i++) step(nullptr);
+    dut_->i_rst_n = 1;
+    step(nullptr);
+  }
+
+  // Run one window from its opening to its event, recording what the design does
+  Observed run(const Case& k, Channel& channel, int64_t open_time, int64_t end_time, int64_t stop_time) {
+    Observed obs;
+    const Config& config = channel.config();
+    const int64_t words_end = channel.word_index(end_time) + 1;
+    const int64_t stop_word = stop_time >= 0 ? channel.word_index(stop_time) : -1;
+    const int64_t silent_word =
+        k.silent_after >= 0
+            ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
+                                                      k.silent_after * kSymbolUnits))
+            : -1;
+
+    // Settings, restart and arm
+    dut_->i_code_index = static_cast<uint8_t>(k.code);
+    dut_->i_acq_symbols = 24;
+    dut_->i_verify_symbols = 8;
+    dut_->i_threshold = 0x18;
+    dut_->i_cir_symbols = static_cast<uint8_t>(k.cir_symbols);
+    dut_->i_fp_threshold = static_cast<uint8_t>(k.fp_threshold);
+    dut_->i_sfd_pol = k.sfd;
+    dut_->i_open_time = static_cast<uint64_t>((open_time + k.time_offset) & kTimeMask);
+    dut_->i_time = static_cast<uint64_t>((config.adc_start - 4 * 80 - 80 + k.time_offset) & kTimeMask);
+    dut_->i_abort = 1;
+    step(nullptr);
+    dut_->i_abort = 0;
+    dut_->i_restart = 1;
+    advance_time();
+    step(nullptr);
+    dut_->i_restart = 0;
+    dut_->i_arm = 1;
+    advance_time();
+    step(nullptr);
+    advance_time();
+    step(nullptr);
+    advance_time();
+
+    pending_candidates_.clear();
+    bool stopped = false;
+    int64_t tail = -1;
+    for (int64_t m = 0; m < words_end && !watchdog_expired(); m++) {
+      if (m == stop_word && !stopped) {
+        apply_stop(k, obs);
+        stopped = true;
+      }
+      al_channel::Word w = channel.word(m);
+      if (m >= silent_word && silent_word >= 0) {
+        w.i.fill(0);
+        w.q.fill(0);
+      }
+      uint32_t re = 0;
+      uint32_t im = 0;
+      for (int l = 0; l < kLanes; l++) {
+        re |= (static_cast<uint32_t>(w.i[l]) & 0x3F) << (6 * l);
+        im |= (static_cast<uint32_t>(w.q[l]) & 0x3F) << (6 * l);
+      }
+      dut_->i_adc_valid = 1;
+      dut_->i_adc_i = re;
+      dut_->i_adc_q = im;
+      step(&obs, stopped);
+      advance_time();
+      dut_->i_adc_valid = 0;
+      step(&obs, stopped);
+      advance_time();
+      if (tail < 0 && (obs.sfd_count > 0 || obs.lost_count > 0)) tail = m + 400;
+      if (tail >= 0 && m >= tail) break;
+    }
+    dut_->i_arm = 0;
+    for (int i = 0; i < 200; i++) step(&obs, stopped);
+    return obs;
+  }
+
+ private:
+  void idle_inputs() {
+    dut_->i_clk = 0;
+    dut_->i_rst_n = 0;
+    dut_->i_abort = 0;
+    dut_->i_restart = 0;
+    dut_->i_arm = 0;
+    dut_->i_adc_valid = 0;
+    dut_->i_adc_i = 0;
+    dut_->i_adc_q = 0;
+    dut_->i_time = 0;
+    dut_->i_open_time = 0;
+  }
+
+  void advance_time() { dut_->i_time = (dut_->i_time + 80) & static_cast<uint64_t>(kTimeMask); }
+
+  void apply_stop(const Case& k, Observed& obs) {
+    // Outputs may still change in the cycle of the abort or the first reset cycle, never after
+    if (k.stop == Case::Stop::kAbortInEstimate) {
+      dut_->i_abort = 1;
+      step(nullptr);
+      dut_->i_abort = 0;
+      dut_->i_arm = 0;
+    } else if (k.stop == Case::Stop::kResetInEstimate) {
+      dut_->i_rst_n = 0;
+      step(nullptr);
+      for (int i = 0; i < 2; i++) step(&obs, true);
+      dut_->i_rst_n = 1;
+      dut_->i_arm = 0;
+    }
+  }
+
+  void step(Observed* obs, bool stopped = false) {
+    dut_->i_clk = 1;
+    dut_->eval();
+    if (obs) observe(*obs, stopped);
+    dut_->i_clk = 0;
+    dut_->eval();
+    cycles_++;
+  }
+
+  void observe(Observed& obs, bool stopped) {
+    const int64_t now = static_cast<int64_t>(dut_->i_time);
+    if (stopped) {
+      if (dut_->o_lock || dut_->o_est_done || dut_->o_sfd || dut_->o_lost || dut_->o_cand_valid ||
+          dut_->o_pre_start || dut_->o_bank_valid || dut_->o_step_valid) {
+        obs.events_after_stop++;
+      }
+      return;
+    }
+    if (dut_->o_origin_valid) obs.origin = static_cast<int64_t>(dut_->o_origin_time);
+    if (dut_->o_bank_error) obs.bank_error = true;
+    if (dut_->o_lock) {
+      obs.locked = true;
+      obs.lock_time = now;
+      obs.lock_hyp = dut_->o_lock_hyp;
+    }
+    if (dut_->o_est_done) {
+      obs.estimated = true;
+      obs.est_time = now;
+      obs.cfo = static_cast<int>(sign_extend(dut_->o_cfo, 16));
+      obs.phase_symbol = dut_->o_phase_symbol;
+      obs.rake_symbol = dut_->o_rake_symbol;
+      obs.fp_tap = dut_->o_fp_tap;
+      obs.fp_rake = dut_->o_fp_rake;
+      obs.fp_frac = static_cast<int>(sign_extend(dut_->o_fp_frac, 6));
+      obs.window = dut_->o_window;
+      obs.peak = dut_->o_peak;
+      obs.peak_tap = dut_->o_peak_tap;
+      obs.gain = dut_->o_gain;
+    }
+    if (dut_->o_cir_valid) {
+      obs.cir_beats++;
+      obs.cir.resize(kRakeTaps);
+      obs.cir[dut_->o_cir_tap % kRakeTaps] = {static_cast<double>(sign_extend(dut_->o_cir_re, 16)),
+                                              static_cast<double>(sign_extend(dut_->o_cir_im, 16))};
+    }
+    if (dut_->o_step_valid) (dut_->o_step_late ? obs.steps_late : obs.steps_early)++;
+    if (dut_->o_cand_valid) {
+      obs.candidates++;
+      pending_candidates_.push_back({dut_->o_cand_start, cycles_});
+    }
+    if (dut_->o_word_valid && !pending_candidates_.empty()) {
+      uint32_t index = dut_->o_word_index;
+      while (!pending_candidates_.empty() &&
+             static_cast<int32_t>(pending_candidates_.front().first - index) < kLanes) {
+        int64_t lead = cycles_ - pending_candidates_.front().second;
+        obs.candidate_lead = std::min(obs.candidate_lead, lead);
+        if (lead < kCandidateLead) obs.late_candidates++;
+        pending_candidates_.pop_front();
+      }
+    }
+    if (dut_->o_trace_valid) {
+      TraceRow row;
+      row.symbol = dut_->o_trace_symbol;
+      row.negative = dut_->o_trace_negative;
+      row.phase_error = static_cast<int>(sign_extend(dut_->o_trace_phase_error, 16));
+      row.detect = static_cast<int>(sign_extend(dut_->o_trace_detect, 16));
+      row.offset = static_cast<int>(sign_extend(dut_->o_trace_offset, 16));
+      row.tau = static_cast<double>(static_cast<int32_t>(dut_->o_trace_tau)) / (1 << 20);
+      obs.trace.push_back(row);
+    }
+    if (dut_->o_bank_valid && dut_->o_bank_last) obs.last_group_cycle = cycles_;
+    if (dut_->o_sfd) {
+      obs.sfd_count++;
+      obs.sfd_cycle = cycles_;
+      obs.sfd_latency = cycles_ - obs.last_group_cycle;
+      obs.arrival = static_cast<int64_t>(dut_->o_sfd_arrival);
+      obs.sfd_fp_index = dut_->o_sfd_fp_index;
+      obs.sfd_peak = dut_->o_sfd_peak;
+      obs.sfd_cfo = static_cast<int>(sign_extend(dut_->o_sfd_cfo, 12));
+      obs.sfd_start = dut_->o_sfd_start;
+      obs.sfd_fp_rake = dut_->o_sfd_fp_rake;
+      obs.sfd_phase = static_cast<int>(sign_extend(dut_->o_sfd_phase, 16));
+      obs.sfd_timing = static_cast<int>(sign_extend(dut_->o_sfd_timing, 16));
+      obs.sfd_drift = static_cast<int>(sign_extend(dut_->o_sfd_drift, 24));
+    }
+    if (dut_->o_lost) obs.lost_count++;
+  }
+
+  VerilatedContext* context_;
+  std::unique_ptr<Val_rx_sync_tb> dut_;
+  std::mt19937 rng_;
+  int64_t cycles_ = 0;
+  std::deque<std::pair<uint32_t, int64_t>> pending_candidates_;
+};
+
+// Channel of a case: a short beacon placed by the at-time rule
+Config make_config(const Case& k, std::mt19937& rng) {
+  Config c;
+  c.desc.timing = al::kAtTime;
+  c.desc.psdu_len = 20;
+  c.desc.sym_len = al::kSym512;
+  c.desc.burst_mode = al::kPrf124;
+  c.desc.preamble_len = k.preamble;
+  c.desc.code_index = k.code;
+  c.desc.sfd = k.sfd;
+  c.desc.shape = k.shape;
+  c.desc.scr_seed = 0x1234;
+  c.desc.antd = 0;
+  const int64_t t_first = 20000000 + static_cast<int64_t>(rng() % 1000000);
+  c.desc.sched_time = static_cast<uint64_t>(t_first + int64_t{k.preamble + 8} * kSymbolUnits);
+  for (int b = 0; b < 20; b++) c.txbuf.push_back(static_cast<uint8_t>(rng()));
+  c.tau = k.tau;
+  c.carrier_ppm = k.carrier_ppm;
+  c.carrier_phase = k.carrier_phase;
+  c.clock_ppm = k.clock_ppm;
+  c.paths = k.paths;
+  c.noise = k.ebn0_db >= 0;
+  c.ebn0_db = c.noise ? k.ebn0_db : 10.0;
+  c.seed = rng();
+  const int64_t opening = t_first + static_cast<int64_t>(k.tau + k.open_symbols * kSymbolUnits);
+  c.adc_start = opening - 20 * kWordUnits - static_cast<int64_t>(rng() % kWordUnits);
+  return c;
+}
+
+std::string describe(const Case& k) {
+  char text[240];
+  snprintf(text, sizeof text,
+           "%s: code %d, R %d, SFD 0x%02x, shape %d, tau %.0f, carrier %+.0f ppm, clock %+.0f ppm, open %+.1f symbols",
+           k.name.c_str(), k.code, k.preamble, k.sfd, k.shape, k.tau, k.carrier_ppm, k.clock_ppm, k.open_symbols);
+  return text;
+}
+
+void print_trace(const Observed& obs) {
+  size_t first = obs.trace.size() > 40 ? obs.trace.size() - 40 : 0;
+  for (size_t i = first; i < obs.trace.size(); i++) {
+    const TraceRow& r = obs.trace[i];
+    printf("  symbol %5d %s phase error %6d detect %6d offset %3d tau %8.4f\n", r.symbol, r.negative ? "-1" : "+1",
+           r.phase_error, r.detect, r.offset, r.tau);
+  }
+}
+
+// Figures gathered over the cases
+struct Summary {
+  double worst_arrival = 0.0;
+  double worst_cfo = 0.0;
+  double worst_phase = 0.0;
+  double slowest_lock = 0.0;
+  double slowest_rake = 0.0;
+  int64_t slowest_sfd = 0;
+  int64_t least_lead = INT64_MAX;
+  int windows = 0;
+};
+
+// Result of a window for the statistics of noisy runs
+struct Outcome {
+  bool ok = false;
+  bool sfd = false;
+  double arrival_error = 0.0;
+};
+
+// Run a window and check everything the channel's truth fixes. A noisy window is only measured.
+Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summary) {
+  Config config = make_config(k, bench.rng());
+  Channel channel(config);
+  const al_channel::Truth& truth = channel.truth();
+  const double eps = k.clock_ppm * 1e-6;
+  const double first_rx = channel.to_rx(static_cast<double>(truth.t_first) + k.tau);
+  const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
+  const bool expect_sfd = k.silent_after < 0 && k.stop == Case::Stop::kNone;
+  int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
+  if (k.silent_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.silent_after + 80) * kSymbolUnits);
+  int64_t stop_time = -1;
+  if (k.stop != Case::Stop::kNone) {
+    end_time = static_cast<int64_t>(first_rx + std::max(0.0, k.open_symbols) * kSymbolUnits) + 90 * kSymbolUnits;
+    stop_time = static_cast<int64_t>(first_rx + std::max(0.0, k.open_symbols) * kSymbolUnits) + 50 * kSymbolUnits;
+  }
+
+  Observed obs = bench.run(k, channel, open_time, end_time, stop_time);
+  const std::string name = describe(k);
+  bool ok = true;
+  std::string why;
+  auto fail = [&](const std::string& text) {
+    if (ok) why = text;
+    ok = false;
+  };
+
+  // First preamble symbol inside the window, on the receiver clock
+  double first_symbol_rx = first_rx;
+  const double period_rx = kSymbolUnits / (1.0 + eps);
+  if (static_cast<double>(open_time) > first_rx) {
+    first_symbol_rx = first_rx + std::ceil((static_cast<double>(open_time) - first_rx) / period_rx) * period_rx;
+  }
+  auto symbols_since_first = [&](int64_t dut_time) {
+    double t = static_cast<double>(time_difference(dut_time - k.time_offset, 0));
+    return (t - first_symbol_rx) / period_rx;
+  };
+
+  if (obs.bank_error) fail("correlator bank error flag");
+  if (k.stop != Case::Stop::kNone) {
+    if (obs.events_after_stop) fail(std::to_string(obs.events_after_stop) + " outputs after the stop");
+    if (obs.sfd_count || obs.lost_count) fail("event in a stopped window");
+    tally.record(name + (ok ? "" : ": " + why), ok);
+    return {ok, false, 0.0};
+  }
+  if (!obs.locked) fail("no lock");
+  if (ok && !obs.estimated) fail("no estimate");
+  double lock_symbols = obs.locked ? symbols_since_first(obs.lock_time) : 0.0;
+  double rake_symbols = obs.estimated ? symbols_since_first(obs.est_time) : 0.0;
+
+  // Carrier offset per preamble symbol in turns. The grid follows the signal's symbols, so no clock factor.
+  const double cfo_true = k.carrier_ppm * 1e-6 * 0.25 * kSymbolUnits;
+  double cfo_error = 0.0;
+  double sfd_cfo_error = 0.0;
+  if (obs.estimated) {
+    cfo_error = turn_difference(obs.cfo / 65536.0, cfo_true);
+    if (std::fabs(cfo_error) > kCfoLimit) fail("CFO estimate off by " + std::to_string(cfo_error) + " turns");
+    if (obs.cir_beats != kRakeTaps) fail(std::to_string(obs.cir_beats) + " CIR stream beats");
+  }
+
+  double arrival_error = 0.0;
+  double start_error = 0.0;
+  double phase_error = 0.0;
+  if (expect_sfd) {
+    if (ok && obs.sfd_count != 1) fail(std::to_string(obs.sfd_count) + " SFD events");
+    if (obs.lost_count) fail("preamble reported lost");
+    if (ok) {
+      // RMARKER arrival on the receiver clock, in the design's time
+      const int64_t expected = (static_cast<int64_t>(std::llround(truth.arrival_rx)) + k.time_offset) & kTimeMask;
+      arrival_error = static_cast<double>(time_difference(obs.arrival, expected)) -
+                      (truth.arrival_rx - std::round(truth.arrival_rx));
+      if (std::fabs(arrival_error) > kArrivalLimit)
+        fail("RMARKER off by " + std::to_string(arrival_error) + " units");
+
+      // Candidate start of PHR symbol 0 with the first path's tap, fraction and timing, against the RMARKER chip's peak
+      const double origin = static_cast<double>(time_difference(obs.origin - k.time_offset, 0));
+      const double peak_index = (truth.arrival_rx + kPeakUnits - origin) / 32.0;
+      const double path_index =
+          static_cast<double>(obs.sfd_start) + obs.sfd_fp_rake + obs.fp_frac / 32.0 + obs.sfd_timing / 4096.0;
+      start_error = path_index - peak_index;
+      if (std::fabs(start_error) > kStartLimit)
+        fail("PHR start and first-path position off by " + std::to_string(start_error) + " samples");
+      if (obs.sfd_fp_index != obs.fp_tap || obs.sfd_fp_rake != obs.fp_rake)
+        fail("first-path fields differ between estimate and SFD");
+
+      // Carrier offset and phase handed on, the phase against the first estimate symbol's
+      sfd_cfo_error = turn_difference(obs.sfd_cfo / 4096.0, cfo_true);
+      if (std::fabs(sfd_cfo_error) > kCfoLimit) fail("SFD CFO off by " + std::to_string(sfd_cfo_error) + " turns");
+      // Phase of the first-path tap with the phase handed on, against the carrier at the mean time of the
+      // pulses of a symbol centred at the candidate start, whose chip 0 lies 508 samples before it
+      int last_symbol = obs.trace.empty() ? 0 : obs.trace.back().symbol;
+      const double mean_index = path_index - 508.0 + 504.0;
+      const double mean_true = channel.to_true(origin + 32.0 * mean_index);
+      const double carrier = k.carrier_ppm * 1e-6 * 0.25 * (mean_true - static_cast<double>(truth.t_first)) +
+                             k.carrier_phase / (2.0 * M_PI);
+      const double tap_phase =
+          obs.cir.empty() ? 0.0 : std::arg(obs.cir[obs.sfd_fp_rake % kRakeTaps]) / (2.0 * M_PI);
+      phase_error = turn_difference(tap_phase + obs.sfd_phase / 65536.0, carrier);
+      if (std::fabs(phase_error) > kPhaseLimit) fail("phase at the PHR start off by " + std::to_string(phase_error));
+      if (obs.candidates < 8) fail(std::to_string(obs.candidates) + " candidates");
+      if (obs.late_candidates) fail(std::to_string(obs.late_candidates) + " candidates later than 64 cycles ahead");
+      if (rake_symbols > kAcqSymbolsLimit && k.open_symbols >= 0)
+        fail("rake started " + std::to_string(rake_symbols) + " symbols after the first in the window");
+
+      // Grid steps against the path's drift since the middle of the CIR symbols
+      if (!obs.trace.empty()) {
+        double tracked = last_symbol - (obs.phase_symbol + k.cir_symbols / 2.0);
+        double expected_steps = -eps * kSymbolSamples * tracked;
+        double net = obs.steps_late - obs.steps_early;
+        if (std::fabs(net - expected_steps) > 1.5)
+          fail("net grid steps " + std::to_string(net) + " against a drift of " + std::to_string(expected_steps));
+      }
+    }
+  } else {
+    if (obs.sfd_count) fail("SFD found in a preamble without one");
+    if (obs.lost_count != 1) fail(std::to_string(obs.lost_count) + " lost events");
+  }
+
+  const bool noisy = k.ebn0_db >= 0;
+  if (noisy) {
+    Outcome outcome;
+    outcome.sfd = obs.sfd_count == 1 && obs.lost_count == 0;
+    outcome.arrival_error = arrival_error;
+    if (outcome.sfd) {
+      const int64_t expected = (static_cast<int64_t>(std::llround(truth.arrival_rx)) + k.time_offset) & kTimeMask;
+      outcome.arrival_error = static_cast<double>(time_difference(obs.arrival, expected));
+    }
+    printf("%s | lock %.1f symbols, CFO %+.4f, fp tap %d peak tap %d window %d, %s, RMARKER %+.1f units\n",
+           name.c_str(), lock_symbols, cfo_error, obs.fp_tap, obs.peak_tap, obs.window,
+           outcome.sfd ? "SFD" : (obs.lost_count ? "lost" : "no SFD"), outcome.arrival_error);
+    outcome.ok = outcome.sfd;
+    if (!outcome.sfd || std::fabs(outcome.arrival_error) > 64.0) print_trace(obs);
+    return outcome;
+  }
+
+  char figures[320];
+  snprintf(figures, sizeof figures,
+           " | lock %.1f, rake %.1f symbols; CFO %+.5f turns; fp tap %d %+d/32, window %d, peak %d; "
+           "steps +%d -%d; RMARKER %+.1f units, start %+.2f samples, phase %+.4f",
+           lock_symbols, rake_symbols, cfo_error, obs.fp_tap, obs.fp_frac, obs.window, obs.peak, obs.steps_late,
+           obs.steps_early, arrival_error, start_error, phase_error);
+  tally.record(name + figures + (ok ? "" : ": " + why), ok);
+  if (!ok) print_trace(obs);
+  summary.windows++;
+  summary.worst_arrival = std::max(summary.worst_arrival, std::fabs(arrival_error));
+  summary.worst_cfo = std::max({summary.worst_cfo, std::fabs(cfo_error), std::fabs(sfd_cfo_error)});
+  summary.worst_phase = std::max(summary.worst_phase, std::fabs(phase_error));
+  summary.slowest_lock = std::max(summary.slowest_lock, lock_symbols);
+  summary.slowest_sfd = std::max(summary.slowest_sfd, obs.sfd_latency);
+  summary.least_lead = std::min(summary.least_lead, obs.candidate_lead);
+  if (k.open_symbols >= 0) summary.slowest_rake = std::max(summary.slowest_rake, rake_symbols);
+  return {ok, obs.sfd_count == 1, arrival_error};
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->errorLimit(1000000);
+  context->fatalOnError(false);
+  bool sweep = false;
+  int noisy_windows = 0;
+  double noise_ebn0 = 8.0;
+  int noise_fp = 0x60;
+  for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
+    if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
+      noisy_windows = std::atoi(argv[a + 1]);
+      noise_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
+  }
+  Tally tally;
+  Summary summary;
+  Bench bench(context.get(), 4711);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  const double offsets[3] = {0.0, 40.0, -40.0};
+
+  // Every 1/16 sample fraction at every sample phase, SFD patterns with a single inverted symbol and more
+  const uint8_t patterns[16] = {0x01, 0x80, 0x02, 0x40, 0x04, 0x20, 0x08, 0x10,
+                                0xFF, 0x55, 0xAA, 0x0F, 0xF0, 0x81, 0x3C, 0xE7};
+  for (int f = 0; f < 16; f++) {
+    Case k;
+    k.name = "fraction " + std::to_string(f) + "/16";
+    k.code = f;
+    k.sfd = patterns[f];
+    k.shape = f % 2;
+    k.tau = 1000.0 + 2.0 * f + 32.0 * ((5 * f) % 8);
+    k.carrier_ppm = offsets[f % 3];
+    k.clock_ppm = offsets[(f / 3) % 3];
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -3.5 - (f % 4);
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // The last two codes, with the window opened in mid-preamble
+  for (int code : {16, 17}) {
+    Case k;
+    k.name = "mid-preamble";
+    k.code = code;
+    k.sfd = code == 16 ? 0x01 : 0x80;
+    k.tau = 517.0;
+    k.carrier_ppm = code == 16 ? 40.0 : -40.0;
+    k.clock_ppm = code == 16 ? -40.0 : 40.0;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = code == 16 ? 40.25 : 60.5;
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // The system time wraps in the preamble
+  {
+    Case k;
+    k.name = "time wrap";
+    k.code = 9;
+    k.sfd = 0x24;
+    k.tau = 3333.0;
+    k.carrier_ppm = 20.0;
+    k.clock_ppm = -15.0;
+    k.carrier_phase = phase(bench.rng());
+    k.time_offset = kTimeMask + 1 - 21000000 - 40 * kSymbolUnits;
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // Long preambles with tracking over 1,024 symbols
+  for (double clock : {40.0, -40.0}) {
+    Case k;
+    k.name = "long preamble";
+    k.code = clock > 0 ? 5 : 12;
+    k.preamble = 1024;
+    k.sfd = clock > 0 ? 0x10 : 0xFF;
+    k.shape = clock > 0 ? 1 : 0;
+    k.tau = 2001.0;
+    k.carrier_ppm = -clock;
+    k.clock_ppm = clock;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -2.0;
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // A preamble that stops without an SFD is reported lost
+  {
+    Case k;
+    k.name = "preamble lost";
+    k.code = 3;
+    k.tau = 40.0;
+    k.silent_after = 100.0;
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // Two paths, the first weaker than the second and above the first-path fraction
+  for (int shape : {0, 1}) {
+    Case k;
+    k.name = std::string("two paths, first at 0.5") + (shape ? "" : " of a later path in quadrature");
+    k.code = 4 + shape;
+    k.sfd = 0x08;
+    k.shape = shape;
+    k.tau = 1500.0 + 7.0 * shape;
+    k.carrier_ppm = 30.0;
+    k.clock_ppm = -20.0;
+    k.carrier_phase = phase(bench.rng());
+    k.paths = {al_channel::Path{0.0, {0.5, 0.0}}, al_channel::Path{shape ? 416.0 : 352.0, {shape ? -1.0 : 0.0, shape ? 0.0 : 1.0}}};
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // Abort and reset in the estimate, each followed by a clean window
+  for (Case::Stop stop : {Case::Stop::kAbortInEstimate, Case::Stop::kResetInEstimate}) {
+    Case k;
+    k.name = stop == Case::Stop::kAbortInEstimate ? "abort in the estimate" : "reset in the estimate";
+    k.code = 7;
+    k.stop = stop;
+    run_and_check(bench, k, tally, summary);
+    Case after;
+    after.name = "clean window after the stop";
+    after.code = 8;
+    after.sfd = 0x5A;
+    after.tau = 99.0;
+    after.carrier_ppm = -25.0;
+    after.carrier_phase = phase(bench.rng());
+    run_and_check(bench, after, tally, summary);
+  }
+
+  // Longer sweep outside CI: random windows over every setting
+  if (sweep) {
+    std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+    for (int i = 0; i < 64; i++) {
+      Case k;
+      k.name = "sweep " + std::to_string(i);
+      k.code = static_cast<int>(bench.rng()() % 18);
+      k.preamble = (i % 8 == 7) ? 1024 : (i % 2 ? 256 : 128);
+      k.sfd = static_cast<uint8_t>(1 + bench.rng()() % 255);
+      k.shape = static_cast<int>(bench.rng()() % 2);
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = ppm(bench.rng());
+      k.carrier_phase = phase(bench.rng());
+      k.open_symbols = std::uniform_real_distribution<double>(-8.0, 60.0)(bench.rng());
+      run_and_check(bench, k, tally, summary);
+    }
+  }
+
+  // Noisy windows at a given Eb/N0 outside CI, measured only
+  if (noisy_windows > 0) {
+    std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+    int found = 0;
+    int within_two = 0;
+    for (int i = 0; i < noisy_windows; i++) {
+      Case k;
+      k.name = "noise " + std::to_string(i);
+      k.code = static_cast<int>(bench.rng()() % 18);
+      k.sfd = static_cast<uint8_t>(1 + bench.rng()() % 255);
+      k.shape = static_cast<int>(bench.rng()() % 2);
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = ppm(bench.rng());
+      k.carrier_phase = phase(bench.rng());
+      k.open_symbols = -4.0;
+      k.ebn0_db = noise_ebn0;
+      k.fp_threshold = noise_fp;
+      Outcome outcome = run_and_check(bench, k, tally, summary);
+      if (outcome.sfd) found++;
+      if (outcome.sfd && std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+    }
+    printf("noise at Eb/N0 %.1f dB: SFD found in %d of %d windows, RMARKER within two samples in %d\n", noise_ebn0,
+           found, noisy_windows, within_two);
+  }
+
+  printf("figures over %d windows: RMARKER within %.1f units, CFO within %.5f turns, phase within %.4f turns, "
+         "lock at most %.1f and rake at most %.1f symbols after the first preamble symbol in the window, "
+         "SFD at most %lld cycles after its symbol's last bank beat, candidates at least %lld cycles ahead\n",
+         summary.windows, summary.worst_arrival, summary.worst_cfo, summary.worst_phase, summary.slowest_lock,
+         summary.slowest_rake, static_cast<long long>(summary.slowest_sfd), static_cast<long long>(summary.least_lead));
+  int assertion_failures = context->errorCount();
+  tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+  tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+  al_coverage_dump(context.get(), "rx_sync");
+  printf("%d passed, %d failed\n", tally.passed, tally.failed);
+  return tally.failed == 0 ? 0 : 1;
+}

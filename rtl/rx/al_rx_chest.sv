@@ -1,0 +1,714 @@
+// Carrier-offset and channel estimate after lock
+
+module al_rx_chest
+  import al_pkg::*;
+  import al_rx_pkg::*;
+  import al_rx_corr_bank_pkg::*;
+#(
+    parameter  int H_W      = 12,
+    localparam int D_W      = H_W + 1,
+    localparam int SYMBOL_W = SAMPLE_INDEX_W - 9,
+    localparam int ANGLE_W  = 16,
+    localparam int FRAC_W   = 6,
+    localparam int TIMING_GAIN_W = 16,
+    localparam int PEAK_W   = 16,
+    localparam int RAKE_W   = $clog2(RAKE_TAPS),
+    localparam int CIR_STREAM_W = 16
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // Window settings, stable during a window
+    input logic [ CODE_INDEX_W-1:0] i_code_index,
+    input logic [ACQ_SYMBOLS_W-1:0] i_cir_symbols,
+    input logic [  THRESHOLD_W-1:0] i_fp_threshold,
+
+    // Words of the window, for the newest sample index
+    input logic                      i_word_valid,
+    input logic [SAMPLE_INDEX_W-1:0] i_word_index,
+
+    // Lock from acquisition
+    input logic                i_lock,
+    input logic [   HYP_W-1:0] i_lock_hyp,
+    input logic [SYMBOL_W-1:0] i_lock_symbol,
+
+    // Preamble engine of the correlator bank
+    output logic                      o_pre_start,
+    output logic [SAMPLE_INDEX_W-1:0] o_pre_base,
+    output logic                      o_pre_wide,
+    output logic [  CODE_INDEX_W-1:0] o_pre_code,
+    output logic                      o_pre_stop,
+    input  logic                      i_bank_valid,
+    input  bank_result_t              i_bank_result,
+
+    // Grid steps and stop from the SFD unit
+    input logic i_step_valid,
+    input logic i_step_late,
+    input logic i_grid_stop,
+
+    // Estimate, held from o_est_done until the next lock or abort
+    output logic                                     o_est_valid,
+    output logic                                     o_est_done,
+    output logic signed [       ANGLE_W-1:0]         o_cfo,
+    output logic        [ BANK_SYMBOL_W-1:0]         o_phase_symbol,
+    output logic        [ BANK_SYMBOL_W-1:0]         o_rake_symbol,
+    output logic signed [       ANGLE_W-1:0]         o_rake_phase,
+    output logic        [SAMPLE_INDEX_W-1:0]         o_rake_base,
+    output logic        [    BANK_TAP_W-1:0]         o_fp_tap,
+    output logic        [        RAKE_W-1:0]         o_fp_rake,
+    output logic signed [        FRAC_W-1:0]         o_fp_frac,
+    output logic        [    BANK_TAP_W-1:0]         o_window,
+    output logic        [        PEAK_W-1:0]         o_peak,
+    output logic        [    BANK_TAP_W-1:0]         o_peak_tap,
+    output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_re,
+    output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_im,
+    output logic        [     RAKE_TAPS-1:0][D_W-1:0] o_rake_d_re,
+    output logic        [     RAKE_TAPS-1:0][D_W-1:0] o_rake_d_im,
+    output logic        [ TIMING_GAIN_W-1:0]         o_gain,
+
+    // Rake taps once more as a stream for the demodulator, after o_est_done
+    output logic                             o_cir_valid,
+    output logic        [        RAKE_W-1:0] o_cir_tap,
+    output logic signed [ CIR_STREAM_W-1:0]  o_cir_re,
+    output logic signed [ CIR_STREAM_W-1:0]  o_cir_im
+);
+
+  // Acquired chip at tap 32, rake window from 4 taps before the first path
+  localparam int ACQ_TAP = 32;
+  localparam int RAKE_LEAD = 4;
+  localparam int FP_SPAN = RAKE_TAPS - 2 * RAKE_LEAD;
+
+  // Carrier-offset products over a span around the acquired chip
+  localparam int CFO_PAIRS = 8;
+  localparam int CFO_FIRST_TAP = ACQ_TAP - 16;
+  localparam int CFO_TAPS = 32;
+  localparam int Z_W = 2 * BANK_ACC_W + 1 + $clog2(CFO_TAPS * CFO_PAIRS) + 1;
+
+  // Refinement of the carrier offset after the first half of the CIR symbols
+  localparam int HALF_W = ACQ_SYMBOLS_W;
+  localparam int SCALE_NUM_W = ANGLE_W + 4;
+  localparam int SCALE_DEN_W = HALF_W + 2;
+  localparam int SCALE_Q_W = ANGLE_W;
+  localparam int SPAN_W = ANGLE_W + HALF_W + 1;
+
+  // Accumulator and derotation formats
+  localparam int CIR_W = 16;
+  localparam int W_W = 2 * CIR_W + 4;
+  localparam int TERM_SHIFT = 4;
+  localparam int TRIG_W = 12;
+  localparam int TRIG_FRAC = 10;
+  localparam int XY_W = 20;
+  localparam int CORDIC_OUT_W = XY_W + 2;
+  localparam int UNIT_SHIFT = XY_W - 2;
+  localparam int TRIG_DROP = UNIT_SHIFT - TRIG_FRAC;
+  localparam int CFO_GROUPS = CFO_PAIRS + 1;
+  localparam int PAIR_W = $clog2(CFO_GROUPS + 1);
+
+  localparam logic [PAIR_W-1:0] ALL_GROUPS = PAIR_W'(CFO_GROUPS);
+  localparam logic signed [XY_W-1:0] UNIT_X = XY_W'(159188);
+  localparam logic signed [XY_W-1:0] XY_LIMIT = XY_W'(1 << (XY_W - 2));
+  localparam logic signed [CORDIC_OUT_W-1:0] TRIG_HALF = CORDIC_OUT_W'(1 << (TRIG_DROP - 1));
+  localparam logic signed [TRIG_W-1:0] TRIG_ONE = TRIG_W'(1 << TRIG_FRAC);
+
+  typedef enum logic [3:0] {
+    ST_IDLE    = 4'd0,
+    ST_PLACE   = 4'd1,
+    ST_CFO     = 4'd2,
+    ST_NORM    = 4'd3,
+    ST_ANGLE   = 4'd4,
+    ST_CIR     = 4'd5,
+    ST_R_NORM  = 4'd6,
+    ST_R_ANGLE = 4'd7,
+    ST_R_SCALE = 4'd8,
+    ST_R_PHASE = 4'd9,
+    ST_R_TRIG  = 4'd10,
+    ST_DRAIN   = 4'd11,
+    ST_TAPS    = 4'd12,
+    ST_SWITCH  = 4'd13,
+    ST_CATCH   = 4'd14,
+    ST_TRACK   = 4'd15
+  } state_e;
+
+  state_e                              state_r;
+  state_e                              state_nxt;
+
+  // Settings latched at lock
+  logic         [ ACQ_SYMBOLS_W-1:0]   cir_symbols_r;
+  logic         [   THRESHOLD_W-1:0]   fp_threshold_r;
+
+  // Symbol grid of the preamble engine
+  logic                                placed;
+  logic                                switched;
+  logic         [SAMPLE_INDEX_W-1:0]   cur_base;
+
+  // Preamble groups of the bank
+  logic                                bank_valid_r;
+  bank_result_t                        result_r;
+  logic                                beat;
+  logic                                group_first;
+  logic                                group_last;
+  logic         [ BANK_SYMBOL_W-1:0]   last_symbol_r;
+  logic         [        PAIR_W-1:0]   pairs_r;
+  logic         [ ACQ_SYMBOLS_W-1:0]   cir_count_r;
+
+  // Carrier offset
+  logic                                cfo_idle;
+  logic signed  [           Z_W-1:0]   z_re;
+  logic signed  [           Z_W-1:0]   z_im;
+  logic signed  [           Z_W-1:0]   norm_re_r;
+  logic signed  [           Z_W-1:0]   norm_im_r;
+  logic                                norm_fits;
+  logic signed  [       ANGLE_W-1:0]   cfo_r;
+
+  // Phase of each estimate symbol
+  logic signed  [       ANGLE_W-1:0]   phase_r;
+  logic         [ BANK_SYMBOL_W-1:0]   phase_symbol_r;
+  logic         [ BANK_SYMBOL_W-1:0]   phase_origin_r;
+  logic signed  [        TRIG_W-1:0]   cos_cur_r;
+  logic signed  [        TRIG_W-1:0]   sin_cur_r;
+  logic signed  [        TRIG_W-1:0]   cos_next_r;
+  logic signed  [        TRIG_W-1:0]   sin_next_r;
+
+  // CORDIC, shared by the angle and the phasors
+  logic                                cordic_start;
+  logic                                cordic_vector;
+  logic signed  [          XY_W-1:0]   cordic_x;
+  logic signed  [          XY_W-1:0]   cordic_y;
+  logic signed  [       ANGLE_W-1:0]   cordic_angle;
+  logic                                cordic_busy;
+  logic                                cordic_done;
+  logic signed  [  CORDIC_OUT_W-1:0]   cordic_x_out;
+  logic signed  [  CORDIC_OUT_W-1:0]   cordic_y_out;
+  logic signed  [       ANGLE_W-1:0]   cordic_angle_out;
+  logic                                cordic_started_r;
+
+  // Refinement
+  logic         [        HALF_W-1:0]   half_r;
+  logic                                refine;
+  logic                                refine_now;
+  logic                                measure;
+  logic signed  [           W_W-1:0]   w_re;
+  logic signed  [           W_W-1:0]   w_im;
+  logic signed  [           W_W-1:0]   wn_re_r;
+  logic signed  [           W_W-1:0]   wn_im_r;
+  logic                                wn_loaded_r;
+  logic                                wn_fits;
+  logic                                w_angle_negative_r;
+  logic                                scale_start;
+  logic                                scale_busy;
+  logic                                scale_done;
+  logic         [     SCALE_Q_W-1:0]   scale_quotient;
+  logic                                scale_saturated;
+  logic signed  [       ANGLE_W-1:0]   cfo_fine_r;
+  logic signed  [        SPAN_W-1:0]   span_old_r;
+  logic signed  [        SPAN_W-1:0]   span_new_r;
+  logic signed  [       ANGLE_W-1:0]   centre_phase;
+  logic         [     SCALE_NUM_W-1:0] scale_num;
+  logic                                refined_r;
+  logic         [       ANGLE_W-1:0]   w_angle_abs;
+  logic signed  [       ANGLE_W-1:0]   angle_now;
+
+  // CIR accumulation and taps
+  logic                                cir_valid;
+  logic                                cir_idle;
+  logic         [         CIR_W-1:0]   cir_max;
+  logic         [    BANK_TAP_W-1:0]   cir_max_tap;
+  logic                                cir_rd_valid;
+  logic         [    BANK_TAP_W-1:0]   cir_rd_tap;
+  logic                                cir_rd_ready;
+  logic signed  [         CIR_W-1:0]   cir_rd_re;
+  logic signed  [         CIR_W-1:0]   cir_rd_im;
+  logic                                taps_start;
+  logic                                taps_busy;
+  logic                                taps_done;
+  logic         [    BANK_TAP_W-1:0]   taps_window;
+
+  // Estimate outputs
+  logic                                est_done_r;
+  logic         [        PEAK_W-1:0]   peak_r;
+  logic         [    BANK_TAP_W-1:0]   peak_tap_r;
+  logic                                cir_out_r;
+  logic         [        RAKE_W-1:0]   cir_out_tap_r;
+
+  // Preamble groups of the bank, one beat a cycle in tap order, registered on entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      bank_valid_r <= 1'b0;
+    end else begin
+      bank_valid_r <= i_bank_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    result_r <= i_bank_result;
+  end
+
+  assign beat = bank_valid_r && result_r.kind == BANK_PREAMBLE;
+  assign group_first = beat && result_r.tap == '0;
+  assign group_last = beat && result_r.last;
+
+  // Next state
+  always_comb begin
+    state_nxt = state_r;
+    case (state_r)
+      ST_IDLE:   if (i_lock) state_nxt = ST_PLACE;
+      ST_PLACE:  if (placed) state_nxt = ST_CFO;
+      ST_CFO:    if (pairs_r == ALL_GROUPS && !beat && cfo_idle) state_nxt = ST_NORM;
+      ST_NORM:   if (norm_fits) state_nxt = ST_ANGLE;
+      ST_ANGLE:  if (cordic_done) state_nxt = ST_CIR;
+      ST_CIR: begin
+        if (cir_count_r == cir_symbols_r && !beat) begin
+          state_nxt = ST_DRAIN;
+        end else if (refine_now) begin
+          state_nxt = ST_R_NORM;
+        end
+      end
+      ST_R_NORM:  if (wn_loaded_r && wn_fits) state_nxt = ST_R_ANGLE;
+      ST_R_ANGLE: if (cordic_done) state_nxt = ST_R_SCALE;
+      ST_R_SCALE: if (scale_done) state_nxt = ST_R_PHASE;
+      ST_R_PHASE: state_nxt = ST_R_TRIG;
+      ST_R_TRIG:  if (cordic_done) state_nxt = ST_CIR;
+      ST_DRAIN:  if (cir_idle && !cordic_busy) state_nxt = ST_TAPS;
+      ST_TAPS:   if (taps_done) state_nxt = ST_SWITCH;
+      ST_SWITCH: if (switched) state_nxt = ST_CATCH;
+      ST_CATCH:  if (phase_symbol_r == o_rake_symbol) state_nxt = ST_TRACK;
+      ST_TRACK:  ;
+      default:   ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      state_r <= ST_IDLE;
+    end else begin
+      state_r <= state_nxt;
+    end
+  end
+
+  // Latch the settings at lock
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_lock) begin
+      cir_symbols_r  <= i_cir_symbols;
+      half_r         <= i_cir_symbols >> 1;
+      fp_threshold_r <= i_fp_threshold;
+    end
+  end
+
+  // Grid of the preamble engine: first symbol, rake window, steps and stop
+  al_rx_chest_grid u_grid (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_lock        (state_r == ST_IDLE && i_lock),
+      .i_lock_hyp    (i_lock_hyp),
+      .i_lock_symbol (i_lock_symbol),
+      .i_code_index  (i_code_index),
+      .i_word_valid  (i_word_valid),
+      .i_word_index  (i_word_index),
+      .i_group_first (group_first),
+      .i_group_symbol(result_r.symbol),
+      .i_place       (state_r == ST_PLACE),
+      .o_placed      (placed),
+      .i_switch      (state_r == ST_SWITCH),
+      .i_window      (taps_window),
+      .o_switched    (switched),
+      .i_tracking    (state_r == ST_TRACK),
+      .i_step_valid  (i_step_valid),
+      .i_step_late   (i_step_late),
+      .i_stop        (i_grid_stop),
+      .o_pre_start   (o_pre_start),
+      .o_pre_base    (o_pre_base),
+      .o_pre_wide    (o_pre_wide),
+      .o_pre_code    (o_pre_code),
+      .o_pre_stop    (o_pre_stop),
+      .o_cur_base    (cur_base),
+      .o_rake_symbol (o_rake_symbol),
+      .o_rake_base   (o_rake_base)
+  );
+
+  // Count the symbols of the carrier-offset and CIR phases
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_PLACE) begin
+      pairs_r <= '0;
+    end else if (state_r == ST_CFO && group_last && pairs_r != ALL_GROUPS) begin
+      pairs_r <= pairs_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE) begin
+      cir_count_r <= '0;
+    end else if (cir_valid && result_r.last) begin
+      cir_count_r <= cir_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (group_first) begin
+      last_symbol_r <= result_r.symbol;
+    end
+  end
+
+  // Products of successive symbols, the first one only stored
+  al_rx_chest_cfo #(
+      .FIRST_TAP(CFO_FIRST_TAP),
+      .TAPS     (CFO_TAPS),
+      .PAIRS    (CFO_PAIRS)
+  ) u_cfo (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_abort     (i_abort),
+      .i_clear     (state_r == ST_PLACE),
+      .i_valid     (beat && state_r == ST_CFO && pairs_r != ALL_GROUPS),
+      .i_tap       (result_r.tap),
+      .i_re        (result_r.re),
+      .i_im        (result_r.im),
+      .i_store_only(pairs_r == '0),
+      .o_z_re      (z_re),
+      .o_z_im      (z_im),
+      .o_idle      (cfo_idle)
+  );
+
+  // Halve the sum until it fits the CORDIC
+  assign norm_fits = norm_re_r < Z_W'(XY_LIMIT) && norm_re_r >= -Z_W'(XY_LIMIT)
+      && norm_im_r < Z_W'(XY_LIMIT) && norm_im_r >= -Z_W'(XY_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_CFO) begin
+      norm_re_r <= z_re;
+      norm_im_r <= z_im;
+    end else if (state_r == ST_NORM && !norm_fits) begin
+      norm_re_r <= norm_re_r >>> 1;
+      norm_im_r <= norm_im_r >>> 1;
+    end
+  end
+
+  // Angle of the sum, then the phasor of every estimate symbol after the first
+  always_comb begin
+    cordic_start  = 1'b0;
+    cordic_vector = 1'b0;
+    cordic_x      = UNIT_X;
+    cordic_y      = '0;
+    cordic_angle  = phase_r + cfo_r;
+    if (state_r == ST_NORM && norm_fits) begin
+      cordic_start  = 1'b1;
+      cordic_vector = 1'b1;
+      cordic_x      = XY_W'(norm_re_r);
+      cordic_y      = XY_W'(norm_im_r);
+    end else if (state_r == ST_CIR && cir_valid && result_r.tap == '0
+                 && cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1)) begin
+      cordic_start = 1'b1;
+    end else if (state_r == ST_R_NORM && wn_loaded_r && wn_fits) begin
+      cordic_start  = 1'b1;
+      cordic_vector = 1'b1;
+      cordic_x      = XY_W'(wn_re_r);
+      cordic_y      = XY_W'(wn_im_r);
+    end else if (state_r == ST_R_TRIG && !cordic_started_r) begin
+      cordic_start = 1'b1;
+      cordic_angle = centre_phase;
+    end
+  end
+
+  al_rx_chest_cordic #(
+      .XY_W(XY_W)
+  ) u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_abort (i_abort),
+      .i_start (cordic_start),
+      .i_vector(cordic_vector),
+      .i_x     (cordic_x),
+      .i_y     (cordic_y),
+      .i_angle (cordic_angle),
+      .o_busy  (cordic_busy),
+      .o_done  (cordic_done),
+      .o_x     (cordic_x_out),
+      .o_y     (cordic_y_out),
+      .o_angle (cordic_angle_out)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE && cordic_done) begin
+      cfo_r <= (norm_re_r == '0 && norm_im_r == '0) ? '0 : cordic_angle_out;
+    end else if (state_r == ST_R_TRIG && !cordic_started_r) begin
+      cfo_r <= cfo_fine_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE) begin
+      phase_r    <= '0;
+      cos_next_r <= TRIG_ONE;
+      sin_next_r <= '0;
+    end else if (cir_valid && result_r.tap == '0) begin
+      phase_r <= phase_r + cfo_r;
+    end else if (state_r == ST_CATCH && phase_symbol_r != o_rake_symbol) begin
+      phase_r <= phase_r + cfo_r;
+    end else if (state_r == ST_R_TRIG && !cordic_started_r) begin
+      phase_r <= centre_phase;
+    end
+    if ((state_r == ST_CIR || state_r == ST_R_TRIG) && cordic_done) begin
+      cos_next_r <= TRIG_W'((cordic_x_out + TRIG_HALF) >>> TRIG_DROP);
+      sin_next_r <= TRIG_W'((cordic_y_out + TRIG_HALF) >>> TRIG_DROP);
+    end
+    if (cir_valid && result_r.tap == '0) begin
+      cos_cur_r <= cos_next_r;
+      sin_cur_r <= sin_next_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cir_valid && result_r.tap == '0) begin
+      phase_symbol_r <= result_r.symbol + 1'b1;
+      if (cir_count_r == '0) begin
+        phase_origin_r <= result_r.symbol;
+      end
+    end else if (state_r == ST_CATCH && phase_symbol_r != o_rake_symbol) begin
+      phase_symbol_r <= phase_symbol_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_CIR && state_r != ST_R_TRIG) begin
+      cordic_started_r <= 1'b0;
+    end else if (cordic_start) begin
+      cordic_started_r <= 1'b1;
+    end else if (cordic_done) begin
+      cordic_started_r <= 1'b0;
+    end
+  end
+
+  // Accumulate the derotated symbols
+  assign cir_valid = beat && state_r == ST_CIR && cir_count_r != cir_symbols_r;
+
+  // Refine the offset once the first half is in, from each symbol against the sum before it.
+  // The angle of that sum is the residual step times the mean lag (half + 1) / 3.
+  assign refine = half_r >= HALF_W'(2);
+  assign measure = refine && cir_count_r != '0 && cir_count_r < half_r;
+  assign refine_now = state_r == ST_CIR && refine && cir_count_r == half_r && !refined_r && !beat;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE) begin
+      refined_r <= 1'b0;
+    end else if (refine_now) begin
+      refined_r <= 1'b1;
+    end
+  end
+
+  assign wn_fits = wn_re_r < W_W'(XY_LIMIT) && wn_re_r >= -W_W'(XY_LIMIT)
+      && wn_im_r < W_W'(XY_LIMIT) && wn_im_r >= -W_W'(XY_LIMIT);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_R_NORM) begin
+      wn_loaded_r <= 1'b0;
+    end else if (!wn_loaded_r) begin
+      wn_loaded_r <= cir_idle;
+      wn_re_r <= w_re;
+      wn_im_r <= w_im;
+    end else if (!wn_fits) begin
+      wn_re_r <= wn_re_r >>> 1;
+      wn_im_r <= wn_im_r >>> 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_R_ANGLE && cordic_done) begin
+      w_angle_negative_r <= angle_now[ANGLE_W-1];
+    end
+  end
+
+  // Residual step 3 angle / (half + 1), rounded
+  assign scale_start = state_r == ST_R_ANGLE && cordic_done;
+  assign scale_num = (SCALE_NUM_W'(w_angle_abs) << 1) + (SCALE_NUM_W'(w_angle_abs) << 2)
+      + SCALE_NUM_W'(half_r) + 1'b1;
+
+  assign angle_now = (wn_re_r == '0 && wn_im_r == '0) ? '0 : cordic_angle_out;
+  assign w_angle_abs = angle_now[ANGLE_W-1] ? ANGLE_W'(-angle_now) : ANGLE_W'(angle_now);
+
+  al_rx_chest_divider #(
+      .NUM_W(SCALE_NUM_W),
+      .DEN_W(SCALE_DEN_W),
+      .QUO_W(SCALE_Q_W)
+  ) u_scale (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (i_abort),
+      .i_start    (scale_start),
+      .i_num      (scale_num),
+      .i_den      ((SCALE_DEN_W'(half_r) + 1'b1) << 1),
+      .o_busy     (scale_busy),
+      .o_done     (scale_done),
+      .o_quotient (scale_quotient),
+      .o_saturated(scale_saturated)
+  );
+
+  // New step, and the phase of the next symbol taken from the first half's centre (half - 1) / 2
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_R_SCALE && scale_done) begin
+      cfo_fine_r <= cfo_r + (w_angle_negative_r ? -ANGLE_W'(scale_quotient) : ANGLE_W'(scale_quotient));
+    end
+    if (state_r == ST_R_PHASE) begin
+      span_old_r <= SPAN_W'(cfo_r) * SPAN_W'(half_r - 1'b1);
+      span_new_r <= SPAN_W'(cfo_fine_r) * SPAN_W'({1'b0, half_r} + 1'b1);
+    end
+  end
+
+  assign centre_phase = ANGLE_W'((span_old_r + span_new_r) >>> 1);
+
+  al_rx_chest_cir #(
+      .TRIG_W    (TRIG_W),
+      .TRIG_FRAC (TRIG_FRAC),
+      .CIR_W     (CIR_W),
+      .TERM_SHIFT(TERM_SHIFT),
+      .MEASURE_FIRST(CFO_FIRST_TAP),
+      .MEASURE_TAPS(CFO_TAPS)
+  ) u_cir (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_valid       (cir_valid),
+      .i_tap         (result_r.tap),
+      .i_re          (result_r.re),
+      .i_im          (result_r.im),
+      .i_first_symbol(cir_count_r == '0),
+      .i_last_symbol (cir_count_r == cir_symbols_r - 1'b1),
+      .i_cos         (cos_cur_r),
+      .i_sin         (sin_cur_r),
+      .i_measure     (measure),
+      .i_measure_clear(state_r == ST_ANGLE),
+      .o_w_re        (w_re),
+      .o_w_im        (w_im),
+      .o_max         (cir_max),
+      .o_max_tap     (cir_max_tap),
+      .o_idle        (cir_idle),
+      .i_rd_valid    (cir_rd_valid),
+      .i_rd_tap      (cir_rd_tap),
+      .o_rd_valid    (cir_rd_ready),
+      .o_rd_re       (cir_rd_re),
+      .o_rd_im       (cir_rd_im)
+  );
+
+  // First path, rake window and timing gain
+  assign taps_start = state_r == ST_DRAIN && cir_idle && !cordic_busy;
+
+  al_rx_chest_taps #(
+      .CIR_W    (CIR_W),
+      .H_W      (H_W),
+      .RAKE_LEAD(RAKE_LEAD),
+      .FP_SPAN  (FP_SPAN),
+      .FRAC_W   (FRAC_W),
+      .GAIN_W   (TIMING_GAIN_W)
+  ) u_taps (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_start       (taps_start),
+      .i_max         (cir_max),
+      .i_max_tap     (cir_max_tap),
+      .i_fp_threshold(fp_threshold_r),
+      .o_rd_valid    (cir_rd_valid),
+      .o_rd_tap      (cir_rd_tap),
+      .i_rd_valid    (cir_rd_ready),
+      .i_rd_re       (cir_rd_re),
+      .i_rd_im       (cir_rd_im),
+      .o_busy        (taps_busy),
+      .o_done        (taps_done),
+      .o_fp_tap      (o_fp_tap),
+      .o_fp_frac     (o_fp_frac),
+      .o_window      (taps_window),
+      .o_fp_rake     (o_fp_rake),
+      .o_rake_h_re   (o_rake_h_re),
+      .o_rake_h_im   (o_rake_h_im),
+      .o_rake_d_re   (o_rake_d_re),
+      .o_rake_d_im   (o_rake_d_im),
+      .o_gain        (o_gain)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (taps_start) begin
+      peak_r     <= PEAK_W'(cir_max);
+      peak_tap_r <= cir_max_tap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      est_done_r <= 1'b0;
+    end else begin
+      est_done_r <= state_r == ST_CATCH && state_nxt == ST_TRACK;
+    end
+  end
+
+  // Stream the rake taps once after the estimate
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      cir_out_r <= 1'b0;
+    end else if (est_done_r) begin
+      cir_out_r <= 1'b1;
+    end else if (cir_out_tap_r == RAKE_W'(RAKE_TAPS - 1)) begin
+      cir_out_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (est_done_r) begin
+      cir_out_tap_r <= '0;
+    end else if (cir_out_r) begin
+      cir_out_tap_r <= cir_out_tap_r + 1'b1;
+    end
+  end
+
+  assign o_cir_valid = cir_out_r;
+  assign o_cir_tap = cir_out_tap_r;
+  assign o_cir_re = CIR_STREAM_W'($signed(o_rake_h_re[cir_out_tap_r]));
+  assign o_cir_im = CIR_STREAM_W'($signed(o_rake_h_im[cir_out_tap_r]));
+
+  // Outputs
+  assign o_est_valid = state_r == ST_TRACK;
+  assign o_est_done = est_done_r;
+  assign o_cfo = cfo_r;
+  assign o_phase_symbol = phase_origin_r;
+  assign o_rake_phase = phase_r;
+  assign o_window = taps_window;
+  assign o_peak = peak_r;
+  assign o_peak_tap = peak_tap_r;
+
+`ifndef SYNTHESIS
+  // Lock comes only to an idle unit, and CIR lengths are not zero
+  a_lock_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lock |-> state_r == ST_IDLE || i_abort);
+  a_cir_symbols :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE && i_lock |-> i_cir_symbols != '0);
+
+  // Estimate symbols follow one another
+  a_symbol_sequence :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   group_first && (state_r == ST_CFO && pairs_r != '0 || state_r == ST_CIR && cir_count_r != '0)
+                   |-> result_r.symbol == last_symbol_r + 1'b1);
+
+  // No group arrives while the angle is formed, and each phasor is ready before its symbol
+  a_angle_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   state_r inside {ST_NORM, ST_ANGLE, ST_R_NORM, ST_R_ANGLE, ST_R_SCALE, ST_R_PHASE, ST_R_TRIG} |-> !beat);
+
+  // The refinement's quotient never saturates
+  a_scale_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) scale_done |-> !scale_saturated);
+  a_scale_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_start |-> !scale_busy);
+  a_phasor_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   cir_valid && result_r.tap == '0 |-> !cordic_started_r && !cordic_busy);
+
+  // The engine's symbols start where the grid says
+  a_grid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   group_first && state_r != ST_IDLE && state_r != ST_PLACE |-> result_r.start == cur_base);
+
+  // The taps unit is started once per estimate
+  a_taps_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) taps_start |-> !taps_busy);
+`endif
+
+endmodule

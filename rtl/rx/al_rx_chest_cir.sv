@@ -1,0 +1,351 @@
+// Coherent CIR accumulation over the estimate symbols
+
+module al_rx_chest_cir
+  import al_rx_pkg::*;
+#(
+    parameter  int TRIG_W    = 14,
+    parameter  int TRIG_FRAC = 12,
+    parameter  int CIR_W     = 16,
+    parameter  int TERM_SHIFT = 4,
+    parameter  int MEASURE_FIRST = 16,
+    parameter  int MEASURE_TAPS = 32,
+    localparam int MAG_W     = CIR_W,
+    // Up to 30 earlier symbols of 32 products below 2^23 each
+    localparam int W_W       = 2 * CIR_W + 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // Bank results of one estimate symbol, derotated by the given phasor
+    input logic                            i_valid,
+    input logic        [   BANK_TAP_W-1:0] i_tap,
+    input logic signed [   BANK_ACC_W-1:0] i_re,
+    input logic signed [   BANK_ACC_W-1:0] i_im,
+    input logic                            i_first_symbol,
+    input logic                            i_last_symbol,
+    input logic signed [       TRIG_W-1:0] i_cos,
+    input logic signed [       TRIG_W-1:0] i_sin,
+
+    // Sum over a span of taps of each term times the conjugate of the sum before it
+    input  logic                  i_measure,
+    input  logic                  i_measure_clear,
+    output logic signed [W_W-1:0] o_w_re,
+    output logic signed [W_W-1:0] o_w_im,
+
+    // Strongest tap of the last symbol
+    output logic [     MAG_W-1:0] o_max,
+    output logic [BANK_TAP_W-1:0] o_max_tap,
+    output logic                  o_idle,
+
+    // Read port for the taps unit
+    input  logic                    i_rd_valid,
+    input  logic [  BANK_TAP_W-1:0] i_rd_tap,
+    output logic                    o_rd_valid,
+    output logic signed [CIR_W-1:0] o_rd_re,
+    output logic signed [CIR_W-1:0] o_rd_im
+);
+
+  localparam int BANKS = 4;
+  localparam int BANK_SEL_W = $clog2(BANKS);
+  localparam int DEPTH = BANK_TAPS / BANKS;
+  localparam int ADDR_W = $clog2(DEPTH);
+  localparam int WORD_W = 2 * CIR_W;
+  localparam int PRODUCT_W = BANK_ACC_W + TRIG_W;
+  localparam int SUM_W = PRODUCT_W + 1;
+  localparam int DROP = TRIG_FRAC + TERM_SHIFT;
+  localparam int TERM_W = SUM_W - DROP;
+  localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (DROP - 1);
+
+  typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic signed [CIR_W-1:0] cir_t;
+
+  // Cheap magnitude, larger part plus half the smaller
+  function automatic logic [MAG_W-1:0] magnitude(cir_t re, cir_t im);
+    logic [CIR_W-1:0] a;
+    logic [CIR_W-1:0] b;
+    a = re[CIR_W-1] ? CIR_W'(-re) : CIR_W'(re);
+    b = im[CIR_W-1] ? CIR_W'(-im) : CIR_W'(im);
+    magnitude = (a > b) ? MAG_W'(a + (b >> 1)) : MAG_W'(b + (a >> 1));
+  endfunction
+
+  // Stage a, the beat and its memory read
+  logic                                         a_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    a_tap_r;
+  logic                                         a_measure_r;
+  logic signed          [    BANK_ACC_W-1:0]    a_re_r;
+  logic signed          [    BANK_ACC_W-1:0]    a_im_r;
+  logic                                         a_first_r;
+  logic                                         a_last_r;
+
+  // Stage b, partial products
+  logic                                         b_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    b_tap_r;
+  logic                                         b_first_r;
+  logic                                         b_last_r;
+  logic                                         b_measure_r;
+  product_t                                     b_rc_r;
+  product_t                                     b_is_r;
+  product_t                                     b_ic_r;
+  product_t                                     b_rs_r;
+
+  // Stage c, derotated term, added and written back
+  logic                                         c_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    c_tap_r;
+  logic                                         c_first_r;
+  logic                                         c_last_r;
+  logic                                         c_measure_r;
+  logic signed          [        TERM_W-1:0]    c_term_re_r;
+  logic signed          [        TERM_W-1:0]    c_term_im_r;
+  cir_t                                         c_sum_re;
+  cir_t                                         c_sum_im;
+
+  // Stage d, the new value, and stage e, its magnitude
+  logic                                         d_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    d_tap_r;
+  cir_t                                         d_sum_re_r;
+  cir_t                                         d_sum_im_r;
+  logic                                         d_first_tap_r;
+  logic                                         e_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    e_tap_r;
+  logic                 [         MAG_W-1:0]    e_mag_r;
+  logic                                         e_first_tap_r;
+
+  logic                 [         MAG_W-1:0]    max_r;
+
+  // Products of the measure, stage d, and their sum
+  logic                                         c_in_span;
+  logic                                         dw_valid_r;
+  logic signed          [  CIR_W+TERM_W-1:0]    dw_rr_r;
+  logic signed          [  CIR_W+TERM_W-1:0]    dw_ii_r;
+  logic signed          [  CIR_W+TERM_W-1:0]    dw_ri_r;
+  logic signed          [  CIR_W+TERM_W-1:0]    dw_ir_r;
+  logic                                         ew_valid_r;
+  logic signed          [           W_W-1:0]    ew_re_r;
+  logic signed          [           W_W-1:0]    ew_im_r;
+  logic signed          [           W_W-1:0]    w_re_r;
+  logic signed          [           W_W-1:0]    w_im_r;
+  logic signed          [           W_W-1:0]    w_next_re;
+  logic signed          [           W_W-1:0]    w_next_im;
+  logic                 [    BANK_TAP_W-1:0]    max_tap_r;
+
+  // Memory banks by tap modulo 4
+  logic                 [         BANKS-1:0]    ram_en;
+  logic                 [         BANKS-1:0]    ram_we;
+  logic                 [        ADDR_W-1:0]    ram_addr           [BANKS];
+  logic                 [        WORD_W-1:0]    ram_wdata;
+  logic                 [        WORD_W-1:0]    ram_rdata          [BANKS];
+  logic                 [    BANK_SEL_W-1:0]    old_bank;
+  cir_t                                         old_re;
+  cir_t                                         old_im;
+  logic                                         rd_valid_r;
+  logic                 [    BANK_SEL_W-1:0]    rd_bank_r;
+  logic signed          [         SUM_W-1:0]    sum_re;
+  logic signed          [         SUM_W-1:0]    sum_im;
+
+  // Register the beat
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+      d_valid_r <= 1'b0;
+      e_valid_r <= 1'b0;
+    end else begin
+      a_valid_r <= i_valid;
+      b_valid_r <= a_valid_r;
+      c_valid_r <= b_valid_r;
+      d_valid_r <= c_valid_r;
+      e_valid_r <= d_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_tap_r   <= i_tap;
+    a_re_r    <= i_re;
+    a_im_r    <= i_im;
+    a_first_r <= i_first_symbol;
+    a_last_r  <= i_last_symbol;
+    a_measure_r <= i_measure;
+  end
+
+  // Multiply by the phasor cos - j sin
+  always_ff @(posedge i_clk) begin
+    b_tap_r   <= a_tap_r;
+    b_first_r <= a_first_r;
+    b_last_r  <= a_last_r;
+    b_measure_r <= a_measure_r;
+    b_rc_r    <= a_re_r * i_cos;
+    b_is_r    <= a_im_r * i_sin;
+    b_ic_r    <= a_im_r * i_cos;
+    b_rs_r    <= a_re_r * i_sin;
+  end
+
+  // Round the derotated term to the accumulator's scale
+  assign sum_re = SUM_W'(b_rc_r) + SUM_W'(b_is_r) + ROUND_HALF;
+  assign sum_im = SUM_W'(b_ic_r) - SUM_W'(b_rs_r) + ROUND_HALF;
+
+  always_ff @(posedge i_clk) begin
+    c_tap_r     <= b_tap_r;
+    c_first_r   <= b_first_r;
+    c_last_r    <= b_last_r;
+    c_measure_r <= b_measure_r;
+    c_term_re_r <= TERM_W'(sum_re >>> DROP);
+    c_term_im_r <= TERM_W'(sum_im >>> DROP);
+  end
+
+  // Add the stored value read in stage a, or start afresh on the first symbol
+  assign old_bank = c_tap_r[BANK_SEL_W-1:0];
+  assign old_re = ram_rdata[old_bank][WORD_W-1:CIR_W];
+  assign old_im = ram_rdata[old_bank][CIR_W-1:0];
+  assign c_sum_re = (c_first_r ? '0 : old_re) + CIR_W'(c_term_re_r);
+  assign c_sum_im = (c_first_r ? '0 : old_im) + CIR_W'(c_term_im_r);
+  assign ram_wdata = {c_sum_re, c_sum_im};
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      ram_en[b]   = 1'b0;
+      ram_we[b]   = 1'b0;
+      ram_addr[b] = '0;
+      if (c_valid_r && c_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
+        ram_en[b]   = 1'b1;
+        ram_we[b]   = 1'b1;
+        ram_addr[b] = c_tap_r[BANK_TAP_W-1:BANK_SEL_W];
+      end else if (a_valid_r && a_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = a_tap_r[BANK_TAP_W-1:BANK_SEL_W];
+      end else if (i_rd_valid && i_rd_tap[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = i_rd_tap[BANK_TAP_W-1:BANK_SEL_W];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    al_ram_sp #(
+        .WIDTH(WORD_W),
+        .DEPTH(DEPTH)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (ram_en[b]),
+        .i_we   (ram_we[b]),
+        .i_addr (ram_addr[b]),
+        .i_wdata(ram_wdata),
+        .o_rdata(ram_rdata[b])
+    );
+  end
+
+  // Track the strongest tap of the last symbol, the earliest on equal magnitudes
+  always_ff @(posedge i_clk) begin
+    d_tap_r       <= c_tap_r;
+    d_sum_re_r    <= c_sum_re;
+    d_sum_im_r    <= c_sum_im;
+    d_first_tap_r <= c_last_r && c_tap_r == '0;
+    e_tap_r       <= d_tap_r;
+    e_mag_r       <= magnitude(d_sum_re_r, d_sum_im_r);
+    e_first_tap_r <= d_first_tap_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      max_r     <= '0;
+      max_tap_r <= '0;
+    end else if (e_valid_r && (e_first_tap_r || e_mag_r > max_r)) begin
+      max_r     <= e_mag_r;
+      max_tap_r <= e_tap_r;
+    end
+  end
+
+  // Measure the term against the sum of the earlier symbols over the span
+  assign c_in_span = c_tap_r >= BANK_TAP_W'(MEASURE_FIRST) && c_tap_r < BANK_TAP_W'(MEASURE_FIRST + MEASURE_TAPS);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      dw_valid_r <= 1'b0;
+      ew_valid_r <= 1'b0;
+    end else begin
+      dw_valid_r <= c_valid_r && c_measure_r && !c_first_r && c_in_span;
+      ew_valid_r <= dw_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dw_rr_r <= old_re * c_term_re_r;
+    dw_ii_r <= old_im * c_term_im_r;
+    dw_ri_r <= old_re * c_term_im_r;
+    dw_ir_r <= old_im * c_term_re_r;
+    ew_re_r <= W_W'(dw_rr_r) + W_W'(dw_ii_r);
+    ew_im_r <= W_W'(dw_ri_r) - W_W'(dw_ir_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_measure_clear) begin
+      w_re_r <= '0;
+      w_im_r <= '0;
+    end else if (ew_valid_r) begin
+      w_re_r <= w_next_re;
+      w_im_r <= w_next_im;
+    end
+  end
+
+  assign w_next_re = w_re_r + ew_re_r;
+  assign w_next_im = w_im_r + ew_im_r;
+
+  assign o_w_re = w_re_r;
+  assign o_w_im = w_im_r;
+
+  // Read port, one cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      rd_valid_r <= 1'b0;
+    end else begin
+      rd_valid_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_bank_r <= i_rd_tap[BANK_SEL_W-1:0];
+  end
+
+  assign o_rd_valid = rd_valid_r;
+  assign o_rd_re = ram_rdata[rd_bank_r][WORD_W-1:CIR_W];
+  assign o_rd_im = ram_rdata[rd_bank_r][CIR_W-1:0];
+  assign o_max = max_r;
+  assign o_max_tap = max_tap_r;
+  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r && !dw_valid_r && !ew_valid_r;
+
+`ifndef SYNTHESIS
+  // Beats of a symbol come on consecutive cycles in tap order
+  a_tap_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   a_valid_r && a_tap_r != BANK_TAP_W'(BANK_TAPS - 1) |=> a_valid_r && a_tap_r == $past(a_tap_r) + 1'b1);
+
+  // No bank is read and written in one cycle
+  a_bank_conflict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   c_valid_r && a_valid_r |-> c_tap_r[BANK_SEL_W-1:0] != a_tap_r[BANK_SEL_W-1:0]);
+
+  // Reads of the taps unit wait for an idle pipeline
+  a_read_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !a_valid_r && !c_valid_r);
+
+  // A symbol's flags hold over its beats
+  a_flags_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   a_valid_r && i_valid && i_tap != '0 |-> i_first_symbol == a_first_r && i_last_symbol == a_last_r);
+
+  // The measure never wraps: two terms of one sign never give a sum of the other
+  a_measure_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort || i_measure_clear)
+                   ew_valid_r |-> (w_re_r[W_W-1] != ew_re_r[W_W-1] || w_next_re[W_W-1] == w_re_r[W_W-1])
+                   && (w_im_r[W_W-1] != ew_im_r[W_W-1] || w_next_im[W_W-1] == w_im_r[W_W-1]));
+
+  // The accumulator never wraps at up to 63 symbols
+  a_no_wrap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   c_valid_r && !c_first_r |->
+                   (old_re[CIR_W-1] != c_term_re_r[TERM_W-1] || c_sum_re[CIR_W-1] == old_re[CIR_W-1]) &&
+                   (old_im[CIR_W-1] != c_term_im_r[TERM_W-1] || c_sum_im[CIR_W-1] == old_im[CIR_W-1]));
+`endif
+
+endmodule

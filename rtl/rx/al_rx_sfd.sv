@@ -1,0 +1,694 @@
+// Rake tracking, SFD search and RMARKER time
+
+module al_rx_sfd
+  import al_pkg::*;
+  import al_rx_pkg::*;
+  import al_rx_corr_bank_pkg::*;
+#(
+    parameter  int H_W           = 12,
+    localparam int D_W           = H_W + 1,
+    localparam int ANGLE_W       = 16,
+    localparam int FRAC_W        = 6,
+    localparam int TIMING_GAIN_W = 16,
+    localparam int PEAK_W        = 16,
+    localparam int RAKE_W        = $clog2(RAKE_TAPS),
+    localparam int TIMING_W      = 16,
+    localparam int DRIFT_W       = 24
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // Window settings and the time of window sample 0
+    input logic [SFD_SYMBOLS-1:0] i_sfd_pol,
+    input logic [     TIME_W-1:0] i_origin_time,
+
+    // Estimate of the channel unit
+    input logic                                       i_est_done,
+    input logic signed [         ANGLE_W-1:0]         i_cfo,
+    input logic        [   BANK_SYMBOL_W-1:0]         i_rake_symbol,
+    input logic signed [         ANGLE_W-1:0]         i_rake_phase,
+    input logic        [  SAMPLE_INDEX_W-1:0]         i_rake_base,
+    input logic        [      BANK_TAP_W-1:0]         i_fp_tap,
+    input logic        [          RAKE_W-1:0]         i_fp_rake,
+    input logic signed [          FRAC_W-1:0]         i_fp_frac,
+    input logic        [          PEAK_W-1:0]         i_peak,
+    input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_re,
+    input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_im,
+    input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_re,
+    input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_im,
+    input logic        [   TIMING_GAIN_W-1:0]         i_gain,
+
+    // Bank results
+    input logic         i_bank_valid,
+    input bank_result_t i_bank_result,
+
+    // Grid steps and stop for the channel unit
+    output logic o_step_valid,
+    output logic o_step_late,
+    output logic o_grid_stop,
+
+    // Events for the window control
+    output logic                              o_sfd,
+    output logic        [         TIME_W-1:0] o_sfd_arrival,
+    output logic        [     BANK_TAP_W-1:0] o_sfd_fp_index,
+    output logic        [         PEAK_W-1:0] o_sfd_peak,
+    output logic signed [CARRIER_PHASE_W-1:0] o_sfd_cfo,
+    output logic                              o_lost,
+
+    // Candidate start of PHR symbol 0 for every symbol that may end the SFD
+    output logic                      o_cand_valid,
+    output logic [SAMPLE_INDEX_W-1:0] o_cand_start,
+
+    // Tracking state at the SFD for the demodulator
+    output logic        [SAMPLE_INDEX_W-1:0] o_sfd_start,
+    output logic        [        RAKE_W-1:0] o_sfd_fp_rake,
+    output logic signed [       ANGLE_W-1:0] o_sfd_phase,
+    output logic signed [      TIMING_W-1:0] o_sfd_timing,
+    output logic signed [       DRIFT_W-1:0] o_sfd_drift
+);
+
+  // Loop gains as shifts: phase 1/4 and 1/64, timing 1/4 and 1/64 a symbol
+  localparam int PHASE_P_SHIFT = 2;
+  localparam int PHASE_I_SHIFT = 6;
+  localparam int TIMING_P_SHIFT = 2;
+  localparam int TIMING_I_SHIFT = 6;
+
+  // Fixed-point formats
+  localparam int PHASE_ACC_W = 24;
+  localparam int PHASE_EXTRA = PHASE_ACC_W - ANGLE_W;
+  localparam int DETECT_FRAC = 12;
+  localparam int TAU_FRAC = 20;
+  localparam int TAU_W = 32;
+  localparam int TAU_EXTRA = TAU_FRAC - DETECT_FRAC;
+  localparam int OFFSET_W = 16;
+  localparam int ERROR_W = 28;
+  localparam int RATIO_W = 14;
+  localparam int SCALED_W = RATIO_W + TIMING_GAIN_W;
+  localparam int DETECT_W = DETECT_FRAC + 4;
+  localparam int UNITS_SHIFT = DETECT_FRAC - 5;
+  localparam int HALF_W = TIME_W / 2;
+
+  // Rake and CORDIC widths
+  localparam int Y_W = D_W + BANK_ACC_W + 1 + RAKE_W + 1;
+  localparam int XY_W = 20;
+  localparam int CORDIC_OUT_W = XY_W + 2;
+  localparam int MAG_W = Y_W + 1;
+
+  // Lost preamble: blocks of 16 symbols, each at least half the first
+  localparam int LOST_BLOCK = 16;
+  localparam int LOST_COUNT_W = $clog2(LOST_BLOCK);
+  localparam int LOST_SUM_W = MAG_W + LOST_COUNT_W;
+
+  // Decisions kept for the pattern, one more for the preamble symbol before it
+  localparam int HISTORY = SFD_SYMBOLS + 1;
+  localparam int SEEN_W = $clog2(HISTORY + 1);
+
+  localparam logic signed [Y_W-1:0] Y_LIMIT = Y_W'(1 << (XY_W - 3));
+  localparam logic signed [Y_W-1:0] XY_MAX = Y_W'((1 << (XY_W - 1)) - 1);
+  localparam logic signed [ANGLE_W-1:0] QUARTER = ANGLE_W'(1 << (ANGLE_W - 2));
+  localparam logic [SCALED_W-1:0] DETECT_LIMIT = SCALED_W'(2 << DETECT_FRAC);
+  localparam logic [SAMPLE_INDEX_W-1:0] SYMBOL_STEP = SAMPLE_INDEX_W'(SYMBOL_SAMPLES);
+  localparam logic signed [ERROR_W-1:0] PEAK_UNITS = ERROR_W'(PULSE_PEAK_UNITS);
+  localparam logic [SEEN_W-1:0] ALL_SEEN = SEEN_W'(HISTORY);
+  localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
+  localparam logic signed [ERROR_W-1:0] UNITS_HALF = ERROR_W'(1 << (UNITS_SHIFT - 1));
+  localparam int CFO_DROP = PHASE_ACC_W - CARRIER_PHASE_W;
+  localparam logic signed [PHASE_ACC_W-1:0] CFO_HALF = PHASE_ACC_W'(1 << (CFO_DROP - 1));
+
+  typedef enum logic [4:0] {
+    SQ_IDLE   = 5'd0,
+    SQ_WAIT   = 5'd1,
+    SQ_NORM   = 5'd2,
+    SQ_VECTOR = 5'd3,
+    SQ_ROTATE = 5'd4,
+    SQ_DIVIDE = 5'd5,
+    SQ_SCALE  = 5'd6,
+    SQ_DETECT = 5'd7,
+    SQ_ERROR  = 5'd8,
+    SQ_LOOPS  = 5'd9,
+    SQ_TARGET = 5'd10,
+    SQ_DECIDE = 5'd11,
+    SQ_TIME   = 5'd12,
+    SQ_UNITS  = 5'd13,
+    SQ_LOW    = 5'd14,
+    SQ_REPORT = 5'd15,
+    SQ_DONE   = 5'd16
+  } seq_e;
+
+  seq_e                                      seq_r;
+  seq_e                                      seq_nxt;
+
+  // Grid of the rake symbols before any step
+  logic        [    BANK_SYMBOL_W-1:0]       rake_symbol_r;
+  logic        [   SAMPLE_INDEX_W-1:0]       grid_ref_r;
+  logic        [    BANK_SYMBOL_W-1:0]       expect_r;
+
+  // Rake sums of the symbol in hand
+  logic                                      accept;
+  logic                                      rake_valid;
+  logic signed [              Y_W-1:0]       rake_y_re;
+  logic signed [              Y_W-1:0]       rake_y_im;
+  logic signed [              Y_W-1:0]       rake_yd_re;
+  logic signed [              Y_W-1:0]       rake_yd_im;
+  logic        [    BANK_SYMBOL_W-1:0]       rake_symbol;
+  logic        [   SAMPLE_INDEX_W-1:0]       rake_start;
+  logic signed [              Y_W-1:0]       y_re_r;
+  logic signed [              Y_W-1:0]       y_im_r;
+  logic signed [              Y_W-1:0]       yd_re_r;
+  logic signed [              Y_W-1:0]       yd_im_r;
+  logic        [              Y_W-1:0]       y_abs_re_r;
+  logic        [              Y_W-1:0]       y_abs_im_r;
+  logic        [            MAG_W-1:0]       y_mag_r;
+  logic        [    TIMING_GAIN_W-1:0]       gain_r;
+  logic        [           TIME_W-1:0]       origin_r;
+  logic        [       BANK_TAP_W-1:0]       fp_tap_r;
+  logic        [           RAKE_W-1:0]       fp_rake_r;
+  logic signed [           FRAC_W-1:0]       fp_frac_r;
+  logic        [           PEAK_W-1:0]       peak_r;
+  logic        [   SAMPLE_INDEX_W-1:0]       start_r;
+  logic                                      norm_fits;
+
+  // CORDIC, the angle of y and then y_d turned by minus that angle
+  logic                                      cordic_start;
+  logic                                      cordic_vector;
+  logic signed [             XY_W-1:0]       cordic_x;
+  logic signed [             XY_W-1:0]       cordic_y;
+  logic signed [          ANGLE_W-1:0]       cordic_angle;
+  logic                                      cordic_busy;
+  logic                                      cordic_done;
+  logic signed [     CORDIC_OUT_W-1:0]       cordic_x_out;
+  logic signed [     CORDIC_OUT_W-1:0]       unused_cordic_y;
+  logic signed [          ANGLE_W-1:0]       cordic_angle_out;
+  logic signed [          ANGLE_W-1:0]       y_angle_r;
+  logic        [     CORDIC_OUT_W-1:0]       y_gain_r;
+  logic                                      projection_negative_r;
+  logic        [     CORDIC_OUT_W-1:0]       projection_size;
+
+  // Ratio of the projection to |y|
+  logic                                      div_start;
+  logic                                      div_busy;
+  logic                                      div_done;
+  logic        [          RATIO_W-1:0]       div_quotient;
+  logic                                      div_saturated;
+  logic        [          RATIO_W-1:0]       ratio_r;
+  logic                                      ratio_saturated_r;
+
+  // Detectors
+  logic        [         SCALED_W-1:0]       scaled_r;
+  logic signed [         DETECT_W-1:0]       detect;
+  logic signed [         DETECT_W-1:0]       detect_r;
+  logic signed [          ANGLE_W-1:0]       phase_error_r;
+  logic                                      positive;
+  logic signed [         OFFSET_W-1:0]       offset_r;
+
+  // Phase loop
+  logic signed [      PHASE_ACC_W-1:0]       phase_acc_r;
+  logic signed [      PHASE_ACC_W-1:0]       step_acc_r;
+
+  // Timing loop
+  logic signed [          ERROR_W-1:0]       timing_error_r;
+  logic signed [            TAU_W-1:0]       tau_r;
+  logic signed [          DRIFT_W-1:0]       drift_r;
+  logic signed [         OFFSET_W-1:0]       target_r;
+  logic signed [         OFFSET_W-1:0]       planned_r;
+  logic signed [         OFFSET_W-1:0]       planned_nxt;
+  logic                                      step_valid_r;
+  logic                                      step_late_r;
+  logic                                      cand_pending_r;
+  logic                                      cand_valid_r;
+  logic        [   SAMPLE_INDEX_W-1:0]       cand_start_r;
+
+  // SFD pattern and lost preamble
+  logic        [          HISTORY-1:0]       history_r;
+  logic        [           SEEN_W-1:0]       seen_r;
+  logic        [      SFD_SYMBOLS-1:0]       pattern;
+  logic                                      match;
+  logic        [     LOST_COUNT_W-1:0]       block_count_r;
+  logic        [       LOST_SUM_W-1:0]       block_sum_r;
+  logic        [       LOST_SUM_W-1:0]       block_ref_r;
+  logic                                      block_first_r;
+  logic                                      block_end;
+  logic                                      lost_now;
+  logic                                      lost_low_r;
+  logic        [       LOST_SUM_W-1:0]       block_total_r;
+  logic                                      carry_on;
+
+  // Reports
+  logic                                      sfd_r;
+  logic                                      lost_r;
+  logic                                      grid_stop_r;
+  logic        [           TIME_W-1:0]       arrival_r;
+  logic        [           TIME_W-1:0]       position_r;
+  logic signed [          ERROR_W-1:0]       residual_r;
+  logic signed [          ERROR_W-1:0]       residual_units_r;
+  logic        [TIME_W-1:0]                  small_terms;
+  logic        [HALF_W+1:0]                  low_sum_r;
+  logic        [TIME_W-HALF_W-1:0]           small_high_r;
+  logic signed [         TIMING_W-1:0]       timing_r;
+  logic signed [          ANGLE_W-1:0]       sfd_phase_r;
+
+  // Cheap magnitude from the parts' sizes, larger part plus half the smaller
+  function automatic logic [MAG_W-1:0] magnitude(logic [Y_W-1:0] a, logic [Y_W-1:0] b);
+    magnitude = (a > b) ? MAG_W'(a) + MAG_W'(b >> 1) : MAG_W'(b) + MAG_W'(a >> 1);
+  endfunction
+
+  // Size of a part, the negative limit included
+  function automatic logic [Y_W-1:0] size_of(logic signed [Y_W-1:0] value);
+    size_of = value[Y_W-1] ? Y_W'(-value) : Y_W'(value);
+  endfunction
+
+  // Clamp to the CORDIC input range
+  function automatic logic signed [XY_W-1:0] clamp(logic signed [Y_W-1:0] value);
+    if (value > XY_MAX) begin
+      clamp = XY_W'(XY_MAX);
+    end else if (value < -XY_MAX) begin
+      clamp = -XY_W'(XY_MAX);
+    end else begin
+      clamp = XY_W'(value);
+    end
+  endfunction
+
+  // Rake groups from the first rake symbol on
+  assign accept = i_bank_valid && i_bank_result.kind == BANK_PREAMBLE
+      && $signed(i_bank_result.symbol - rake_symbol_r) >= 0 && seq_r != SQ_IDLE && seq_r != SQ_DONE;
+
+  al_rx_sfd_rake #(
+      .H_W(H_W)
+  ) u_rake (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_abort (i_abort),
+      .i_h_re  (i_rake_h_re),
+      .i_h_im  (i_rake_h_im),
+      .i_d_re  (i_rake_d_re),
+      .i_d_im  (i_rake_d_im),
+      .i_valid (accept),
+      .i_result(i_bank_result),
+      .o_valid (rake_valid),
+      .o_y_re  (rake_y_re),
+      .o_y_im  (rake_y_im),
+      .o_yd_re (rake_yd_re),
+      .o_yd_im (rake_yd_im),
+      .o_symbol(rake_symbol),
+      .o_start (rake_start)
+  );
+
+  // Next step of the symbol sequence
+  assign carry_on = !lost_now && !match;
+
+  always_comb begin
+    seq_nxt = seq_r;
+    case (seq_r)
+      SQ_IDLE:   if (i_est_done) seq_nxt = SQ_WAIT;
+      SQ_WAIT:   if (rake_valid) seq_nxt = SQ_NORM;
+      SQ_NORM:   if (norm_fits) seq_nxt = SQ_VECTOR;
+      SQ_VECTOR: if (cordic_done) seq_nxt = SQ_ROTATE;
+      SQ_ROTATE: if (cordic_done) seq_nxt = SQ_DIVIDE;
+      SQ_DIVIDE: if (div_done) seq_nxt = SQ_SCALE;
+      SQ_SCALE:  seq_nxt = SQ_DETECT;
+      SQ_DETECT: seq_nxt = SQ_ERROR;
+      SQ_ERROR:  seq_nxt = SQ_LOOPS;
+      SQ_LOOPS:  seq_nxt = SQ_TARGET;
+      SQ_TARGET: seq_nxt = SQ_DECIDE;
+      SQ_DECIDE: seq_nxt = lost_now ? SQ_DONE : (match ? SQ_TIME : SQ_WAIT);
+      SQ_TIME:   seq_nxt = SQ_UNITS;
+      SQ_UNITS:  seq_nxt = SQ_LOW;
+      SQ_LOW:    seq_nxt = SQ_REPORT;
+      SQ_REPORT: seq_nxt = SQ_DONE;
+      default:   ;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      seq_r <= SQ_IDLE;
+    end else begin
+      seq_r <= seq_nxt;
+    end
+  end
+
+  // Take the symbol's sums and halve them until y fits the CORDIC
+  assign norm_fits = y_re_r < Y_LIMIT && y_re_r >= -Y_LIMIT && y_im_r < Y_LIMIT && y_im_r >= -Y_LIMIT;
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_WAIT && rake_valid) begin
+      y_re_r  <= rake_y_re;
+      y_im_r  <= rake_y_im;
+      yd_re_r <= rake_yd_re;
+      yd_im_r <= rake_yd_im;
+      y_abs_re_r <= size_of(rake_y_re);
+      y_abs_im_r <= size_of(rake_y_im);
+      start_r <= rake_start;
+    end else if (seq_r == SQ_NORM && !norm_fits) begin
+      y_re_r  <= y_re_r >>> 1;
+      y_im_r  <= y_im_r >>> 1;
+      yd_re_r <= yd_re_r >>> 1;
+      yd_im_r <= yd_im_r >>> 1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    y_mag_r  <= magnitude(y_abs_re_r, y_abs_im_r);
+    origin_r <= i_origin_time;
+  end
+
+  // Angle of y, then the slope sum turned by minus that angle
+  always_comb begin
+    cordic_start  = 1'b0;
+    cordic_vector = 1'b1;
+    cordic_x      = clamp(y_re_r);
+    cordic_y      = clamp(y_im_r);
+    cordic_angle  = -y_angle_r;
+    if (seq_r == SQ_NORM && norm_fits) begin
+      cordic_start = 1'b1;
+    end else if (seq_r == SQ_VECTOR && cordic_done) begin
+      cordic_start  = 1'b1;
+      cordic_vector = 1'b0;
+      cordic_x      = clamp(yd_re_r);
+      cordic_y      = clamp(yd_im_r);
+      cordic_angle  = -cordic_angle_out;
+    end
+  end
+
+  al_rx_chest_cordic #(
+      .XY_W(XY_W)
+  ) u_cordic (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_abort (i_abort),
+      .i_start (cordic_start),
+      .i_vector(cordic_vector),
+      .i_x     (cordic_x),
+      .i_y     (cordic_y),
+      .i_angle (cordic_angle),
+      .o_busy  (cordic_busy),
+      .o_done  (cordic_done),
+      .o_x     (cordic_x_out),
+      .o_y     (unused_cordic_y),
+      .o_angle (cordic_angle_out)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_VECTOR && cordic_done) begin
+      y_angle_r <= cordic_angle_out;
+      y_gain_r  <= cordic_x_out;
+    end
+    if (seq_r == SQ_ROTATE && cordic_done) begin
+      projection_negative_r <= cordic_x_out[CORDIC_OUT_W-1];
+    end
+  end
+
+  // Ratio of the projection to |y|, both with the CORDIC gain
+  assign div_start = seq_r == SQ_ROTATE && cordic_done;
+  assign projection_size = cordic_x_out[CORDIC_OUT_W-1] ? CORDIC_OUT_W'(-cordic_x_out) : CORDIC_OUT_W'(cordic_x_out);
+
+  al_rx_chest_divider #(
+      .NUM_W(CORDIC_OUT_W + DETECT_FRAC),
+      .DEN_W(CORDIC_OUT_W),
+      .QUO_W(RATIO_W)
+  ) u_divider (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (i_abort),
+      .i_start    (div_start),
+      .i_num      ((CORDIC_OUT_W + DETECT_FRAC)'(projection_size) << DETECT_FRAC),
+      .i_den      (y_gain_r),
+      .o_busy     (div_busy),
+      .o_done     (div_done),
+      .o_quotient (div_quotient),
+      .o_saturated(div_saturated)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_DIVIDE && div_done) begin
+      ratio_r <= div_quotient;
+      ratio_saturated_r <= div_saturated;
+    end
+  end
+
+  // Timing detector in samples, later path positive, clamped to two samples
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_SCALE) begin
+      scaled_r <= (SCALED_W'(ratio_r) * SCALED_W'(gain_r)) >> DETECT_FRAC;
+    end
+  end
+
+  always_comb begin
+    logic [SCALED_W-1:0] size;
+    size = scaled_r;
+    if (ratio_saturated_r || size > DETECT_LIMIT) begin
+      size = DETECT_LIMIT;
+    end
+    detect = projection_negative_r ? DETECT_W'(size) : -DETECT_W'(size);
+  end
+
+  // Phase detector on the decided polarity, and the grid offset of the symbol
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_DETECT) begin
+      detect_r      <= y_gain_r == '0 ? '0 : detect;
+      phase_error_r <= y_angle_r - ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
+      offset_r      <= OFFSET_W'(start_r - grid_ref_r);
+    end
+  end
+
+  assign positive = phase_error_r >= -QUARTER && phase_error_r < QUARTER;
+
+  // Phase loop, updated on symbols decided +1 and run on at the step otherwise
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE && i_est_done) begin
+      phase_acc_r <= PHASE_ACC_W'(i_rake_phase) <<< PHASE_EXTRA;
+      step_acc_r  <= PHASE_ACC_W'(i_cfo) <<< PHASE_EXTRA;
+    end else if (seq_r == SQ_ERROR) begin
+      if (positive) begin
+        phase_acc_r <= phase_acc_r + step_acc_r
+            + ((PHASE_ACC_W'(phase_error_r) <<< PHASE_EXTRA) >>> PHASE_P_SHIFT);
+        step_acc_r <= step_acc_r + ((PHASE_ACC_W'(phase_error_r) <<< PHASE_EXTRA) >>> PHASE_I_SHIFT);
+      end else begin
+        phase_acc_r <= phase_acc_r + step_acc_r;
+      end
+    end
+  end
+
+  // Timing loop on the path's offset from the estimate, in 2^-20 samples
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_ERROR) begin
+      timing_error_r <= (ERROR_W'(offset_r) <<< DETECT_FRAC) + ERROR_W'(detect_r) - ERROR_W'(tau_r >>> TAU_EXTRA);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE && i_est_done) begin
+      tau_r      <= '0;
+      drift_r    <= '0;
+    end else if (seq_r == SQ_LOOPS) begin
+      tau_r      <= tau_r + ((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_P_SHIFT) + TAU_W'(drift_r);
+      drift_r    <= drift_r + DRIFT_W'((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_I_SHIFT);
+    end
+  end
+
+  // Move the grid by a sample when the predicted offset two symbols on differs from the plan
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_TARGET) begin
+      target_r <= OFFSET_W'((tau_r + TAU_W'(drift_r) + TAU_HALF) >>> TAU_FRAC);
+    end
+  end
+
+  always_comb begin
+    planned_nxt = planned_r;
+    if (target_r > planned_r) begin
+      planned_nxt = planned_r + 1'b1;
+    end else if (target_r < planned_r) begin
+      planned_nxt = planned_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      step_valid_r <= 1'b0;
+    end else begin
+      step_valid_r <= seq_r == SQ_DECIDE && carry_on && target_r != planned_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE && i_est_done) begin
+      planned_r <= '0;
+    end else if (seq_r == SQ_DECIDE && carry_on) begin
+      step_late_r <= target_r > planned_r;
+      planned_r   <= planned_nxt;
+    end
+  end
+
+  // Give the start of the symbol after the one in flight, formed from the advanced grid and plan
+  // a cycle after the decision
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      cand_pending_r <= 1'b0;
+      cand_valid_r   <= 1'b0;
+    end else begin
+      cand_pending_r <= seq_r == SQ_DECIDE && carry_on;
+      cand_valid_r   <= cand_pending_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cand_pending_r) begin
+      cand_start_r <= grid_ref_r + SYMBOL_STEP + SAMPLE_INDEX_W'(planned_r);
+    end
+  end
+
+  // Expected grid of each rake symbol before any step
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE && i_est_done) begin
+      gain_r        <= i_gain;
+      fp_tap_r      <= i_fp_tap;
+      fp_rake_r     <= i_fp_rake;
+      fp_frac_r     <= i_fp_frac;
+      peak_r        <= i_peak;
+      rake_symbol_r <= i_rake_symbol;
+      expect_r      <= i_rake_symbol;
+      grid_ref_r    <= i_rake_base;
+    end else if (seq_r == SQ_DECIDE) begin
+      expect_r   <= expect_r + 1'b1;
+      grid_ref_r <= grid_ref_r + SYMBOL_STEP;
+    end
+  end
+
+  // Keep the polarity history, newest decision in bit 0. SFD symbol i is negated where bit i is set.
+  always_comb begin
+    for (int i = 0; i < SFD_SYMBOLS; i++) begin
+      pattern[SFD_SYMBOLS-1-i] = i_sfd_pol[i];
+    end
+    match = seen_r == ALL_SEEN && history_r[SFD_SYMBOLS-1:0] == pattern && !history_r[SFD_SYMBOLS]
+        && seq_r == SQ_DECIDE;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE) begin
+      history_r <= '0;
+      seen_r    <= '0;
+    end else if (seq_r == SQ_ERROR) begin
+      history_r <= {history_r[HISTORY-2:0], !positive};
+      if (seen_r != ALL_SEEN) begin
+        seen_r <= seen_r + 1'b1;
+      end
+    end
+  end
+
+  // Magnitude in blocks of 16 symbols, the first block as reference
+  assign block_end = block_count_r == LOST_COUNT_W'(LOST_BLOCK - 1);
+
+  // Compare a cycle after the sum, both steady long before the decision
+  always_ff @(posedge i_clk) begin
+    block_total_r <= block_sum_r + LOST_SUM_W'(y_mag_r);
+    lost_low_r    <= block_total_r < (block_ref_r >> 1);
+  end
+
+  assign lost_now = seq_r == SQ_DECIDE && !block_first_r && block_end && lost_low_r;
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE) begin
+      block_count_r <= '0;
+      block_sum_r   <= '0;
+      block_first_r <= 1'b1;
+    end else if (seq_r == SQ_DECIDE) begin
+      block_count_r <= block_count_r + 1'b1;
+      if (block_end) begin
+        block_sum_r   <= '0;
+        block_first_r <= 1'b0;
+        if (block_first_r) begin
+          block_ref_r <= block_total_r;
+        end
+      end else begin
+        block_sum_r <= block_total_r;
+      end
+    end
+  end
+
+  assign small_terms = TIME_W'(residual_units_r);
+
+  // RMARKER: chip 0 of the symbol after the SFD at the first path, where the path is predicted for that
+  // symbol, less the pulse's peak delay. The last candidate is that symbol's base.
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_TIME) begin
+      position_r  <= (TIME_W'(cand_start_r) + TIME_W'(fp_rake_r)) << 5;
+      residual_r  <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC);
+      sfd_phase_r <= ANGLE_W'((phase_acc_r - (step_acc_r >>> 1)) >>> PHASE_EXTRA);
+    end
+    if (seq_r == SQ_UNITS) begin
+      residual_units_r <= ((residual_r + UNITS_HALF) >>> UNITS_SHIFT) + ERROR_W'(fp_frac_r) - PEAK_UNITS;
+      timing_r <= TIMING_W'(residual_r);
+    end
+
+    // Add the origin, the position and the small terms in two halves, the carry registered between
+    if (seq_r == SQ_LOW) begin
+      low_sum_r  <= (HALF_W + 2)'(origin_r[HALF_W-1:0]) + (HALF_W + 2)'(position_r[HALF_W-1:0])
+          + (HALF_W + 2)'(small_terms[HALF_W-1:0]);
+      small_high_r <= small_terms[TIME_W-1:HALF_W];
+    end
+    if (seq_r == SQ_REPORT) begin
+      arrival_r <= {origin_r[TIME_W-1:HALF_W] + position_r[TIME_W-1:HALF_W] + small_high_r
+                    + (TIME_W - HALF_W)'(low_sum_r[HALF_W+1:HALF_W]), low_sum_r[HALF_W-1:0]};
+    end
+  end
+
+  // Events
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      sfd_r       <= 1'b0;
+      lost_r      <= 1'b0;
+      grid_stop_r <= 1'b0;
+    end else begin
+      sfd_r       <= seq_r == SQ_REPORT;
+      lost_r      <= lost_now;
+      grid_stop_r <= seq_r == SQ_REPORT || lost_now;
+    end
+  end
+
+  assign o_step_valid = step_valid_r;
+  assign o_step_late = step_late_r;
+  assign o_grid_stop = grid_stop_r;
+  assign o_sfd = sfd_r;
+  assign o_sfd_arrival = arrival_r;
+  assign o_sfd_fp_index = fp_tap_r;
+  assign o_sfd_peak = peak_r;
+  assign o_sfd_cfo = CARRIER_PHASE_W'((step_acc_r + CFO_HALF) >>> CFO_DROP);
+  assign o_lost = lost_r;
+  assign o_cand_valid = cand_valid_r;
+  assign o_cand_start = cand_start_r;
+  assign o_sfd_start = cand_start_r;
+  assign o_sfd_fp_rake = fp_rake_r;
+  assign o_sfd_phase = sfd_phase_r;
+  assign o_sfd_timing = timing_r;
+  assign o_sfd_drift = drift_r;
+
+`ifndef SYNTHESIS
+  // Rake symbols arrive one at a time, in order, while the sequence waits
+  a_sums_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   rake_valid |-> seq_r == SQ_WAIT);
+  a_symbol_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   seq_r == SQ_WAIT && rake_valid |-> rake_symbol == expect_r);
+
+  // The estimate is taken once per window
+  a_est_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_est_done |-> seq_r == SQ_IDLE);
+
+  // Steps never exceed one sample a symbol
+  a_step_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) step_valid_r |=> !step_valid_r);
+
+  // One event per window
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) sfd_r || lost_r |=> seq_r == SQ_DONE);
+
+  // The CORDIC and the divider are free when started
+  a_cordic_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> !cordic_busy);
+  a_divider_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+`endif
+
+endmodule

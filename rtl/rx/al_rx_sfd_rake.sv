@@ -1,0 +1,243 @@
+// Rake sums of one preamble symbol on the CIR and its slope
+
+module al_rx_sfd_rake
+  import al_rx_pkg::*;
+  import al_rx_corr_bank_pkg::*;
+#(
+    parameter  int H_W    = 12,
+    localparam int D_W    = H_W + 1,
+    localparam int RAKE_W = $clog2(RAKE_TAPS),
+    localparam int Y_W    = D_W + BANK_ACC_W + 1 + RAKE_W + 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_abort,
+
+    // Rake taps and their central differences
+    input logic [RAKE_TAPS-1:0][H_W-1:0] i_h_re,
+    input logic [RAKE_TAPS-1:0][H_W-1:0] i_h_im,
+    input logic [RAKE_TAPS-1:0][D_W-1:0] i_d_re,
+    input logic [RAKE_TAPS-1:0][D_W-1:0] i_d_im,
+
+    // Bank results of the rake window, taps 0 to 31 in consecutive cycles
+    input logic         i_valid,
+    input bank_result_t i_result,
+
+    // Sums of conj(h) r and conj(d) r, one symbol
+    output logic                             o_valid,
+    output logic signed [           Y_W-1:0] o_y_re,
+    output logic signed [           Y_W-1:0] o_y_im,
+    output logic signed [           Y_W-1:0] o_yd_re,
+    output logic signed [           Y_W-1:0] o_yd_im,
+    output logic        [ BANK_SYMBOL_W-1:0] o_symbol,
+    output logic        [SAMPLE_INDEX_W-1:0] o_start
+);
+
+  localparam int LOW_W = BANK_ACC_W / 2;
+  localparam int PART_W = D_W + LOW_W + 1;
+  localparam int FULL_W = D_W + BANK_ACC_W;
+
+  typedef logic signed [BANK_ACC_W-1:0] sample_t;
+  typedef logic signed [D_W-1:0] tap_t;
+  typedef logic signed [FULL_W-1:0] product_t;
+
+  // Product of a tap with the low and the high half of a sample
+  typedef struct packed {
+    logic signed [PART_W-1:0] low;
+    logic signed [PART_W-1:0] high;
+  } split_t;
+
+  function automatic split_t split_product(tap_t tap, sample_t sample);
+    split_product.low  = tap * $signed({1'b0, sample[LOW_W-1:0]});
+    split_product.high = tap * $signed(sample[BANK_ACC_W-1:LOW_W]);
+  endfunction
+
+  function automatic product_t join_product(split_t parts);
+    join_product = (FULL_W'(parts.high) <<< LOW_W) + FULL_W'(parts.low);
+  endfunction
+
+  // Stage a, the beat
+  logic                                  a_valid_r;
+  logic                                  a_first_r;
+  logic                                  a_last_r;
+  logic        [        RAKE_W-1:0]      a_tap_r;
+  sample_t                               a_re_r;
+  sample_t                               a_im_r;
+
+  // Stage b, the beat with its taps
+  logic                                  b_valid_r;
+  logic                                  b_first_r;
+  logic                                  b_last_r;
+  sample_t                               b_re_r;
+  sample_t                               b_im_r;
+  tap_t                                  b_h_re_r;
+  tap_t                                  b_h_im_r;
+  tap_t                                  b_d_re_r;
+  tap_t                                  b_d_im_r;
+
+  // Stage c, products of the taps with the low and high halves of the sample
+  logic                                  c_valid_r;
+  logic                                  c_first_r;
+  logic                                  c_last_r;
+  split_t                                c_hrr_r;
+  split_t                                c_hii_r;
+  split_t                                c_hri_r;
+  split_t                                c_hir_r;
+  split_t                                c_drr_r;
+  split_t                                c_dii_r;
+  split_t                                c_dri_r;
+  split_t                                c_dir_r;
+
+  // Stage p, whole products
+  logic                                  p_valid_r;
+  logic                                  p_first_r;
+  logic                                  p_last_r;
+  product_t                              p_hrr_r;
+  product_t                              p_hii_r;
+  product_t                              p_hri_r;
+  product_t                              p_hir_r;
+  product_t                              p_drr_r;
+  product_t                              p_dii_r;
+  product_t                              p_dri_r;
+  product_t                              p_dir_r;
+
+  // Stage d, one term of each sum
+  logic                                  d_valid_r;
+  logic                                  d_first_r;
+  logic                                  d_last_r;
+  logic signed [          Y_W-1:0]       d_y_re_r;
+  logic signed [          Y_W-1:0]       d_y_im_r;
+  logic signed [          Y_W-1:0]       d_yd_re_r;
+  logic signed [          Y_W-1:0]       d_yd_im_r;
+
+  // Sums
+  logic                                  done_r;
+  logic signed [          Y_W-1:0]       y_re_r;
+  logic signed [          Y_W-1:0]       y_im_r;
+  logic signed [          Y_W-1:0]       yd_re_r;
+  logic signed [          Y_W-1:0]       yd_im_r;
+  logic        [ BANK_SYMBOL_W-1:0]      a_symbol_r;
+  logic        [SAMPLE_INDEX_W-1:0]      a_start_r;
+  logic        [ BANK_SYMBOL_W-1:0]      symbol_r;
+  logic        [SAMPLE_INDEX_W-1:0]      start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+      c_valid_r <= 1'b0;
+      p_valid_r <= 1'b0;
+      d_valid_r <= 1'b0;
+      done_r    <= 1'b0;
+    end else begin
+      a_valid_r <= i_valid;
+      b_valid_r <= a_valid_r;
+      c_valid_r <= b_valid_r;
+      p_valid_r <= c_valid_r;
+      d_valid_r <= p_valid_r;
+      done_r    <= d_valid_r && d_last_r;
+    end
+  end
+
+  // Register the beat and the symbol it belongs to
+  always_ff @(posedge i_clk) begin
+    a_first_r <= i_result.tap == '0;
+    a_last_r  <= i_result.last;
+    a_tap_r   <= RAKE_W'(i_result.tap);
+    a_re_r    <= i_result.re;
+    a_im_r    <= i_result.im;
+    if (i_valid && i_result.tap == '0) begin
+      a_symbol_r <= i_result.symbol;
+      a_start_r  <= i_result.start;
+    end
+  end
+
+  // Pick the taps of the beat
+  always_ff @(posedge i_clk) begin
+    b_first_r <= a_first_r;
+    b_last_r  <= a_last_r;
+    b_re_r    <= a_re_r;
+    b_im_r    <= a_im_r;
+    b_h_re_r  <= D_W'($signed(i_h_re[a_tap_r]));
+    b_h_im_r  <= D_W'($signed(i_h_im[a_tap_r]));
+    b_d_re_r  <= i_d_re[a_tap_r];
+    b_d_im_r  <= i_d_im[a_tap_r];
+  end
+
+  // Multiply in two steps, by the sample's low and high halves and then their sum
+  always_ff @(posedge i_clk) begin
+    c_first_r <= b_first_r;
+    c_last_r  <= b_last_r;
+    c_hrr_r   <= split_product(b_h_re_r, b_re_r);
+    c_hii_r   <= split_product(b_h_im_r, b_im_r);
+    c_hri_r   <= split_product(b_h_re_r, b_im_r);
+    c_hir_r   <= split_product(b_h_im_r, b_re_r);
+    c_drr_r   <= split_product(b_d_re_r, b_re_r);
+    c_dii_r   <= split_product(b_d_im_r, b_im_r);
+    c_dri_r   <= split_product(b_d_re_r, b_im_r);
+    c_dir_r   <= split_product(b_d_im_r, b_re_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    p_first_r <= c_first_r;
+    p_last_r  <= c_last_r;
+    p_hrr_r   <= join_product(c_hrr_r);
+    p_hii_r   <= join_product(c_hii_r);
+    p_hri_r   <= join_product(c_hri_r);
+    p_hir_r   <= join_product(c_hir_r);
+    p_drr_r   <= join_product(c_drr_r);
+    p_dii_r   <= join_product(c_dii_r);
+    p_dri_r   <= join_product(c_dri_r);
+    p_dir_r   <= join_product(c_dir_r);
+  end
+
+  // Terms of conj(h) r and conj(d) r
+  always_ff @(posedge i_clk) begin
+    d_first_r <= p_first_r;
+    d_last_r  <= p_last_r;
+    d_y_re_r  <= Y_W'(p_hrr_r) + Y_W'(p_hii_r);
+    d_y_im_r  <= Y_W'(p_hri_r) - Y_W'(p_hir_r);
+    d_yd_re_r <= Y_W'(p_drr_r) + Y_W'(p_dii_r);
+    d_yd_im_r <= Y_W'(p_dri_r) - Y_W'(p_dir_r);
+  end
+
+  // Sum over the window, starting afresh on tap 0
+  always_ff @(posedge i_clk) begin
+    if (d_valid_r) begin
+      y_re_r  <= (d_first_r ? '0 : y_re_r) + d_y_re_r;
+      y_im_r  <= (d_first_r ? '0 : y_im_r) + d_y_im_r;
+      yd_re_r <= (d_first_r ? '0 : yd_re_r) + d_yd_re_r;
+      yd_im_r <= (d_first_r ? '0 : yd_im_r) + d_yd_im_r;
+    end
+    if (d_valid_r && d_last_r) begin
+      symbol_r <= a_symbol_r;
+      start_r  <= a_start_r;
+    end
+  end
+
+  assign o_valid = done_r;
+  assign o_y_re = y_re_r;
+  assign o_y_im = y_im_r;
+  assign o_yd_re = yd_re_r;
+  assign o_yd_im = yd_im_r;
+  assign o_symbol = symbol_r;
+  assign o_start = start_r;
+
+`ifndef SYNTHESIS
+  // Only preamble results reach the rake
+  a_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> i_result.kind == BANK_PREAMBLE);
+
+  // A rake group is taps 0 to 31 on consecutive cycles
+  a_group_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   a_valid_r && !a_last_r |=> a_valid_r && a_tap_r == $past(a_tap_r) + 1'b1);
+  a_group_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   a_valid_r && a_last_r |-> a_tap_r == RAKE_W'(RAKE_TAPS - 1));
+  a_group_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   a_valid_r && a_first_r |-> !$past(a_valid_r) || $past(a_last_r));
+`endif
+
+endmodule
