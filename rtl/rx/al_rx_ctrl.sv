@@ -89,6 +89,8 @@ module al_rx_ctrl
   localparam logic [TIME_W-1:0] LOOKAHEAD_UNITS = TIME_W'(unsigned'(2 * UNITS_PER_CYCLE));
   localparam int UNITS_SHIFT_HIGH = 6;
   localparam int UNITS_SHIFT_LOW = 4;
+  localparam int CLOSE_LOW_W = TIME_W / 2;
+  localparam int CLOSE_HIGH_W = TIME_W - CLOSE_LOW_W;
 
   // SFD limit in window samples, 1016 = 1024 - 8
   localparam logic [SYMBOL_W-1:0] SFD_LIMIT = SYMBOL_W'(unsigned'(SFD_LIMIT_SYMBOLS));
@@ -122,6 +124,9 @@ module al_rx_ctrl
   logic          [         TIME_W-1:0] rise_ref_r;
   logic          [         TIME_W-1:0] open_ref_r;
   logic          [         TIME_W-1:0] close_ref_r;
+  logic          [      CLOSE_LOW_W:0] close_low_r;
+  logic          [   CLOSE_HIGH_W-1:0] open_high_r;
+  logic          [   CLOSE_HIGH_W-1:0] timeout_high_r;
   logic                                rise_hit;
   logic                                open_hit;
   logic                                close_hit;
@@ -275,6 +280,8 @@ module al_rx_ctrl
   // Reference times, registered in the setup cycles
   // Sampling starts at T_open, and o_rx_en rises in the first cycle whose time plus the lead is
   // at or past it. Each compare looks one cycle ahead, so the outputs switch in the cycle named.
+  // The timeout reference is added in two halves over two cycles, because it is first compared in
+  // LEAD, a cycle after the rise reference.
   always_ff @(posedge i_clk) begin
     if (phase_r == PHASE_IDLE && i_start) begin
       now_r <= i_time + NOW_UNITS;
@@ -285,7 +292,14 @@ module al_rx_ctrl
     open_time_r <= i_start_at ? i_start_time : now_r + TIME_W'(lead_units_r);
     rise_ref_r <= open_time_r - TIME_W'(lead_ahead_r);
     open_ref_r <= open_time_r - LOOKAHEAD_UNITS;
-    close_ref_r <= open_time_r + timeout_units_r;
+    close_low_r <= (CLOSE_LOW_W + 1)'(open_time_r[CLOSE_LOW_W-1:0])
+        + (CLOSE_LOW_W + 1)'(timeout_units_r[CLOSE_LOW_W-1:0]);
+    open_high_r <= open_time_r[TIME_W-1:CLOSE_LOW_W];
+    timeout_high_r <= timeout_units_r[TIME_W-1:CLOSE_LOW_W];
+    close_ref_r <= {
+      open_high_r + timeout_high_r + CLOSE_HIGH_W'(close_low_r[CLOSE_LOW_W]),
+      close_low_r[CLOSE_LOW_W-1:0]
+    };
   end
 
   // SFD limit from the detect symbol
@@ -403,6 +417,12 @@ module al_rx_ctrl
   a_done_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_done |-> phase_r inside {PHASE_DATA, PHASE_DECODE} || end_r);
+
+  // The timeout reference is complete before its first compare
+  a_close_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   phase_r inside {PHASE_LEAD, PHASE_SEARCH}
+                   |-> close_ref_r == TIME_W'(open_time_r + timeout_units_r));
 
   // The limit is counted only while the SFD is searched
   a_limit_phase :
