@@ -12,7 +12,7 @@ import re
 import subprocess
 import sys
 
-# Unit of each RTL file and the test that must catch its faults
+# Unit of each RTL file under rtl/ and the test that must catch its faults
 UNITS = {
     "al_ram_sp.sv": ("host", "test-host"),
     "al_ahb_slave.sv": ("host", "test-host"),
@@ -37,6 +37,33 @@ UNITS = {
     "al_slot_seq.sv": ("slot", "test-slot"),
     "al_slot_timer.sv": ("slot", "test-slot"),
     "al_test_modes.sv": ("tmodes", "test-top-modes"),
+    "rx/al_rx_viterbi.sv": ("rx-viterbi", "test-rx-viterbi"),
+    "rx/al_rx_viterbi_trellis.sv": ("rx-viterbi", "test-rx-viterbi"),
+    "rx/al_rx_rs_dec.sv": ("rx-rs", "test-rx-rs"),
+    "rx/al_rx_rs_bm.sv": ("rx-rs", "test-rx-rs"),
+    "rx/al_rx_rs_chien.sv": ("rx-rs", "test-rx-rs"),
+    "rx/al_rx_search.sv": ("rx-search", "test-rx-search"),
+    "rx/al_rx_search_stage.sv": ("rx-search", "test-rx-search"),
+    "rx/al_rx_search_wht.sv": ("rx-search", "test-rx-search"),
+    "rx/al_rx_acq.sv": ("rx-search", "test-rx-search"),
+    "rx/al_rx_corr_bank.sv": ("rx-bank", "test-rx-bank"),
+    "rx/al_rx_corr_bank_burst.sv": ("rx-bank", "test-rx-bank"),
+    "rx/al_rx_corr_bank_preamble.sv": ("rx-bank", "test-rx-bank"),
+    "rx/al_rx_corr_bank_samples.sv": ("rx-bank", "test-rx-bank"),
+    "rx/al_rx_corr_bank_taps.sv": ("rx-bank", "test-rx-bank"),
+    "rx/al_rx_regfile.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_records.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_buf.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_ctrl.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_front.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_host.sv": ("rx-host", "test-rx-host"),
+    "rx/al_rx_deframe.sv": ("rx-decode", "test-rx-decode"),
+    "rx/al_rx_decode.sv": ("rx-decode", "test-rx-decode"),
+    "rx/al_rx_demod.sv": ("rx-demod", "test-rx-demod"),
+    "rx/al_rx_demod_bursts.sv": ("rx-demod", "test-rx-demod"),
+    "rx/al_rx_demod_mac.sv": ("rx-demod", "test-rx-demod"),
+    "rx/al_rx_demod_post.sv": ("rx-demod", "test-rx-demod"),
+    "rx/al_rx_demod_rake.sv": ("rx-demod", "test-rx-demod"),
 }
 
 # Fault operators, tried in this order of preference per line
@@ -114,6 +141,7 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--units", default="", help="comma-separated units to draw from")
+    parser.add_argument("--work", default="build/mutants", help="folder for the random source")
     args = parser.parse_args()
 
     # List the candidate lines of every unit
@@ -137,8 +165,8 @@ def main():
     taken = {f"{row[2]}:{row[3]}" for row in existing}
 
     # Shuffle once with shuf and walk the order
-    os.makedirs("build/mutants", exist_ok=True)
-    source = "build/mutants/random_source.bin"
+    os.makedirs(args.work, exist_ok=True)
+    source = os.path.join(args.work, "random_source.bin")
     random_source(args.seed, source)
     order = subprocess.run(
         ["shuf", f"--random-source={source}"],
@@ -163,7 +191,7 @@ def main():
         if new_line == line:
             continue
         need[kind] -= 1
-        unit, test = UNITS[os.path.basename(path)]
+        unit, test = UNITS[os.path.relpath(path, "rtl")]
         rows.append([f"M{next_id:02d}", unit, path, number, kind, operator, line.strip(), new_line.strip(), test, "no", ""])
         next_id += 1
 
