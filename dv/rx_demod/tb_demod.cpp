@@ -369,6 +369,7 @@ Result Bench::run(const Case& c) {
   std::vector<int> pair_g1;
   std::vector<int> pair_last;
   std::vector<double> pair_tau;
+  std::vector<int64_t> pair_sample;
   std::vector<uint32_t> buffer(256, 0);
   std::vector<bool> written(256, false);
   int writes = 0;
@@ -437,6 +438,7 @@ Result Bench::run(const Case& c) {
       pair_g1.push_back(sign_extend(top_->o_pair_g1, kSoftW));
       pair_last.push_back(top_->o_pair_last);
       pair_tau.push_back(static_cast<double>(sign_extend(top_->o_tau_obs, kTauW)) / (1 << kTauFrac));
+      pair_sample.push_back((word_now ? prev_word_index : last_word_index) + kLanes - 1);
       if (phr_seen) pairs_after_phr++;
     }
     if (top_->o_phr_valid) {
@@ -645,6 +647,20 @@ Result Bench::run(const Case& c) {
     }
   }
   check(grid.size() >= data_first + frame_symbols, c.name + ": a descriptor for every symbol");
+
+  // Check that no pair leaves before the samples of its symbol's second half have come in
+  int early_pairs = 0;
+  int64_t least_margin = INT64_MAX;
+  for (size_t j = 0; j < pair_sample.size() && j + data_first < grid.size(); j++) {
+    int64_t half = (j < static_cast<size_t>(kPhrPairs)) ? kPhrChips : payload_chips;
+    int64_t margin = pair_sample[j] - (grid[j + data_first] + half);
+    least_margin = std::min(least_margin, margin);
+    if (margin < 0) early_pairs++;
+  }
+  std::printf("  every pair at least %lld samples after its symbol's second half starts\n",
+              static_cast<long long>(least_margin));
+  check(early_pairs == 0, c.name + ": no pair before its symbol's second half arrives (" +
+                              std::to_string(early_pairs) + " early)");
   std::printf("  %d pairs, %d hard errors, smallest soft magnitude %d, %lld cycles\n", result.pairs, result.bit_errors,
               result.min_soft, static_cast<long long>(result.cycles));
   std::printf("  grid within %.2f samples of the path with %d slips, timing offset within %.3f (rms %.3f) samples\n",
@@ -764,6 +780,15 @@ std::vector<Case> ci_cases() {
     c.carrier_ppm = n % 2 ? 40.0 : -40.0;
     c.clock_ppm = c.carrier_ppm;
     c.expect_clean = false;
+    cases.push_back(c);
+  }
+
+  // A lone candidate claimed before its results, in two windows running, so the second one
+  // gets the candidate number that the first one held when it was aborted
+  for (int n = 0; n < 2; n++) {
+    c = base_case("one-candidate-" + std::to_string(n), 20, al::kSym128, n ? al::kPrf124 : al::kPrf62, 801 + n);
+    c.candidates = 0;
+    c.sfd_delay = 160;
     cases.push_back(c);
   }
   return cases;

@@ -258,6 +258,7 @@ struct Plan {
   int max_gap = 2;
   Stop stop = Stop::kNone;
   int64_t stop_word = -1;
+  bool words_after_stop = false;
   int tail = 1500;
 };
 
@@ -315,12 +316,14 @@ class Bench {
     for (int64_t w = 0; w < words && !watchdog_expired(); w++) {
       if (w == plan.stop_word) {
         apply_stop(plan.stop, obs);
-        break;
+        if (!plan.words_after_stop) break;
       }
       drive_word(plan.samples, w);
-      obs.words = w + 1;
-      int64_t complete = (w + 1) * kLanes / kSymbolSamples;
-      if (complete > w * kLanes / kSymbolSamples) obs.done_cycle[static_cast<uint32_t>(complete - 1)] = cycles_;
+      if (obs.stop_cycle < 0) {
+        obs.words = w + 1;
+        int64_t complete = (w + 1) * kLanes / kSymbolSamples;
+        if (complete > w * kLanes / kSymbolSamples) obs.done_cycle[static_cast<uint32_t>(complete - 1)] = cycles_;
+      }
       step(&obs);
       dut_->i_word_valid = 0;
       int gap = rand_int(plan.min_gap, plan.max_gap);
@@ -1066,6 +1069,51 @@ int main(int argc, char** argv) {
     }
     tally.record("direct peak moves from " + std::to_string(mv.from) + " to " + std::to_string(mv.to) + ": " +
                      (obs.locks.empty() ? std::string("no lock") : describe(obs.locks[0])) + (ok ? "" : ": " + why),
+                 ok);
+  }
+
+  // Words that go on after an abort or a reset, with no restart, are never taken
+  for (Stop stop : {Stop::kAbort, Stop::kReset}) {
+    const char* label = stop == Stop::kAbort ? "abort" : "reset";
+    Channel ch;
+    ch.code = rand_int(0, 17);
+    ch.delay = rand_int(0, kSymbolSamples - 1);
+    ch.amplitude = 3.0;
+    ch.sigma = 6.0;
+    Plan plan;
+    plan.code = ch.code;
+    plan.acq_symbols = 6;
+    plan.verify_symbols = 4;
+    plan.samples = make_window(bench.rng(), ch, 14 * kSymbolSamples);
+    plan.stop = stop;
+    plan.stop_word = rand_int(3 * 203, 5 * 203);
+    plan.words_after_stop = true;
+    Observed obs = bench.run(plan);
+    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
+    AcqModel model = model_for(plan, expected);
+    std::string why;
+    bool ok = no_errors(obs, why) && check_symbols(obs, expected, false, why) && check_acq(obs, model, true, why);
+    if (ok && obs.late_outputs != 0) {
+      ok = false;
+      why = std::to_string(obs.late_outputs) + " outputs from the words after the " + label;
+    }
+    Plan next = plan;
+    next.stop = Stop::kNone;
+    next.stop_word = -1;
+    next.words_after_stop = false;
+    ch.delay = rand_int(0, kSymbolSamples - 1);
+    next.samples = make_window(bench.rng(), ch, 14 * kSymbolSamples);
+    Observed again = bench.run(next);
+    auto expected_next = expected_symbols(next.samples, next.code, again.words);
+    AcqModel model_next = model_for(next, expected_next);
+    ok = ok && no_errors(again, why) && check_symbols(again, expected_next, true, why) &&
+         check_acq(again, model_next, false, why);
+    if (ok && (again.locks.size() != 1 || sample_distance(again.locks[0].hyp, ch.delay) > 3)) {
+      ok = false;
+      why = "no lock in the window after the " + std::string(label);
+    }
+    tally.record("words go on after the " + std::string(label) + " at word " + std::to_string(plan.stop_word) +
+                     " with no restart: none is taken, then a clean window locks" + (ok ? "" : ": " + why),
                  ok);
   }
 

@@ -3,7 +3,7 @@
 EQUIV_BUILD := $(abspath $(BUILD))/eqy
 EQUIV_JOBS ?= $(JOBS)
 
-.PHONY: equiv equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41
+.PHONY: equiv equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75
 
 equiv-M14:
 	dv/mutants/equiv/M14/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
@@ -20,4 +20,7 @@ equiv-M38:
 equiv-M41:
 	dv/mutants/equiv/M41/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
 
-equiv: equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41
+equiv-M75:
+	dv/mutants/equiv/M75/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv: equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75
