@@ -1,36 +1,37 @@
 // Frame scheduler
 
-module al_scheduler
-  import al_pkg::*;
-#(
-    parameter int LEAD_FIXED_CYCLES = LEAD_FIXED
+module al_scheduler #(
+    parameter int LEAD_FIXED_CYCLES = al_pkg::LEAD_FIXED,
+    parameter int TIME_W = al_pkg::TIME_W,
+    parameter int NEED_W = al_pkg::AFE_CNT_W
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic       [ TIME_W-1:0]                i_time,
-    input  logic                                    i_arm,
+    input  logic                                                 i_clk,
+    input  logic                                                 i_rst_n,
+    input  logic               [         TIME_W-1:0]             i_time,
+    input  logic                                                 i_arm,
     // The scheduler reads only the timing fields of the descriptor.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  desc_t                                   i_arm_desc,
+    input  al_pkg::desc_t                                        i_arm_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  slot_cand_t [        1:0]                i_slot_cand,
-    input  logic       [  AFE_N-1:0]                i_afe_high,
-    input  logic       [  AFE_N-1:0][AFE_CNT_W-1:0] i_afe_high_cycles,
-    input  logic                                    i_abort,
-    output logic                                    o_decide,
-    output logic                                    o_late,
-    output logic       [ TIME_W-1:0]                o_t_r,
-    output logic       [PHASE_W-1:0]                o_phase,
-    output logic                                    o_busy,
-    output logic                                    o_go,
-    output logic       [ LANE_W-1:0]                o_go_lane,
-    output logic       [  AFE_N-1:0]                o_afe_rise
+    input  al_pkg::slot_cand_t [                1:0]             i_slot_cand,
+    input  logic               [  al_pkg::AFE_N-1:0]             i_afe_high,
+    input  logic               [  al_pkg::AFE_N-1:0][NEED_W-1:0] i_afe_high_cycles,
+    input  logic                                                 i_abort,
+    output logic                                                 o_decide,
+    output logic                                                 o_late,
+    output logic               [         TIME_W-1:0]             o_t_r,
+    output logic               [al_pkg::PHASE_W-1:0]             o_phase,
+    output logic                                                 o_busy,
+    output logic                                                 o_go,
+    output logic               [ al_pkg::LANE_W-1:0]             o_go_lane,
+    output logic               [  al_pkg::AFE_N-1:0]             o_afe_rise
 );
 
+  import al_pkg::*;
+
   // Widths of the short threshold arithmetic
-  localparam int NEED_W = AFE_CNT_W;
-  localparam int THR_W = 19;
-  localparam int LOW_W = 20;
+  localparam int THR_W = $clog2((2 ** NEED_W - 1 + LEAD_FIXED_CYCLES) * UNITS_PER_CYCLE + 1);
+  localparam int LOW_W = THR_W + 1;
   localparam int SPAN_W = 26;
   localparam int R8_W = PREAMBLE_W;
   localparam int SPAN_SHIFT_HI = 15;
@@ -48,7 +49,6 @@ module al_scheduler
   localparam logic [THR_W-1:0] ONE_CYCLE = THR_W'(1);
   localparam logic [THR_W-1:0] TWO_CYCLES = THR_W'(2);
   localparam logic [NEED_W:0] RISE_NEED_OFFSET = (NEED_W + 1)'(LEAD_FIXED_CYCLES - 2);
-  localparam logic [LANE_W-1:0] LANE_COUNT = LANE_W'(LANES);
 
   // Time constants in units
   localparam logic [TIME_W-1:0] CYCLE_UNITS = TIME_W'(UNITS_PER_CYCLE);
@@ -66,7 +66,7 @@ module al_scheduler
     cycles_to_units = (cycles << 6) + (cycles << 4);
   endfunction
 
-  // Compare a 40-bit distance against a short threshold
+  // Compare a long distance against a short threshold
   function automatic logic below(logic [TIME_W-1:0] distance, logic [THR_W-1:0] threshold);
     below = (distance[TIME_W-1:THR_W] == '0) && (distance[THR_W-1:0] < threshold);
   endfunction
@@ -173,10 +173,10 @@ module al_scheduler
   always_comb begin
     for (int x = 0; x < CANDIDATES; x++) begin
       if (i_arm_desc.timing == TIMING_AT_SLOT) begin
-        start_nxt[x]  = i_slot_cand[x].start;
+        start_nxt[x]  = i_slot_cand[x].start[TIME_W-1:0];
         jitter_nxt[x] = i_slot_cand[x].jitter;
       end else begin
-        start_nxt[x]  = i_arm_desc.sched_time;
+        start_nxt[x]  = i_arm_desc.sched_time[TIME_W-1:0];
         jitter_nxt[x] = '0;
       end
     end
@@ -194,7 +194,7 @@ module al_scheduler
       r8_r        <= i_arm_desc.preamble_len + SFD_LEN;
       t_dec_r     <= i_time + DECIDE_UNITS;
       for (int e = 0; e < AFE_N; e++) begin
-        lead_r[e] <= i_arm_desc.afe[e].lead;
+        lead_r[e] <= i_arm_desc.afe[e].lead[NEED_W-1:0];
       end
     end
   end
@@ -387,6 +387,8 @@ module al_scheduler
   assign o_busy     = i_arm || (|stage_r) || count_r;
 
 `ifndef SYNTHESIS
+  localparam logic [LANE_W-1:0] LANE_COUNT = LANE_W'(LANES);
+
   // Shadow of the first-chip distance, kept apart from the countdown
   logic              shadow_live_r;
   logic              shadow_go_seen_r;
@@ -419,19 +421,127 @@ module al_scheduler
     end
   end
 
-  // Candidate RMARKER times in plain 40-bit arithmetic
+  // Candidate RMARKER times in plain arithmetic
   logic [CANDIDATES-1:0][TIME_W-1:0] shadow_t_r_r;
 
   always_ff @(posedge i_clk) begin
     if (i_arm) begin
       for (int x = 0; x < CANDIDATES; x++) begin
         if (i_arm_desc.timing == TIMING_AT_SLOT) begin
-          shadow_t_r_r[x] <= i_slot_cand[x].start + TIME_W'(i_arm_desc.slot_offset) +
+          shadow_t_r_r[x] <= i_slot_cand[x].start[TIME_W-1:0] + TIME_W'(i_arm_desc.slot_offset) +
               TIME_W'(i_slot_cand[x].jitter) + TIME_W'(i_arm_desc.antd);
         end else begin
-          shadow_t_r_r[x] <= i_arm_desc.sched_time + TIME_W'(i_arm_desc.antd);
+          shadow_t_r_r[x] <= i_arm_desc.sched_time[TIME_W-1:0] + TIME_W'(i_arm_desc.antd);
         end
       end
+    end
+  end
+
+  // Frame mode, span and leads as armed
+  logic                                  shadow_immediate_r;
+  logic                                  shadow_slot_r;
+  logic [        TIME_W-1:0]             shadow_span_r;
+  logic [         AFE_N-1:0][NEED_W-1:0] shadow_lead_r;
+  logic [DECIDE_LATENCY-1:0]             shadow_pend_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_arm) begin
+      shadow_immediate_r <= i_arm_desc.timing == TIMING_IMMEDIATE;
+      shadow_slot_r <= i_arm_desc.timing == TIMING_AT_SLOT;
+      shadow_span_r      <= TIME_W'(32'(i_arm_desc.preamble_len) + SFD_SYMBOLS) *
+          TIME_W'(PREAMBLE_SYMBOL_UNITS);
+      for (int e = 0; e < AFE_N; e++) begin
+        shadow_lead_r[e] <= i_arm_desc.afe[e].lead[NEED_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      shadow_pend_r <= '0;
+    end else begin
+      shadow_pend_r <= {shadow_pend_r[DECIDE_LATENCY-2:0], i_arm};
+    end
+  end
+
+  // Late rule by the formulas of the specification
+  logic [    NEED_W-1:0]             shadow_need;
+  logic [    TIME_W-1:0]             shadow_min;
+  logic [CANDIDATES-1:0][TIME_W-1:0] shadow_first;
+  logic [CANDIDATES-1:0][TIME_W-1:0] shadow_ahead;
+  logic [CANDIDATES-1:0]             shadow_cand_late;
+  logic                              shadow_second;
+  logic                              shadow_late;
+  logic [    TIME_W-1:0]             shadow_taken_first;
+  logic [    TIME_W-1:0]             shadow_taken_t_r;
+
+  always_comb begin
+    shadow_need = '0;
+    for (int e = 0; e < AFE_N; e++) begin
+      logic [NEED_W-1:0] need_e;
+      need_e = shadow_lead_r[e];
+      if (i_afe_high[e]) begin
+        need_e = shadow_lead_r[e] > i_afe_high_cycles[e] ?
+            shadow_lead_r[e] - i_afe_high_cycles[e] : '0;
+      end
+      if (need_e > shadow_need) begin
+        shadow_need = need_e;
+      end
+    end
+    shadow_min = TIME_W'(LEAD_FIXED_CYCLES + 32'(shadow_need)) * CYCLE_UNITS;
+    for (int x = 0; x < CANDIDATES; x++) begin
+      shadow_first[x] = shadow_t_r_r[x] - shadow_span_r;
+      shadow_ahead[x] = shadow_first[x] - i_time;
+      shadow_cand_late[x] = shadow_ahead[x][TIME_W-1] || shadow_ahead[x] < shadow_min;
+    end
+    shadow_second = shadow_slot_r && shadow_cand_late[CAND_A];
+    shadow_late = !shadow_immediate_r && shadow_cand_late[CAND_A] &&
+        (!shadow_slot_r || shadow_cand_late[CAND_B]);
+    if (shadow_immediate_r) begin
+      shadow_taken_first = i_time + shadow_min;
+      shadow_taken_t_r   = shadow_taken_first + shadow_span_r;
+    end else begin
+      shadow_taken_first = shadow_first[shadow_second];
+      shadow_taken_t_r   = shadow_t_r_r[shadow_second];
+    end
+  end
+
+  // First chip of the frame counting down, against the system time
+  logic              shadow_counting_r;
+  logic [TIME_W-1:0] shadow_first_r;
+  logic [TIME_W-1:0] shadow_to_first;
+  logic [TIME_W-1:0] shadow_go_offset;
+  logic [ AFE_N-1:0] shadow_rise;
+
+  assign shadow_to_first  = shadow_first_r - i_time;
+  assign shadow_go_offset = shadow_to_first - PIPE_UNITS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      shadow_counting_r <= 1'b0;
+    end else if (o_decide) begin
+      shadow_counting_r <= !shadow_late;
+      shadow_first_r    <= shadow_taken_first;
+    end else if (shadow_to_first < CYCLE_UNITS) begin
+      shadow_counting_r <= 1'b0;
+    end
+  end
+
+  // Each rise one cycle before the enable's lead, or in the decision cycle once that has passed
+  always_comb begin
+    for (int e = 0; e < AFE_N; e++) begin
+      logic [TIME_W-1:0] low;
+      logic [TIME_W-1:0] high;
+      low  = TIME_W'(32'(shadow_lead_r[e]) + 1) * CYCLE_UNITS;
+      high = low + CYCLE_UNITS;
+      if (o_decide) begin
+        shadow_rise[e] = !shadow_late && (shadow_taken_first - i_time) < high;
+      end else begin
+        shadow_rise[e] = shadow_counting_r && shadow_to_first >= low && shadow_to_first < high;
+      end
+    end
+    if (i_abort) begin
+      shadow_rise = '0;
     end
   end
 
@@ -513,11 +623,50 @@ module al_scheduler
     ) + 1'b1) : i_afe_high_cycles[e] == '0);
   end
 
+  // Late rule, timestamp and phase by the formulas of the specification
+  a_late_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide |-> o_late == shadow_late);
+
+  a_t_r_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide |-> o_t_r == shadow_taken_t_r);
+
+  a_phase_rule :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide |-> o_phase == shadow_taken_first[PHASE_W-1:0]);
+
+  // Start, lane and rises against the system time
+  a_go_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_go == (shadow_counting_r && !i_abort && shadow_go_offset < CYCLE_UNITS));
+
+  a_go_lane_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_go |-> o_go_lane == LANE_W'(shadow_go_offset >> 4));
+
+  a_rise_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_afe_rise == shadow_rise);
+
+  a_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_busy == (i_arm || (|shadow_pend_r) || shadow_counting_r));
+
+  // System time runs without a load while a frame counts down
+  a_time_counting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r |-> i_time == $past(
+      i_time
+  ) + CYCLE_UNITS || $past(
+      !i_rst_n
+  ));
+
   initial begin
     assert (DECIDE_LATENCY == 4)
     else $error("arm pipeline is built for DECIDE_LATENCY of 4");
     assert (LEAD_FIXED_CYCLES > PIPE + 1)
     else $error("LEAD_FIXED_CYCLES must exceed PIPE + 1");
+    assert (LEAD_FIXED_CYCLES - 2 <= 2 ** NEED_W)
+    else $error("LEAD_FIXED_CYCLES - 2 must fit the signed rise need of NEED_W + 1 bits");
+    assert (LOW_W < TIME_W)
+    else $error("TIME_W must exceed the threshold width by two bits");
   end
 `endif
 

@@ -1,8 +1,8 @@
 // System time counter
 
-module al_timebase
-  import al_pkg::*;
-(
+module al_timebase #(
+    parameter int TIME_W = al_pkg::TIME_W
+) (
     input  logic              i_clk,
     input  logic              i_rst_n,
     input  logic              i_load,
@@ -12,6 +12,8 @@ module al_timebase
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [TIME_W-1:0] o_time
 );
+
+  import al_pkg::*;
 
   localparam int FRAC_W = 4;
   localparam logic [TIME_W-1:0] CYCLE_UNITS = TIME_W'(UNITS_PER_CYCLE);

@@ -14,11 +14,11 @@ $(SCHED_BIN): $(SCHED_RTL) dv/sched/al_sched_tb.sv dv/sched/sched_tb.cpp
 test-sched: $(SCHED_BIN)
 	$(SCHED_BIN) +verilator+rand+reset+2 +verilator+seed+7
 
-# Bounded proofs of the late rule without and with slot frames, then the cover points
+# Unbounded proofs of the late rule at two scaled sizes, then the cover points
 SCHED_FORMAL := $(abspath $(BUILD))/sched/formal
 
 # Each task is a target of its own, so the runner can take them in parallel
-LATE_TASKS := bmc slot cover
+LATE_TASKS := small lead cover
 
 .PHONY: $(addprefix formal-late-,$(LATE_TASKS))
 formal-late: $(addprefix formal-late-,$(LATE_TASKS))

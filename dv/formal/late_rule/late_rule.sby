@@ -1,23 +1,23 @@
 [tasks]
-bmc
-slot
+small
+lead
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 28
-slot: mode bmc
-slot: depth 28
+small: mode prove
+small: depth 2
+lead: mode prove
+lead: depth 2
 cover: mode cover
-cover: depth 28
+cover: depth 30
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-bmc: read_slang -DSYNTHESIS -G FRAME_SET=0 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
-slot: read_slang -DSYNTHESIS -G FRAME_SET=1 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
-cover: read_slang -DSYNTHESIS -G FRAME_SET=2 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
+small: read_slang -DSYNTHESIS --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
+lead: read_slang -DSYNTHESIS -G TIME_BITS=18 -G LEAD_BITS=7 -G LEAD_FIXED_CYCLES=128 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
+cover: read_slang -DSYNTHESIS --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
 prep -top late_rule_tb
 
 [files]
