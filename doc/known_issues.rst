@@ -14,12 +14,14 @@ Weaknesses
 
    * - Item
      - Reason and effect
-   * - Bounded late-rule proofs
-     - ``formal-late-bmc`` (immediate and at-time frames) and
-       ``formal-late-slot`` (slot frames, armed in one of the first two
-       cycles) are bounded checks of depth 28 at reduced sizes: a fixed lead
-       of 8 cycles, leads up to 31, one frame, and times within 2^27 units of
-       the wrap. The full sizes are covered by simulation only.
+   * - Late-rule proofs at scaled sizes
+     - ``formal-late-small`` and ``formal-late-lead`` prove the late rule
+       unbounded on a 16-bit and an 18-bit time with 5-bit and 7-bit leads.
+       At the shipped 40-bit time and 12-bit leads each timing mode took
+       over 6 minutes, past the proof budget, so the shipped sizes are
+       checked by the scheduler's concurrent assertions in simulation only.
+       The proofs apply reset in the first cycle only and leave out
+       ``al_afe_seq``.
    * - Limits of the gearbox proof
      - ``formal-gearbox`` replaces frame control, the scheduler and the
        test-mode multiplexer by a model of their rules. It assumes that no go
@@ -31,11 +33,12 @@ Weaknesses
      - ``test-host`` and the timing model of ``test-sched`` were written
        together with the RTL they check, so they are not independent of the
        design. The top-level tests check both units against the reference
-       model.
+       model, and the host port's registers also against the register model
+       of ``test-top`` (regs_random_1 to regs_random_4), which was written
+       from the specification alone.
    * - No unit testbench for the test modes
      - CW and PN are checked at the top level only (``test-top``: cw, pn,
-       reset_modes). The unit's stop rule was swept over every leave cycle
-       in a scratch harness that is not part of the repository.
+       reset_modes, pn_stop_sweep_early, pn_stop_sweep_steady).
    * - Frame ends matched by one parity bit
      - Frame control matches a frame end to its tag by a single parity bit
        and one completion register. This holds because every start follows
@@ -46,12 +49,6 @@ Weaknesses
        records releases the buffer one cycle after that record. This path is
        exercised in ``test-fctrl`` only. The release with no record left
        (``test-top``: repeat_stop_sweep) is covered at the top level.
-   * - Concurrent requests at the top level
-     - These rows of "Where requests meet" are checked in ``test-host`` or
-       ``test-fctrl`` only, not at the top level: a push in an arm cycle on a
-       full queue, a ``TIME_LOAD`` in the cycle after a push, a W1C in the
-       cycle its bit is set again, and a ``REC_POP`` in the cycle a record is
-       written.
    * - Decision cycle of a queued frame
      - The decision cycle of a frame armed behind another, of repetition 0
        and of a frame held back by a test mode is not visible at the ports,

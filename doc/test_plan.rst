@@ -103,9 +103,12 @@ Test targets
        ``formal-gearbox-cover``)
      - proof
    * - ``formal-late``
-     - a frame is emitted at exactly its time or not at all (tasks
-       ``formal-late-bmc`` for immediate and at-time frames,
-       ``formal-late-slot`` for slot frames, ``formal-late-cover``)
+     - a frame is emitted at exactly its time, on its lane, or is decided
+       late and emits nothing, with free arm times, leads, distances, slot
+       candidates, wraps, aborts and back-to-back arms of every timing mode,
+       unbounded by k-induction at scaled sizes (tasks ``formal-late-small``
+       with a 16-bit time and ``formal-late-lead`` with an 18-bit time and the
+       shipped fixed lead, and ``formal-late-cover``)
      - proof
 
 Top-level cases
