@@ -10,6 +10,7 @@ proc env_or {name default} {
 set top     $::env(SYNTH_TOP)
 set out_dir $::env(SYNTH_OUT)
 file mkdir $out_dir
+file mkdir $out_dir/stages
 
 # Read the cell libraries first, because the first one sets the units
 foreach lib $::env(SYNTH_LIBS) {
