@@ -4,10 +4,12 @@ Known issues
 This list holds every missed target, every failing or missing test and every
 weakness found in this release, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
-and is empty in this release. Every feature of the requirements is built.
+and is empty in this release. Every feature of the transmitter's
+requirements is built. The beacon receiver is not released, and its open
+items are listed at the end.
 
-Weaknesses
-----------
+Transmitter weaknesses
+----------------------
 
 .. list-table::
    :header-rows: 1
@@ -65,6 +67,39 @@ Weaknesses
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
    * - Run time
-     - ``make ci`` took about 17 minutes on 8 cores, of which the random
-       schedules, the late-rule proofs and the mutants are the largest part.
-       On 2 cores it would take about three times as long.
+     - ``make ci`` took 48 minutes on 8 cores that were shared with other
+       jobs, of which the random schedules (23 minutes), the top-level cases
+       (17 minutes) and the mutants are the largest part. On 2 cores it would
+       take about three times as long.
+
+Beacon receiver
+---------------
+
+The receiver's units, top level and unit benches are in the repository and
+run in ``make ci``, but the block is not released. These items are open.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Reason and effect
+   * - Top-level tests, system test and ``o_time``
+     - The receiver's top-level testbench, the system test that joins both
+       blocks and the transmitter's ``o_time`` output are not in this
+       release.
+   * - Timing of the receiver
+     - The receiver's synthesis at the slow corner (``make synth-rx``) missed
+       399.36 MHz by 216.5 ps in the channel estimate, SFD and demodulator
+       units.
+   * - Lint and design read of the receiver top
+     - ``make lint-rx`` and ``make elab-rx`` pass but are not part of
+       ``make ci`` yet.
+   * - Link targets
+     - The AWGN, two-path and noise-only targets of the receiver's plan have
+       not been measured at their full counts.
+   * - Memories built from flops
+     - The search and acquisition units keep about 41,000 bits in flop banks
+       below the RAM wrapper's macro threshold, about half the receiver's
+       area.
+   * - Coverage, proofs and layout of the receiver
+     - Not run for the receiver.

@@ -1,5 +1,7 @@
 # Alloa-UWB transmit baseband
 
+Release 1.0 of the transmitter (`VERSION` reads 0x00010000).
+
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
 shaped pulses on a five-lane DAC bus (1996.8 MS/s, five 8-bit samples per
@@ -81,12 +83,20 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). It took about 17 minutes on 8 cores. Outside CI,
+`dv/mutants/mutants.tsv`). It took 48 minutes on 8 cores that were shared with other jobs. Outside CI,
 `make synth` synthesizes at the slow corner and `make pnr` runs layout,
 equivalence and the gate-level checks. The
 commands of the simulator, synthesis, the router and the equivalence checker
 are in `tools/`. The Python checks need NumPy, SciPy, galois, reedsolo and
-cryptography, which `.ci/run` installs.
+cryptography, which `.ci/run` installs in a virtual environment under
+`build/venv`, after installing the system packages it needs.
+
+## Beacon receiver
+
+The companion downlink beacon receiver `al_uwb_rx` is under development in
+`rtl/rx/`, specified in `doc/rx_interface.rst`. Its units and their benches
+(`test-rx-*`) run in `make ci`, but it is not part of this release: the open
+items are in `doc/known_issues.rst`.
 
 ## Measured results
 
@@ -96,11 +106,12 @@ cryptography, which `.ci/run` installs.
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the RTL (Verilator, 117 points excluded with reasons) | 100% lines, 100% branches | 90% each | `coverage` |
-| Planted faults (50 deliberate test bugs) | 43 killed, 5 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
-| Proofs | gearbox unbounded (abc pdr); late rule bounded to depth 28 at reduced sizes, for immediate and at-time frames and for slot frames | | `formal` |
-| Cells, area (slow corner) | 39,577 cells, 6,321 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +52.7 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 59,324 of 59,324, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +64.7 / +530.3 ps setup, +35.3 / +16.2 ps hold | >= 0 | `pnr` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,281), 100% branches (935) | 90% each | `coverage` |
+| Planted faults (74 deliberate test bugs, 50 in the transmitter and 24 in the receiver's units) | 66 killed, 6 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
+| Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
+| Cells, area (slow corner) | 40,268 cells, 6,429 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +105.0 ps | >= 0 | `synth` |
+| Routed nets, router DRC | 59,602 of 59,602, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +89.5 / +548.1 ps setup, +48.4 / +15.5 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
+| Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr` |
