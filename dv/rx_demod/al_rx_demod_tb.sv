@@ -44,6 +44,7 @@ module al_rx_demod_tb
     output logic [           SOFT_W-1:0] o_pair_g0,
     output logic [           SOFT_W-1:0] o_pair_g1,
     output logic                         o_pair_last,
+    output logic                         o_phr_end,
     output logic                         o_air_end,
     output logic                         o_demod_busy,
     output logic                         o_demod_error,
@@ -148,6 +149,7 @@ module al_rx_demod_tb
       .i_phr_valid       (o_phr_valid),
       .i_phr_ok          (o_phr_ok),
       .i_phr_payload_bits(o_phr_payload_bits),
+      .o_phr_end         (o_phr_end),
       .o_air_end         (o_air_end),
       .o_busy            (o_demod_busy),
       .o_error           (o_demod_error)

@@ -36,6 +36,7 @@ constexpr int kCirLoadCycle = 10;
 constexpr int kCandidateLead = 250;
 constexpr int kEndWordSlack = 1;
 constexpr int kPhrEndLatency = 4;
+constexpr double kPhrHoldLead = 8.0;  // samples before the PHR's end at which the PHR end event is told
 constexpr int kDrainCycles = 400;
 constexpr double kCirScale = 64.0;
 constexpr double kGridLimit = 1.5;
@@ -316,7 +317,10 @@ Result Bench::run(const Case& c) {
   // Expected end of the last symbol: one chip after the last chip's tap 0, less the half sample the grid rounds off
   double end_expected = (truth.last_chip_rx + kChipUnits - kSampleUnits / 2 - static_cast<double>(config.adc_start)) /
                         kSampleUnits;
-  if (c.psdu_len == 0) end_expected = symbol_peak(kPhrPairs) - 8.0;
+  double phr_end_expected = symbol_peak(kPhrPairs) - 8.0;
+  if (c.psdu_len == 0) end_expected = phr_end_expected;
+  // The PHR end event comes four chips before the PHR's end, inside the last symbol's guard chips
+  double phr_hold_expected = phr_end_expected - kPhrHoldLead;
 
   // Window from a few preamble symbols before the data grid
   int64_t first_word = (s0 - int64_t{c.candidates + 1} * kPreambleSymbolSamples) / kLanes - 10;
@@ -362,6 +366,8 @@ Result Bench::run(const Case& c) {
   int done_bytes = -1;
   bool air_end_seen = false;
   int64_t air_end_word = -1;
+  bool phr_end_seen = false;
+  int64_t phr_end_word = -1;
   int64_t air_end_cycle = -1;
   int pairs_after_phr = 0;
   int extra_events = 0;
@@ -456,6 +462,11 @@ Result Bench::run(const Case& c) {
       done_crc = top_->o_done_crc_ok;
       done_bytes = top_->o_done_bytes;
     }
+    if (top_->o_phr_end) {
+      if (phr_end_seen || air_end_seen) extra_events++;
+      phr_end_seen = true;
+      phr_end_word = word_now ? prev_word_index : last_word_index;
+    }
     if (top_->o_air_end) {
       if (air_end_seen) extra_events++;
       air_end_seen = true;
@@ -495,7 +506,7 @@ Result Bench::run(const Case& c) {
         }
         top_->eval();
         if (n == 0) check(!top_->o_demod_busy, c.name + ": demodulator idle the cycle after the abort");
-        leaks += top_->o_pair_valid + top_->o_burst_valid_obs + top_->o_air_end + top_->o_phr_valid +
+        leaks += top_->o_pair_valid + top_->o_burst_valid_obs + top_->o_phr_end + top_->o_air_end + top_->o_phr_valid +
                  top_->o_done_valid + top_->o_wr_en;
         step();
       }
@@ -592,6 +603,16 @@ Result Bench::run(const Case& c) {
     }
     check(same, c.name + ": PSDU in the buffer equals the PSDU sent");
     check(writes == (c.psdu_len + 3) / 4, c.name + ": one write per buffer word");
+  }
+
+  // PHR end told once, with the word that holds the point four chips before the PHR's end
+  check(phr_end_seen, c.name + ": end of the PHR's last symbol told");
+  if (phr_end_seen) {
+    bool in_word = phr_hold_expected >= static_cast<double>(phr_end_word) - kEndWordSlack &&
+                   phr_hold_expected <= static_cast<double>(phr_end_word + kLanes - 1 + kEndWordSlack);
+    std::printf("  PHR end event with word %lld, four chips before the PHR's end expected at sample %.2f\n",
+                static_cast<long long>(phr_end_word), phr_hold_expected);
+    check(in_word, c.name + ": PHR end event with the word that holds the point four chips before the PHR's end");
   }
 
   // Frame end told at the end of the last symbol

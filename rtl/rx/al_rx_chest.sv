@@ -159,6 +159,7 @@ module al_rx_chest
   logic signed  [           Z_W-1:0]   norm_re_r;
   logic signed  [           Z_W-1:0]   norm_im_r;
   logic                                norm_fits;
+  logic                                norm_fits_r;
   logic signed  [       ANGLE_W-1:0]   cfo_r;
 
   // Phase of each estimate symbol
@@ -182,6 +183,7 @@ module al_rx_chest
   logic signed  [  CORDIC_OUT_W-1:0]   cordic_y_out;
   logic signed  [       ANGLE_W-1:0]   cordic_angle_out;
   logic                                cordic_started_r;
+  logic                                phasor_next_r;
 
   // Refinement
   logic         [        HALF_W-1:0]   half_r;
@@ -194,6 +196,7 @@ module al_rx_chest
   logic signed  [           W_W-1:0]   wn_im_r;
   logic                                wn_loaded_r;
   logic                                wn_fits;
+  logic                                wn_fits_r;
   logic                                w_angle_negative_r;
   logic                                scale_start;
   logic                                scale_busy;
@@ -370,17 +373,22 @@ module al_rx_chest
       .o_idle      (cfo_idle)
   );
 
-  // Halve the sum until it fits the CORDIC
-  assign norm_fits = norm_re_r < Z_W'(XY_LIMIT) && norm_re_r >= -Z_W'(XY_LIMIT)
-      && norm_im_r < Z_W'(XY_LIMIT) && norm_im_r >= -Z_W'(XY_LIMIT);
+  // Halve the sum until it fits the CORDIC, judging each value as it is registered
+  function automatic logic z_fits(logic signed [Z_W-1:0] re, logic signed [Z_W-1:0] im);
+    return re < Z_W'(XY_LIMIT) && re >= -Z_W'(XY_LIMIT) && im < Z_W'(XY_LIMIT) && im >= -Z_W'(XY_LIMIT);
+  endfunction
+
+  assign norm_fits = norm_fits_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_CFO) begin
       norm_re_r <= z_re;
       norm_im_r <= z_im;
+      norm_fits_r <= z_fits(z_re, z_im);
     end else if (state_r == ST_NORM && !norm_fits) begin
       norm_re_r <= norm_re_r >>> 1;
       norm_im_r <= norm_im_r >>> 1;
+      norm_fits_r <= z_fits(norm_re_r >>> 1, norm_im_r >>> 1);
     end
   end
 
@@ -396,8 +404,7 @@ module al_rx_chest
       cordic_vector = 1'b1;
       cordic_x      = XY_W'(norm_re_r);
       cordic_y      = XY_W'(norm_im_r);
-    end else if (state_r == ST_CIR && cir_valid && result_r.tap == '0
-                 && cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1)) begin
+    end else if (state_r == ST_CIR && cir_valid && result_r.tap == '0 && phasor_next_r) begin
       cordic_start = 1'b1;
     end else if (state_r == ST_R_NORM && wn_loaded_r && wn_fits) begin
       cordic_start  = 1'b1;
@@ -479,6 +486,12 @@ module al_rx_chest
     end
   end
 
+  // A symbol after the current one takes a phasor, unless it is the last or the refinement
+  // forms it. The count moves at a group's last beat, long before the next group's first.
+  always_ff @(posedge i_clk) begin
+    phasor_next_r <= cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1);
+  end
+
   // Accumulate the derotated symbols
   assign cir_valid = beat && state_r == ST_CIR && cir_count_r != cir_symbols_r;
 
@@ -496,8 +509,11 @@ module al_rx_chest
     end
   end
 
-  assign wn_fits = wn_re_r < W_W'(XY_LIMIT) && wn_re_r >= -W_W'(XY_LIMIT)
-      && wn_im_r < W_W'(XY_LIMIT) && wn_im_r >= -W_W'(XY_LIMIT);
+  function automatic logic w_fits(logic signed [W_W-1:0] re, logic signed [W_W-1:0] im);
+    return re < W_W'(XY_LIMIT) && re >= -W_W'(XY_LIMIT) && im < W_W'(XY_LIMIT) && im >= -W_W'(XY_LIMIT);
+  endfunction
+
+  assign wn_fits = wn_fits_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r != ST_R_NORM) begin
@@ -506,9 +522,11 @@ module al_rx_chest
       wn_loaded_r <= cir_idle;
       wn_re_r <= w_re;
       wn_im_r <= w_im;
+      wn_fits_r <= w_fits(w_re, w_im);
     end else if (!wn_fits) begin
       wn_re_r <= wn_re_r >>> 1;
       wn_im_r <= wn_im_r >>> 1;
+      wn_fits_r <= w_fits(wn_re_r >>> 1, wn_im_r >>> 1);
     end
   end
 
@@ -697,6 +715,10 @@ module al_rx_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) scale_done |-> !scale_saturated);
   a_scale_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_start |-> !scale_busy);
+  a_phasor_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   cir_valid && result_r.tap == '0 |-> phasor_next_r
+                   == (cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1)));
   a_phasor_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    cir_valid && result_r.tap == '0 |-> !cordic_started_r && !cordic_busy);
@@ -705,6 +727,14 @@ module al_rx_chest
   a_grid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    group_first && state_r != ST_IDLE && state_r != ST_PLACE |-> result_r.start == cur_base);
+
+  // Each fit flag judges the value it was registered with
+  a_norm_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   state_r == ST_NORM |-> norm_fits_r == z_fits(norm_re_r, norm_im_r));
+  a_wn_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   state_r == ST_R_NORM && wn_loaded_r |-> wn_fits_r == w_fits(wn_re_r, wn_im_r));
 
   // The taps unit is started once per estimate
   a_taps_idle :

@@ -33,11 +33,31 @@ module al_rx_chest_cfo
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_W = 2 * BANK_ACC_W;
   localparam int TERM_W = PRODUCT_W + 1;
+  localparam int Z_LOW_W = Z_W / 2;
+  localparam int Z_HIGH_W = Z_W - Z_LOW_W;
   localparam logic [BANK_TAP_W:0] FIRST = (BANK_TAP_W + 1)'(FIRST_TAP);
   localparam logic [BANK_TAP_W:0] END = (BANK_TAP_W + 1)'(FIRST_TAP + TAPS);
 
+  localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
+  localparam int PART_W = BANK_ACC_W + SAMPLE_LOW_W + 1;
+
   typedef logic signed [BANK_ACC_W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+
+  // Products of a sample with the low and the high half of another
+  typedef struct packed {
+    logic signed [PART_W-1:0] low;
+    logic signed [PART_W-1:0] high;
+  } split_t;
+
+  function automatic split_t split_product(sample_t whole, sample_t halved);
+    split_product.low  = whole * $signed({1'b0, halved[SAMPLE_LOW_W-1:0]});
+    split_product.high = whole * $signed(halved[BANK_ACC_W-1:SAMPLE_LOW_W]);
+  endfunction
+
+  function automatic product_t join_product(split_t parts);
+    join_product = (PRODUCT_W'(parts.high) <<< SAMPLE_LOW_W) + PRODUCT_W'(parts.low);
+  endfunction
 
   logic                     in_window;
   logic [ INDEX_W-1:0]      in_index;
@@ -65,20 +85,37 @@ module al_rx_chest_cfo
   sample_t                  c_prev_re_r;
   sample_t                  c_prev_im_r;
 
-  // Stage d, partial products
+  // Stage d, partial products, and stage j, whole products
   logic                     d_valid_r;
-  product_t                 d_rr_r;
-  product_t                 d_ii_r;
-  product_t                 d_ir_r;
-  product_t                 d_ri_r;
+  split_t                   d_rr_r;
+  split_t                   d_ii_r;
+  split_t                   d_ir_r;
+  split_t                   d_ri_r;
+  logic                     j_valid_r;
+  product_t                 j_rr_r;
+  product_t                 j_ii_r;
+  product_t                 j_ir_r;
+  product_t                 j_ri_r;
 
   // Stage e, one term
   logic                     e_valid_r;
   logic signed [TERM_W-1:0] e_re_r;
   logic signed [TERM_W-1:0] e_im_r;
 
-  logic signed [   Z_W-1:0] z_re_r;
-  logic signed [   Z_W-1:0] z_im_r;
+  // Sums in two halves, the high half a cycle behind with the low half's carry
+  logic [ Z_LOW_W-1:0]      z_re_low_r;
+  logic [ Z_LOW_W-1:0]      z_im_low_r;
+  logic [Z_HIGH_W-1:0]      z_re_high_r;
+  logic [Z_HIGH_W-1:0]      z_im_high_r;
+  logic                     f_valid_r;
+  logic                     f_re_carry_r;
+  logic                     f_im_carry_r;
+  logic [Z_HIGH_W-1:0]      f_re_high_r;
+  logic [Z_HIGH_W-1:0]      f_im_high_r;
+  logic signed [   Z_W-1:0] e_re_wide;
+  logic signed [   Z_W-1:0] e_im_wide;
+  logic [ Z_LOW_W:0]        re_low_sum;
+  logic [ Z_LOW_W:0]        im_low_sum;
 
   logic [   BANKS-1:0]      ram_en;
   logic [   BANKS-1:0]      ram_we;
@@ -95,13 +132,15 @@ module al_rx_chest_cfo
       b_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
+      j_valid_r <= 1'b0;
       e_valid_r <= 1'b0;
     end else begin
       a_valid_r <= i_valid && in_window;
       b_valid_r <= a_valid_r;
       c_valid_r <= b_valid_r && !b_store_r;
       d_valid_r <= c_valid_r;
-      e_valid_r <= d_valid_r;
+      j_valid_r <= d_valid_r;
+      e_valid_r <= j_valid_r;
     end
   end
 
@@ -156,28 +195,59 @@ module al_rx_chest_cfo
     c_im_r      <= b_im_r;
     c_prev_re_r <= prev_re;
     c_prev_im_r <= prev_im;
-    d_rr_r      <= c_re_r * c_prev_re_r;
-    d_ii_r      <= c_im_r * c_prev_im_r;
-    d_ir_r      <= c_im_r * c_prev_re_r;
-    d_ri_r      <= c_re_r * c_prev_im_r;
-    e_re_r      <= TERM_W'(d_rr_r) + TERM_W'(d_ii_r);
-    e_im_r      <= TERM_W'(d_ir_r) - TERM_W'(d_ri_r);
+    d_rr_r      <= split_product(c_re_r, c_prev_re_r);
+    d_ii_r      <= split_product(c_im_r, c_prev_im_r);
+    d_ir_r      <= split_product(c_im_r, c_prev_re_r);
+    d_ri_r      <= split_product(c_re_r, c_prev_im_r);
+    j_rr_r      <= join_product(d_rr_r);
+    j_ii_r      <= join_product(d_ii_r);
+    j_ir_r      <= join_product(d_ir_r);
+    j_ri_r      <= join_product(d_ri_r);
+    e_re_r      <= TERM_W'(j_rr_r) + TERM_W'(j_ii_r);
+    e_im_r      <= TERM_W'(j_ir_r) - TERM_W'(j_ri_r);
   end
 
-  // Sum over taps and pairs
+  // Sum over taps and pairs, the low halves first
+  assign e_re_wide = Z_W'(e_re_r);
+  assign e_im_wide = Z_W'(e_im_r);
+  assign re_low_sum = {1'b0, z_re_low_r} + {1'b0, e_re_wide[Z_LOW_W-1:0]};
+  assign im_low_sum = {1'b0, z_im_low_r} + {1'b0, e_im_wide[Z_LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_clear) begin
-      z_re_r <= '0;
-      z_im_r <= '0;
-    end else if (e_valid_r) begin
-      z_re_r <= z_re_r + Z_W'(e_re_r);
-      z_im_r <= z_im_r + Z_W'(e_im_r);
+      f_valid_r <= 1'b0;
+      z_re_low_r <= '0;
+      z_im_low_r <= '0;
+    end else begin
+      f_valid_r <= e_valid_r;
+      if (e_valid_r) begin
+        z_re_low_r <= re_low_sum[Z_LOW_W-1:0];
+        z_im_low_r <= im_low_sum[Z_LOW_W-1:0];
+      end
     end
   end
 
-  assign o_z_re = z_re_r;
-  assign o_z_im = z_im_r;
-  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r;
+  always_ff @(posedge i_clk) begin
+    f_re_carry_r <= re_low_sum[Z_LOW_W];
+    f_im_carry_r <= im_low_sum[Z_LOW_W];
+    f_re_high_r  <= e_re_wide[Z_W-1:Z_LOW_W];
+    f_im_high_r  <= e_im_wide[Z_W-1:Z_LOW_W];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort || i_clear) begin
+      z_re_high_r <= '0;
+      z_im_high_r <= '0;
+    end else if (f_valid_r) begin
+      z_re_high_r <= z_re_high_r + f_re_high_r + Z_HIGH_W'(f_re_carry_r);
+      z_im_high_r <= z_im_high_r + f_im_high_r + Z_HIGH_W'(f_im_carry_r);
+    end
+  end
+
+  assign o_z_re = {z_re_high_r, z_re_low_r};
+  assign o_z_im = {z_im_high_r, z_im_low_r};
+  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !j_valid_r && !e_valid_r
+      && !f_valid_r;
 
 `ifndef SYNTHESIS
   // Window taps come on consecutive cycles, so the two banks alternate

@@ -52,13 +52,53 @@ module al_rx_chest_cir
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_W = 2 * CIR_W;
   localparam int PRODUCT_W = BANK_ACC_W + TRIG_W;
+  localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
+  localparam int PART_W = TRIG_W + SAMPLE_LOW_W + 1;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int DROP = TRIG_FRAC + TERM_SHIFT;
   localparam int TERM_W = SUM_W - DROP;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (DROP - 1);
 
+  localparam int OLD_LOW_W = CIR_W / 2;
+  localparam int MEASURE_PART_W = TERM_W + OLD_LOW_W + 1;
+  localparam int MEASURE_W = CIR_W + TERM_W;
+
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [CIR_W-1:0] cir_t;
+  typedef logic signed [BANK_ACC_W-1:0] sample_t;
+  typedef logic signed [TRIG_W-1:0] trig_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [MEASURE_W-1:0] measure_t;
+
+  // Products of a phasor part with the low and the high half of a sample
+  typedef struct packed {
+    logic signed [PART_W-1:0] low;
+    logic signed [PART_W-1:0] high;
+  } split_t;
+
+  function automatic split_t split_product(trig_t trig, sample_t sample);
+    split_product.low  = trig * $signed({1'b0, sample[SAMPLE_LOW_W-1:0]});
+    split_product.high = trig * $signed(sample[BANK_ACC_W-1:SAMPLE_LOW_W]);
+  endfunction
+
+  function automatic product_t join_product(split_t parts);
+    join_product = (PRODUCT_W'(parts.high) <<< SAMPLE_LOW_W) + PRODUCT_W'(parts.low);
+  endfunction
+
+  // Products of a term with the low and the high half of a stored value
+  typedef struct packed {
+    logic signed [MEASURE_PART_W-1:0] low;
+    logic signed [MEASURE_PART_W-1:0] high;
+  } measure_split_t;
+
+  function automatic measure_split_t split_measure(cir_t old, term_t term);
+    split_measure.low  = term * $signed({1'b0, old[OLD_LOW_W-1:0]});
+    split_measure.high = term * $signed(old[CIR_W-1:OLD_LOW_W]);
+  endfunction
+
+  function automatic measure_t join_measure(measure_split_t parts);
+    join_measure = (MEASURE_W'(parts.high) <<< OLD_LOW_W) + MEASURE_W'(parts.low);
+  endfunction
 
   // Cheap magnitude, larger part plus half the smaller
   function automatic logic [MAG_W-1:0] magnitude(cir_t re, cir_t im);
@@ -84,10 +124,21 @@ module al_rx_chest_cir
   logic                                         b_first_r;
   logic                                         b_last_r;
   logic                                         b_measure_r;
-  product_t                                     b_rc_r;
-  product_t                                     b_is_r;
-  product_t                                     b_ic_r;
-  product_t                                     b_rs_r;
+  split_t                                       b_rc_r;
+  split_t                                       b_is_r;
+  split_t                                       b_ic_r;
+  split_t                                       b_rs_r;
+
+  // Stage p, whole products
+  logic                                         p_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    p_tap_r;
+  logic                                         p_first_r;
+  logic                                         p_last_r;
+  logic                                         p_measure_r;
+  product_t                                     p_rc_r;
+  product_t                                     p_is_r;
+  product_t                                     p_ic_r;
+  product_t                                     p_rs_r;
 
   // Stage c, derotated term, added and written back
   logic                                         c_valid_r;
@@ -113,13 +164,18 @@ module al_rx_chest_cir
 
   logic                 [         MAG_W-1:0]    max_r;
 
-  // Products of the measure, stage d, and their sum
+  // Products of the measure in two stages, d and e, and their sum in stage f
   logic                                         c_in_span;
   logic                                         dw_valid_r;
-  logic signed          [  CIR_W+TERM_W-1:0]    dw_rr_r;
-  logic signed          [  CIR_W+TERM_W-1:0]    dw_ii_r;
-  logic signed          [  CIR_W+TERM_W-1:0]    dw_ri_r;
-  logic signed          [  CIR_W+TERM_W-1:0]    dw_ir_r;
+  measure_split_t                               dw_rr_r;
+  measure_split_t                               dw_ii_r;
+  measure_split_t                               dw_ri_r;
+  measure_split_t                               dw_ir_r;
+  logic                                         pw_valid_r;
+  measure_t                                     pw_rr_r;
+  measure_t                                     pw_ii_r;
+  measure_t                                     pw_ri_r;
+  measure_t                                     pw_ir_r;
   logic                                         ew_valid_r;
   logic signed          [           W_W-1:0]    ew_re_r;
   logic signed          [           W_W-1:0]    ew_im_r;
@@ -148,13 +204,15 @@ module al_rx_chest_cir
     if (!i_rst_n || i_abort) begin
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
+      p_valid_r <= 1'b0;
       c_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
       e_valid_r <= 1'b0;
     end else begin
       a_valid_r <= i_valid;
       b_valid_r <= a_valid_r;
-      c_valid_r <= b_valid_r;
+      p_valid_r <= b_valid_r;
+      c_valid_r <= p_valid_r;
       d_valid_r <= c_valid_r;
       e_valid_r <= d_valid_r;
     end
@@ -169,32 +227,43 @@ module al_rx_chest_cir
     a_measure_r <= i_measure;
   end
 
-  // Multiply by the phasor cos - j sin
+  // Multiply by the phasor cos - j sin, by the sample's low and high halves and then their sum
   always_ff @(posedge i_clk) begin
     b_tap_r   <= a_tap_r;
     b_first_r <= a_first_r;
     b_last_r  <= a_last_r;
     b_measure_r <= a_measure_r;
-    b_rc_r    <= a_re_r * i_cos;
-    b_is_r    <= a_im_r * i_sin;
-    b_ic_r    <= a_im_r * i_cos;
-    b_rs_r    <= a_re_r * i_sin;
+    b_rc_r    <= split_product(i_cos, a_re_r);
+    b_is_r    <= split_product(i_sin, a_im_r);
+    b_ic_r    <= split_product(i_cos, a_im_r);
+    b_rs_r    <= split_product(i_sin, a_re_r);
+  end
+
+  always_ff @(posedge i_clk) begin
+    p_tap_r     <= b_tap_r;
+    p_first_r   <= b_first_r;
+    p_last_r    <= b_last_r;
+    p_measure_r <= b_measure_r;
+    p_rc_r      <= join_product(b_rc_r);
+    p_is_r      <= join_product(b_is_r);
+    p_ic_r      <= join_product(b_ic_r);
+    p_rs_r      <= join_product(b_rs_r);
   end
 
   // Round the derotated term to the accumulator's scale
-  assign sum_re = SUM_W'(b_rc_r) + SUM_W'(b_is_r) + ROUND_HALF;
-  assign sum_im = SUM_W'(b_ic_r) - SUM_W'(b_rs_r) + ROUND_HALF;
+  assign sum_re = SUM_W'(p_rc_r) + SUM_W'(p_is_r) + ROUND_HALF;
+  assign sum_im = SUM_W'(p_ic_r) - SUM_W'(p_rs_r) + ROUND_HALF;
 
   always_ff @(posedge i_clk) begin
-    c_tap_r     <= b_tap_r;
-    c_first_r   <= b_first_r;
-    c_last_r    <= b_last_r;
-    c_measure_r <= b_measure_r;
+    c_tap_r     <= p_tap_r;
+    c_first_r   <= p_first_r;
+    c_last_r    <= p_last_r;
+    c_measure_r <= p_measure_r;
     c_term_re_r <= TERM_W'(sum_re >>> DROP);
     c_term_im_r <= TERM_W'(sum_im >>> DROP);
   end
 
-  // Add the stored value read in stage a, or start afresh on the first symbol
+  // Add the stored value read in stage a, three cycles before, or start afresh on the first symbol
   assign old_bank = c_tap_r[BANK_SEL_W-1:0];
   assign old_re = ram_rdata[old_bank][WORD_W-1:CIR_W];
   assign old_im = ram_rdata[old_bank][CIR_W-1:0];
@@ -262,20 +331,26 @@ module al_rx_chest_cir
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       dw_valid_r <= 1'b0;
+      pw_valid_r <= 1'b0;
       ew_valid_r <= 1'b0;
     end else begin
       dw_valid_r <= c_valid_r && c_measure_r && !c_first_r && c_in_span;
-      ew_valid_r <= dw_valid_r;
+      pw_valid_r <= dw_valid_r;
+      ew_valid_r <= pw_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    dw_rr_r <= old_re * c_term_re_r;
-    dw_ii_r <= old_im * c_term_im_r;
-    dw_ri_r <= old_re * c_term_im_r;
-    dw_ir_r <= old_im * c_term_re_r;
-    ew_re_r <= W_W'(dw_rr_r) + W_W'(dw_ii_r);
-    ew_im_r <= W_W'(dw_ri_r) - W_W'(dw_ir_r);
+    dw_rr_r <= split_measure(old_re, c_term_re_r);
+    dw_ii_r <= split_measure(old_im, c_term_im_r);
+    dw_ri_r <= split_measure(old_re, c_term_im_r);
+    dw_ir_r <= split_measure(old_im, c_term_re_r);
+    pw_rr_r <= join_measure(dw_rr_r);
+    pw_ii_r <= join_measure(dw_ii_r);
+    pw_ri_r <= join_measure(dw_ri_r);
+    pw_ir_r <= join_measure(dw_ir_r);
+    ew_re_r <= W_W'(pw_rr_r) + W_W'(pw_ii_r);
+    ew_im_r <= W_W'(pw_ri_r) - W_W'(pw_ir_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -312,7 +387,8 @@ module al_rx_chest_cir
   assign o_rd_im = ram_rdata[rd_bank_r][CIR_W-1:0];
   assign o_max = max_r;
   assign o_max_tap = max_tap_r;
-  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r && !d_valid_r && !e_valid_r && !dw_valid_r && !ew_valid_r;
+  assign o_idle = !a_valid_r && !b_valid_r && !p_valid_r && !c_valid_r && !d_valid_r && !e_valid_r
+      && !dw_valid_r && !pw_valid_r && !ew_valid_r;
 
 `ifndef SYNTHESIS
   // Beats of a symbol come on consecutive cycles in tap order
@@ -328,6 +404,18 @@ module al_rx_chest_cir
   // Reads of the taps unit wait for an idle pipeline
   a_read_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> !a_valid_r && !c_valid_r);
+
+  // A stored value stays on its bank's output from its read to its write
+  logic [BANKS-1:0] ram_en_d1_r;
+  logic [BANKS-1:0] ram_en_d2_r;
+  always_ff @(posedge i_clk) begin
+    ram_en_d1_r <= ram_en;
+    ram_en_d2_r <= ram_en_d1_r;
+  end
+
+  a_read_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   c_valid_r && !c_first_r |-> !ram_en_d1_r[old_bank] && !ram_en_d2_r[old_bank]);
 
   // A symbol's flags hold over its beats
   a_flags_stable :

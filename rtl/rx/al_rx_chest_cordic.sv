@@ -60,77 +60,99 @@ module al_rx_chest_cordic #(
   logic                done_r;
   logic                vector_r;
   logic   [STEP_W-1:0] step_r;
+  logic                add_r;
+  logic                judge_r;
+  logic                move_r;
+  logic                flip_r;
+  work_t               x_start_r;
+  work_t               y_start_r;
+  turn_t               z_start_r;
+  work_t               x_minus_r;
+  work_t               y_minus_r;
   work_t               x_r;
   work_t               y_r;
   turn_t               z_r;
-  work_t               x_in;
-  work_t               y_in;
-  turn_t               z_in;
-  logic                flip;
-  work_t               x_shift;
-  work_t               y_shift;
-  logic                clockwise;
+  work_t               x_shift_r;
+  work_t               y_shift_r;
+  turn_t               arctan_r;
+  logic                clockwise_r;
 
-  // Move the start vector into the right half plane
-  always_comb begin
-    x_in = work_t'(i_x) <<< GUARD;
-    y_in = work_t'(i_y) <<< GUARD;
-    z_in = turn_t'(i_angle) <<< TURN_EXTRA;
-    if (i_vector) begin
-      flip = i_x < 0;
-    end else begin
-      flip = z_in >= QUARTER_TURN || z_in < -QUARTER_TURN;
-    end
-    if (flip) begin
-      x_in = -x_in;
-      y_in = -y_in;
-    end
-    if (i_vector) begin
-      z_in = flip ? HALF_TURN : '0;
-    end else if (flip) begin
-      z_in = z_in + HALF_TURN;
-    end
-  end
-
-  // Rotate by the next arctangent towards y = 0 or z = 0
-  assign x_shift = x_r >>> step_r;
-  assign y_shift = y_r >>> step_r;
-  assign clockwise = vector_r ? !y_r[WORK_W-1] : z_r[TURN_W-1];
-
+  // Two cycles to move the start vector into the right half plane: the flip is judged and both
+  // negations formed from the registered start, then the vector is moved. Then two cycles an
+  // iteration: shift and direction first, then the additions.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
-      busy_r <= 1'b0;
-      done_r <= 1'b0;
-      step_r <= '0;
+      busy_r  <= 1'b0;
+      done_r  <= 1'b0;
+      step_r  <= '0;
+      add_r   <= 1'b0;
+      judge_r <= 1'b0;
+      move_r  <= 1'b0;
     end else begin
-      done_r <= busy_r && step_r == LAST_STEP;
+      done_r <= busy_r && add_r && step_r == LAST_STEP;
+      judge_r <= i_start;
+      move_r <= judge_r;
       if (i_start) begin
         busy_r <= 1'b1;
         step_r <= '0;
-      end else if (busy_r) begin
-        step_r <= step_r + 1'b1;
-        if (step_r == LAST_STEP) begin
-          busy_r <= 1'b0;
+        add_r  <= 1'b0;
+      end else if (busy_r && !judge_r && !move_r) begin
+        add_r <= !add_r;
+        if (add_r) begin
+          step_r <= step_r + 1'b1;
+          if (step_r == LAST_STEP) begin
+            busy_r <= 1'b0;
+          end
         end
       end
     end
   end
 
+  // Register the start, and judge it
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      vector_r <= i_vector;
-      x_r <= x_in;
-      y_r <= y_in;
-      z_r <= z_in;
-    end else if (busy_r) begin
-      if (clockwise) begin
-        x_r <= x_r + y_shift;
-        y_r <= y_r - x_shift;
-        z_r <= z_r + arctan(step_r);
+      vector_r  <= i_vector;
+      x_start_r <= work_t'(i_x) <<< GUARD;
+      y_start_r <= work_t'(i_y) <<< GUARD;
+      z_start_r <= turn_t'(i_angle) <<< TURN_EXTRA;
+    end
+    x_minus_r <= -x_start_r;
+    y_minus_r <= -y_start_r;
+    if (vector_r) begin
+      flip_r <= x_start_r < 0;
+    end else begin
+      flip_r <= z_start_r >= QUARTER_TURN || z_start_r < -QUARTER_TURN;
+    end
+  end
+
+  // Shift by the iteration and choose the direction towards y = 0 or z = 0
+  always_ff @(posedge i_clk) begin
+    x_shift_r   <= x_r >>> step_r;
+    y_shift_r   <= y_r >>> step_r;
+    arctan_r    <= arctan(step_r);
+    clockwise_r <= vector_r ? !y_r[WORK_W-1] : z_r[TURN_W-1];
+  end
+
+  // Move the vector, then rotate by each iteration's arctangent. A half turn only flips the
+  // angle's top bit.
+  always_ff @(posedge i_clk) begin
+    if (move_r) begin
+      x_r <= flip_r ? x_minus_r : x_start_r;
+      y_r <= flip_r ? y_minus_r : y_start_r;
+      if (vector_r) begin
+        z_r <= flip_r ? HALF_TURN : '0;
       end else begin
-        x_r <= x_r - y_shift;
-        y_r <= y_r + x_shift;
-        z_r <= z_r - arctan(step_r);
+        z_r <= {z_start_r[TURN_W-1] ^ flip_r, z_start_r[TURN_W-2:0]};
+      end
+    end else if (busy_r && add_r) begin
+      if (clockwise_r) begin
+        x_r <= x_r + y_shift_r;
+        y_r <= y_r - x_shift_r;
+        z_r <= z_r + arctan_r;
+      end else begin
+        x_r <= x_r - y_shift_r;
+        y_r <= y_r + x_shift_r;
+        z_r <= z_r - arctan_r;
       end
     end
   end
@@ -146,7 +168,7 @@ module al_rx_chest_cordic #(
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
 
-  // Done follows the last step by one cycle
+  // Done follows the last addition by one cycle
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) done_r |-> !busy_r);
 `endif

@@ -24,6 +24,7 @@ module al_rx_chest_divider #(
 
   logic                busy_r;
   logic                done_r;
+  logic                apply_r;
   logic [STEP_W-1:0]   step_r;
   logic [ DEN_W-1:0]   den_r;
   logic [ DEN_W-1:0]   rem_r;
@@ -34,16 +35,19 @@ module al_rx_chest_divider #(
   logic [WIDE_W-1:0]   den_wide;
   logic                overflow;
   logic [   DEN_W:0]   trial;
-  logic                take;
+  logic [   DEN_W:0]   difference;
+  logic [ DEN_W-1:0]   difference_r;
+  logic                take_r;
 
   // The quotient saturates when the high part of the dividend reaches the divisor
   assign high_wide = WIDE_W'(i_num >> QUO_W);
   assign den_wide = WIDE_W'(i_den);
   assign overflow = high_wide >= den_wide;
 
-  // Bring down one dividend bit a cycle
+  // Bring down one dividend bit every two cycles: subtract the divisor in the first, and keep the
+  // difference or the trial in the second, so the choice is not behind the subtraction
   assign trial = {rem_r, low_r[QUO_W-1]};
-  assign take = trial >= {1'b0, den_r};
+  assign difference = trial - {1'b0, den_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -53,14 +57,18 @@ module al_rx_chest_divider #(
     end else begin
       done_r <= 1'b0;
       if (i_start) begin
-        busy_r <= !overflow;
-        done_r <= overflow;
-        step_r <= '0;
+        busy_r  <= !overflow;
+        done_r  <= overflow;
+        step_r  <= '0;
+        apply_r <= 1'b0;
       end else if (busy_r) begin
-        step_r <= step_r + 1'b1;
-        if (step_r == LAST_STEP) begin
-          busy_r <= 1'b0;
-          done_r <= 1'b1;
+        apply_r <= !apply_r;
+        if (apply_r) begin
+          step_r <= step_r + 1'b1;
+          if (step_r == LAST_STEP) begin
+            busy_r <= 1'b0;
+            done_r <= 1'b1;
+          end
         end
       end
     end
@@ -73,11 +81,16 @@ module al_rx_chest_divider #(
       low_r <= i_num[QUO_W-1:0];
       quotient_r <= overflow ? '1 : '0;
       saturated_r <= overflow;
-    end else if (busy_r) begin
-      rem_r <= take ? DEN_W'(trial - {1'b0, den_r}) : DEN_W'(trial);
+    end else if (busy_r && apply_r) begin
+      rem_r <= take_r ? difference_r : DEN_W'(trial);
       low_r <= low_r << 1;
-      quotient_r <= {quotient_r[QUO_W-2:0], take};
+      quotient_r <= {quotient_r[QUO_W-2:0], take_r};
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    difference_r <= difference[DEN_W-1:0];
+    take_r <= !difference[DEN_W];
   end
 
   assign o_busy = busy_r;
@@ -90,7 +103,11 @@ module al_rx_chest_divider #(
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !busy_r);
 
-  // The partial remainder stays below the divisor
+  // The kept difference is the trial's, and the partial remainder stays below the divisor
+  a_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   busy_r && apply_r |-> take_r == (trial >= {1'b0, den_r}));
+
   a_remainder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) busy_r |-> rem_r < den_r);
 `endif

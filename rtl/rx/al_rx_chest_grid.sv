@@ -48,6 +48,8 @@ module al_rx_chest_grid
 );
 
   localparam int ACQ_TAP = 32;
+  localparam int LOW_W = 12;
+  localparam int HIGH_W = SAMPLE_INDEX_W - LOW_W;
   localparam int BASE_MARGIN = 20;
   localparam int SWITCH_ROOM = 24;
 
@@ -76,6 +78,16 @@ module al_rx_chest_grid
   logic                      step_valid_r;
   logic                      step_late_r;
   logic                      step_now;
+  logic [        HIGH_W-1:0] high_now;
+  logic [        HIGH_W-1:0] high_up;
+  logic [        HIGH_W-1:0] high_down;
+  logic [           LOW_W:0] low_step;
+  logic [           LOW_W:0] low_window;
+  logic [           LOW_W:0] low_late;
+  logic [           LOW_W:0] low_early;
+  logic [SAMPLE_INDEX_W-1:0] step_base;
+  logic [SAMPLE_INDEX_W-1:0] window_base;
+  logic [SAMPLE_INDEX_W-1:0] moved_base;
   logic                      pre_start_r;
   logic [SAMPLE_INDEX_W-1:0] pre_base_r;
   logic                      pre_wide_r;
@@ -140,6 +152,26 @@ module al_rx_chest_grid
 
   assign step_now = i_tracking && step_valid_r;
 
+  // Move the next base by one symbol, the rake window or one sample. Each move adds its low
+  // bits and takes the high bits kept, incremented or decremented, so the choices come late.
+  assign high_now = next_base_r[SAMPLE_INDEX_W-1:LOW_W];
+  assign high_up = high_now + 1'b1;
+  assign high_down = high_now - 1'b1;
+  assign low_step = {1'b0, next_base_r[LOW_W-1:0]} + SYMBOL_STEP[LOW_W:0];
+  assign low_window = {1'b0, next_base_r[LOW_W-1:0]} + (LOW_W + 1)'(i_window);
+  assign low_late = {1'b0, next_base_r[LOW_W-1:0]} + 1'b1;
+  assign low_early = {1'b0, next_base_r[LOW_W-1:0]} - 1'b1;
+
+  assign step_base = {low_step[LOW_W] ? high_up : high_now, low_step[LOW_W-1:0]};
+  assign window_base = {low_window[LOW_W] ? high_up : high_now, low_window[LOW_W-1:0]};
+  always_comb begin
+    if (step_late_r) begin
+      moved_base = {low_late[LOW_W] ? high_up : high_now, low_late[LOW_W-1:0]};
+    end else begin
+      moved_base = {low_early[LOW_W] ? high_down : high_now, low_early[LOW_W-1:0]};
+    end
+  end
+
   // Follow the symbol in flight and hand the engine its starts
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -160,22 +192,22 @@ module al_rx_chest_grid
       inflight_r  <= '0;
     end else if (i_group_first) begin
       cur_base_r  <= next_base_r;
-      next_base_r <= next_base_r + SYMBOL_STEP;
+      next_base_r <= step_base;
       inflight_r  <= i_group_symbol + 1'b1;
     end else if (switched) begin
-      pre_base_r  <= next_base_r + SAMPLE_INDEX_W'(i_window);
+      pre_base_r  <= window_base;
       pre_wide_r  <= 1'b0;
-      next_base_r <= next_base_r + SAMPLE_INDEX_W'(i_window);
+      next_base_r <= window_base;
     end else if (step_now) begin
-      pre_base_r  <= step_late_r ? next_base_r + 1'b1 : next_base_r - 1'b1;
+      pre_base_r  <= moved_base;
       pre_wide_r  <= 1'b0;
-      next_base_r <= step_late_r ? next_base_r + 1'b1 : next_base_r - 1'b1;
+      next_base_r <= moved_base;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (switched) begin
-      rake_base_r   <= next_base_r + SAMPLE_INDEX_W'(i_window);
+      rake_base_r   <= window_base;
       rake_symbol_r <= inflight_r + 1'b1;
     end
   end
@@ -192,6 +224,13 @@ module al_rx_chest_grid
   assign o_rake_base = rake_base_r;
 
 `ifndef SYNTHESIS
+  // The split additions equal the whole ones
+  a_moves_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   step_base == next_base_r + SYMBOL_STEP
+                   && window_base == next_base_r + SAMPLE_INDEX_W'(i_window)
+                   && moved_base == (step_late_r ? next_base_r + 1'b1 : next_base_r - 1'b1));
+
   // Held starts leave room before the end of the symbol in flight
   a_step_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) step_now |-> room_ok);

@@ -60,6 +60,10 @@ module al_rx_chest_taps
   localparam int DIFF_W = MAG_W + 2;
   localparam int UNITS_SHIFT = 5;
   localparam int THRESHOLD_SHIFT = THRESHOLD_W;
+  localparam int FRACTION_LOW_W = THRESHOLD_W / 2;
+  localparam int FRACTION_PART_W = MAG_W + FRACTION_LOW_W;
+  localparam int POWER_LOW_W = 16;
+  localparam int POWER_TOP_W = SQUARE_W + 1 - POWER_LOW_W;
   localparam logic signed [POS_W-1:0] LAST_TAP = POS_W'(BANK_TAPS - 1);
   localparam logic signed [POS_W-1:0] SPAN = POS_W'(FP_SPAN);
   localparam logic signed [POS_W-1:0] LEAD = POS_W'(RAKE_LEAD);
@@ -81,13 +85,13 @@ module al_rx_chest_taps
 
   typedef logic signed [CIR_W-1:0] cir_t;
 
-  // Cheap magnitude, larger part plus half the smaller
-  function automatic logic [MAG_W-1:0] magnitude(cir_t re, cir_t im);
-    logic [CIR_W-1:0] a;
-    logic [CIR_W-1:0] b;
-    a = re[CIR_W-1] ? CIR_W'(-re) : CIR_W'(re);
-    b = im[CIR_W-1] ? CIR_W'(-im) : CIR_W'(im);
+  // Cheap magnitude of two absolute parts, larger part plus half the smaller
+  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] a, logic [CIR_W-1:0] b);
     magnitude = (a > b) ? MAG_W'(a + (b >> 1)) : MAG_W'(b + (a >> 1));
+  endfunction
+
+  function automatic logic [CIR_W-1:0] absolute(cir_t value);
+    absolute = value[CIR_W-1] ? CIR_W'(-value) : CIR_W'(value);
   endfunction
 
   // Scale a CIR component to a rake tap, rounding half up and saturating
@@ -130,6 +134,8 @@ module al_rx_chest_taps
   logic signed        [      POS_W-1:0] data_pos_r;
   logic signed        [      CIR_W-1:0] data_re_r;
   logic signed        [      CIR_W-1:0] data_im_r;
+  logic               [      CIR_W-1:0] data_abs_re_r;
+  logic               [      CIR_W-1:0] data_abs_im_r;
   logic                                 scan_data;
   logic                                 load_data;
 
@@ -168,8 +174,20 @@ module al_rx_chest_taps
   logic                                 p1_delta_r;
   logic               [     SQUARE_W-1:0] p1_rr_r;
   logic               [     SQUARE_W-1:0] p1_ii_r;
-  logic               [       PH_W-1:0] power_h_r;
-  logic               [       PD_W-1:0] power_d_r;
+  logic                                 p2_valid_r;
+  logic                                 p2_delta_r;
+  logic               [   SQUARE_W:0]   p2_sum_r;
+  logic                                 p3_valid_r;
+  logic                                 p3_delta_r;
+  logic               [POWER_TOP_W-1:0] p3_top_r;
+  logic                                 p3_carry_r;
+  logic               [POWER_LOW_W:0]   power_low_next;
+  logic               [POWER_LOW_W-1:0] power_h_low_r;
+  logic               [POWER_LOW_W-1:0] power_d_low_r;
+  logic          [PH_W-POWER_LOW_W-1:0] power_h_high_r;
+  logic          [PD_W-POWER_LOW_W-1:0] power_d_high_r;
+  logic               [       PH_W-1:0] power_h;
+  logic               [       PD_W-1:0] power_d;
   logic                                 power_tail_r;
 
   // Divider, shared by the fraction and the gain
@@ -189,7 +207,8 @@ module al_rx_chest_taps
   logic                                 done_r;
   logic signed        [      POS_W-1:0] scan_first;
   logic signed        [      POS_W-1:0] window_first;
-  logic        [MAG_W+THRESHOLD_W-1:0]  threshold_product;
+  logic        [FRACTION_PART_W-1:0]    threshold_low_r;
+  logic        [FRACTION_PART_W-1:0]    threshold_high_r;
   logic signed        [   SQUARE_W-1:0] square_re;
   logic signed        [   SQUARE_W-1:0] square_im;
 
@@ -216,13 +235,19 @@ module al_rx_chest_taps
     end
   end
 
-  // Threshold and tap scale from the strongest tap
-  assign threshold_product = (MAG_W + THRESHOLD_W)'(i_max) * (MAG_W + THRESHOLD_W)'(i_fp_threshold);
+  // Threshold and tap scale from the strongest tap. The threshold's product is formed over two
+  // cycles from the fraction's halves, which ends before the scan's first compare.
+  always_ff @(posedge i_clk) begin
+    threshold_r <= MAG_W'(((MAG_W + THRESHOLD_W)'(threshold_high_r) << FRACTION_LOW_W)
+        + (MAG_W + THRESHOLD_W)'(threshold_low_r) >> THRESHOLD_SHIFT);
+  end
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_start) begin
       max_tap_r <= i_max_tap;
-      threshold_r <= MAG_W'(threshold_product >> THRESHOLD_SHIFT);
+      threshold_low_r <= FRACTION_PART_W'(i_max) * FRACTION_PART_W'(i_fp_threshold[FRACTION_LOW_W-1:0]);
+      threshold_high_r <= FRACTION_PART_W'(i_max)
+          * FRACTION_PART_W'(i_fp_threshold[THRESHOLD_W-1:FRACTION_LOW_W]);
       shift_r <= '0;
       for (int b = 0; b < MAG_W; b++) begin
         if (i_max[b] && b >= H_W - 1) begin
@@ -290,6 +315,8 @@ module al_rx_chest_taps
     data_pos_r   <= token_pos_r;
     data_re_r    <= i_rd_re;
     data_im_r    <= i_rd_im;
+    data_abs_re_r <= absolute(i_rd_re);
+    data_abs_im_r <= absolute(i_rd_im);
   end
 
   assign o_rd_valid = issue_r && issue_inside && (state_r == ST_SCAN || state_r == ST_LOAD);
@@ -299,7 +326,7 @@ module al_rx_chest_taps
   assign load_data = data_valid_r && data_load_r && state_r == ST_LOAD;
 
   // Slide the magnitudes through the window and test its centre
-  assign mag_new = data_zero_r ? '0 : magnitude(data_re_r, data_im_r);
+  assign mag_new = data_zero_r ? '0 : magnitude(data_abs_re_r, data_abs_im_r);
   assign scan_test = state_r == ST_SCAN && seen_r[2];
   assign scan_hit = scan_test && ((centre_r > older_r && centre_r >= newer_r && centre_r >= threshold_r)
                                   || centre_pos_r == $signed({2'b00, max_tap_r}));
@@ -344,8 +371,8 @@ module al_rx_chest_taps
       prep_den_r  <= DEN_W'(curvature) << 1;
       prep_flat_r <= curvature == '0;
     end else if (state_r == ST_GAIN && div_step_r == '0) begin
-      prep_num_r  <= (NUM_W'(power_h_r) + (NUM_W'(power_h_r) << 1)) << (GAIN_FRAC - 1);
-      prep_den_r  <= DEN_W'(power_d_r);
+      prep_num_r  <= (NUM_W'(power_h) + (NUM_W'(power_h) << 1)) << (GAIN_FRAC - 1);
+      prep_den_r  <= DEN_W'(power_d);
       prep_flat_r <= 1'b0;
     end
   end
@@ -391,6 +418,8 @@ module al_rx_chest_taps
       power_issue_r <= 1'b0;
       p0_valid_r <= 1'b0;
       p1_valid_r <= 1'b0;
+      p2_valid_r <= 1'b0;
+      p3_valid_r <= 1'b0;
       power_tail_r <= 1'b0;
     end else begin
       if (state_r == ST_DIFF) begin
@@ -400,28 +429,50 @@ module al_rx_chest_taps
       end
       p0_valid_r <= power_issue_r;
       p1_valid_r <= p0_valid_r;
-      power_tail_r <= p1_valid_r && !p0_valid_r;
+      p2_valid_r <= p1_valid_r;
+      p3_valid_r <= p2_valid_r;
+      power_tail_r <= p3_valid_r && !p2_valid_r;
     end
   end
+
+  // Sum the powers in two halves, the high half a cycle behind with the low half's carry
+  assign power_low_next = {1'b0, p2_delta_r ? power_d_low_r : power_h_low_r}
+      + {1'b0, p2_sum_r[POWER_LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_DIFF) begin
       power_step_r <= '0;
-      power_h_r <= '0;
-      power_d_r <= '0;
+      power_h_low_r <= '0;
+      power_d_low_r <= '0;
+      power_h_high_r <= '0;
+      power_d_high_r <= '0;
     end else begin
       if (power_issue_r) begin
         power_step_r <= power_step_r + 1'b1;
       end
-      if (p1_valid_r) begin
-        if (p1_delta_r) begin
-          power_d_r <= power_d_r + PD_W'(p1_rr_r) + PD_W'(p1_ii_r);
-        end else begin
-          power_h_r <= power_h_r + PH_W'(p1_rr_r) + PH_W'(p1_ii_r);
-        end
+      if (p2_valid_r && p2_delta_r) begin
+        power_d_low_r <= power_low_next[POWER_LOW_W-1:0];
+      end
+      if (p2_valid_r && !p2_delta_r) begin
+        power_h_low_r <= power_low_next[POWER_LOW_W-1:0];
+      end
+      if (p3_valid_r && p3_delta_r) begin
+        power_d_high_r <= power_d_high_r + (PD_W - POWER_LOW_W)'(p3_top_r) + (PD_W - POWER_LOW_W)'(p3_carry_r);
+      end
+      if (p3_valid_r && !p3_delta_r) begin
+        power_h_high_r <= power_h_high_r + (PH_W - POWER_LOW_W)'(p3_top_r) + (PH_W - POWER_LOW_W)'(p3_carry_r);
       end
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    p3_delta_r <= p2_delta_r;
+    p3_top_r   <= p2_sum_r[SQUARE_W:POWER_LOW_W];
+    p3_carry_r <= power_low_next[POWER_LOW_W];
+  end
+
+  assign power_h = {power_h_high_r, power_h_low_r};
+  assign power_d = {power_d_high_r, power_d_low_r};
 
   always_ff @(posedge i_clk) begin
     logic [RAKE_W-1:0] j;
@@ -432,6 +483,8 @@ module al_rx_chest_taps
     p1_delta_r <= p0_delta_r;
     p1_rr_r <= SQUARE_W'(square_re);
     p1_ii_r <= SQUARE_W'(square_im);
+    p2_delta_r <= p1_delta_r;
+    p2_sum_r <= (SQUARE_W + 1)'(p1_rr_r) + (SQUARE_W + 1)'(p1_ii_r);
   end
 
   assign square_re = SQUARE_W'(p0_re_r) * SQUARE_W'(p0_re_r);
@@ -511,6 +564,19 @@ module al_rx_chest_taps
   a_fp_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    state_r == ST_DIFF |-> fp_tap_r >= window_r && fp_tap_r - window_r < BANK_TAP_W'(RAKE_TAPS));
+
+  // The threshold is the whole product by the time the scan compares it
+  logic [MAG_W-1:0] threshold_expect_r;
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_IDLE && i_start) begin
+      threshold_expect_r <= MAG_W'(((MAG_W + THRESHOLD_W)'(i_max) * (MAG_W + THRESHOLD_W)'(i_fp_threshold))
+          >> THRESHOLD_SHIFT);
+    end
+  end
+
+  a_threshold_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   scan_test |-> threshold_r == threshold_expect_r);
 
   // The fallback hit at the strongest tap needs no other peak
   a_scan_bound :

@@ -51,6 +51,7 @@ module al_rx_demod
     input  logic       [RX_SECTION_BITS_W-1:0] i_phr_payload_bits,
 
     // Window control
+    output logic o_phr_end,
     output logic o_air_end,
     output logic o_busy,
     output logic o_error
@@ -80,6 +81,7 @@ module al_rx_demod
   localparam index_t SHORT_STEP = index_t'(SHORT_SYMBOL_SAMPLES);
   localparam index_t LAST_LANE = index_t'(ADC_LANES - 1);
   localparam index_t PEAK_OFFSET = index_t'(PULSE_PEAK_SAMPLES + 1);
+  localparam index_t HOLD_LEAD = index_t'(8);
 
   state_e state_r;
   state_e state_nxt;
@@ -98,7 +100,9 @@ module al_rx_demod
   logic [PHASE_IN_W-1:0] init_phase_r;
   logic signed [CARRIER_PHASE_W-1:0] init_cfo_r;
   logic signed [DRIFT_IN_W-1:0] init_drift_r;
-  logic [CIR_TAP_W-1:0] fp_tap_r;
+  index_t end_long_r;
+  index_t phr_hold_r;
+  index_t end_short_r;
 
   // Symbols issued
   number_t desc_number_r;
@@ -121,6 +125,12 @@ module al_rx_demod
   logic air_end_nxt;
   logic last_issue_r;
   logic last_issue_nxt;
+  logic phr_issue_r;
+  logic phr_end_armed_r;
+  logic phr_end_armed_nxt;
+  index_t phr_end_sample_r;
+  logic phr_end_r;
+  logic phr_end_nxt;
 
   // Symbols processed and pairs given
   count_t started_r;
@@ -188,6 +198,8 @@ module al_rx_demod
   logic phr_take;
   logic word_reaches_end;
   index_t end_distance;
+  logic word_reaches_phr_end;
+  index_t phr_end_distance;
   logic cand_accept;
   logic pair_allowed;
 
@@ -305,6 +317,8 @@ module al_rx_demod
   assign phr_take = i_phr_valid && (state_r == ST_DATA || state_r == ST_TAIL) && !i_abort;
   assign end_distance = i_word_index + LAST_LANE - end_sample_r;
   assign word_reaches_end = i_word_valid && ($signed(end_distance) >= 0);
+  assign phr_end_distance = i_word_index + LAST_LANE - phr_end_sample_r;
+  assign word_reaches_phr_end = i_word_valid && ($signed(phr_end_distance) >= 0);
 
   always_comb begin
     state_nxt = state_r;
@@ -318,6 +332,8 @@ module al_rx_demod
     end_sample_nxt = end_sample_r;
     air_end_nxt = 1'b0;
     last_issue_nxt = 1'b0;
+    phr_end_armed_nxt = phr_end_armed_r;
+    phr_end_nxt = 1'b0;
     pairs_open_nxt = pairs_open_r;
     error_nxt = error_r;
 
@@ -354,7 +370,7 @@ module al_rx_demod
         total_nxt = PHR_COUNT + i_phr_payload_bits;
         if (i_phr_payload_bits == '0) begin
           end_known_nxt  = 1'b1;
-          end_sample_nxt = phr_last_start_r + LONG_STEP + index_t'(fp_tap_r) - PEAK_OFFSET;
+          end_sample_nxt = phr_last_start_r + end_long_r;
         end else if (issued_r >= PHR_COUNT + i_phr_payload_bits) begin
           error_nxt = 1'b1;
         end
@@ -365,8 +381,20 @@ module al_rx_demod
     last_issue_nxt = req_fire && !req_candidate && total_known_r && issued_r == total_r - 1'b1;
     if (last_issue_r) begin
       end_known_nxt = 1'b1;
-      end_sample_nxt = last_start_r + (last_long_r ? LONG_STEP : SHORT_STEP) + index_t'(fp_tap_r)
-          - PEAK_OFFSET;
+      end_sample_nxt = last_start_r + (last_long_r ? end_long_r : end_short_r);
+    end
+
+    // Tell the control once the grid passes four chips before the end of the PHR's last symbol.
+    // Those chips are guard chips at every burst position, and the lead covers the grid's
+    // rounding, so the event never comes later than the word that holds the PHR's last chip.
+    if (phr_issue_r) phr_end_armed_nxt = 1'b1;
+    if (phr_end_armed_r && word_reaches_phr_end) begin
+      phr_end_armed_nxt = 1'b0;
+      phr_end_nxt = 1'b1;
+    end
+    if (phr_take && !i_phr_ok) begin
+      phr_end_armed_nxt = 1'b0;
+      phr_end_nxt = 1'b0;
     end
 
     // Stop issuing, then tell the control when the grid passes the end
@@ -392,6 +420,8 @@ module al_rx_demod
       end_known_nxt = 1'b0;
       air_end_nxt = 1'b0;
       last_issue_nxt = 1'b0;
+      phr_end_armed_nxt = 1'b0;
+      phr_end_nxt = 1'b0;
       pairs_open_nxt = 1'b0;
       error_nxt = 1'b0;
     end
@@ -410,6 +440,9 @@ module al_rx_demod
       end_sample_r <= '0;
       air_end_r <= 1'b0;
       last_issue_r <= 1'b0;
+      phr_issue_r <= 1'b0;
+      phr_end_armed_r <= 1'b0;
+      phr_end_r <= 1'b0;
       pairs_open_r <= 1'b0;
       error_r <= 1'b0;
     end else begin
@@ -424,6 +457,9 @@ module al_rx_demod
       end_sample_r <= end_sample_nxt;
       air_end_r <= air_end_nxt;
       last_issue_r <= last_issue_nxt;
+      phr_issue_r <= req_fire && !req_candidate && issued_r == PHR_LAST && !i_abort;
+      phr_end_armed_r <= phr_end_armed_nxt;
+      phr_end_r <= phr_end_nxt;
       pairs_open_r <= pairs_open_nxt;
       error_r <= error_nxt;
     end
@@ -449,8 +485,11 @@ module al_rx_demod
       init_phase_r <= i_sfd_phase;
       init_cfo_r <= i_sfd_cfo;
       init_drift_r <= i_sfd_drift;
-      fp_tap_r <= i_sfd_fp_tap;
+      end_long_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;
+      phr_hold_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET - HOLD_LEAD;
+      end_short_r <= SHORT_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;
     end
+    if (phr_issue_r) phr_end_sample_r <= phr_last_start_r + phr_hold_r;
     if (cand_load) held_number_r <= info_head.number;
   end
 
@@ -498,6 +537,7 @@ module al_rx_demod
   assign o_pair.last = (pair_index_r == PHR_LAST)
       || (total_known_r && pair_index_r == total_r - 1'b1);
 
+  assign o_phr_end = phr_end_r;
   assign o_air_end = air_end_r;
   assign o_busy = (state_r != ST_IDLE);
   assign o_error = error_r;
@@ -539,6 +579,10 @@ module al_rx_demod
                    o_pair_valid && total_known_r |-> pair_index_r < total_r);
   a_air_end_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_air_end |=> !o_air_end);
+  a_phr_end_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phr_end |=> !o_phr_end);
+  a_phr_end_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_air_end |-> !phr_end_armed_r);
   a_payload_not_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    phr_take && i_phr_ok && i_phr_payload_bits != '0

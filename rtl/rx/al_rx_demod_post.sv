@@ -38,7 +38,7 @@ module al_rx_demod_post
     input  logic i_slip_take
 );
 
-  localparam int STEP_W = 6;
+  localparam int STEP_W = 7;
   localparam int CENTRE_SHIFT_W = 4;
   localparam int LOG_NB_LONG = 6;
   localparam int LOG_NB_SHORT = 4;
@@ -58,18 +58,25 @@ module al_rx_demod_post
   typedef logic [AMP_W-1:0] amp_t;
   typedef logic signed [NORM_FRAC+1:0] err_t;
 
-  // Schedule of one symbol: products land two steps after their operands
+  // Schedule of one symbol: products are readable six steps after their operands
   localparam step_t STEP_PHASE = step_t'(0);
-  localparam step_t STEP_CENTRE = step_t'(1);
-  localparam step_t STEP_TRIG = step_t'(2);
-  localparam step_t STEP_WEIGHTS = step_t'(5);
-  localparam step_t STEP_MAG0 = step_t'(22);
-  localparam step_t STEP_MAG1 = step_t'(26);
-  localparam step_t STEP_DECIDE = step_t'(27);
-  localparam step_t STEP_RECIP = step_t'(28);
-  localparam step_t STEP_CLAMP = step_t'(42);
-  localparam step_t STEP_FINISH = step_t'(43);
-  localparam step_t STEP_SLIP = step_t'(44);
+  localparam step_t STEP_ADVANCE = step_t'(1);
+  localparam step_t STEP_SUM = step_t'(2);
+  localparam step_t STEP_UPDATE = step_t'(3);
+  localparam step_t STEP_CENTRE = step_t'(4);
+  localparam step_t STEP_OFFSET = step_t'(5);
+  localparam step_t STEP_HALF0 = step_t'(6);
+  localparam step_t STEP_HALF1 = step_t'(7);
+  localparam step_t STEP_TRIG = step_t'(8);
+  localparam step_t STEP_WEIGHTS = step_t'(11);
+  localparam step_t STEP_MAG0 = step_t'(31);
+  localparam step_t STEP_MAG1 = step_t'(35);
+  localparam step_t STEP_DECIDE = step_t'(36);
+  localparam step_t STEP_RECIP = step_t'(37);
+  localparam step_t STEP_CLAMP = step_t'(60);
+  localparam step_t STEP_GAINS = step_t'(61);
+  localparam step_t STEP_FINISH = step_t'(62);
+  localparam step_t STEP_SLIP = step_t'(63);
 
   localparam norm_t ERR_LIMIT = norm_t'(NORM_ONE);
   localparam norm_t SOFT_ROUND = norm_t'(1 << (SOFT_SHIFT - 1));
@@ -168,9 +175,24 @@ module al_rx_demod_post
   freq_t centre_base;
   freq_t centre_hop;
   freq_t centre_half;
-  phase_t advance;
-  tau_t tau_advance;
-  tau_t tau_next;
+  phase_t advance_base;
+  phase_t advance_slip;
+  phase_t advance_base_r;
+  phase_t advance_slip_r;
+  logic advance_carry_r;
+  phase_t advance_r;
+  phase_t advance_sum_r;
+  freq_t centre_base_r;
+  freq_t centre_hop_r;
+  freq_t centre_half_r;
+  phase_t centre_off_r;
+  tau_t tau_slip;
+  tau_t tau_base;
+  tau_t tau_base_r;
+  tau_t tau_step_r;
+  value_t mag_chosen_r;
+  freq_t freq_gain_r;
+  tau_t drift_gain_r;
   err_t err_clamped_r;
   err_t dt_clamped_r;
   logic [TRIG_INDEX_W-1:0] trig_index[2];
@@ -221,15 +243,21 @@ module al_rx_demod_post
   assign drift_init = (tau_t'(i_init_drift) <<< 2) + (tau_t'(i_init_drift) >>> 5)
       + (tau_t'(i_init_drift) >>> 12);
 
-  // Advance the carrier and the timing from the previous symbol's start
+  // Advance the carrier and the timing from the previous symbol's start, the slip's carrier term
+  // as an addend and a carry
   always_comb begin
-    advance = phase_t'(prev_long_r ? (freq_r <<< LOG_SYMBOL_LONG) : (freq_r <<< LOG_SYMBOL_SHORT));
-    if (slip_r == SLIP_LATE) advance = advance + phase_t'(freq_r);
-    if (slip_r == SLIP_EARLY) advance = advance - phase_t'(freq_r);
-    tau_advance = prev_long_r ? (drift_r <<< (LOG_SYMBOL_LONG - LOG_DRIFT_SAMPLES)) : drift_r;
-    tau_next = tau_r + tau_advance + tau_corr_r;
-    if (slip_r == SLIP_LATE) tau_next = tau_next - TAU_ONE;
-    if (slip_r == SLIP_EARLY) tau_next = tau_next + TAU_ONE;
+    advance_base = phase_t'(prev_long_r ? (freq_r <<< LOG_SYMBOL_LONG) : (freq_r <<< LOG_SYMBOL_SHORT));
+    case (slip_r)
+      SLIP_LATE:  advance_slip = phase_t'(freq_r);
+      SLIP_EARLY: advance_slip = ~phase_t'(freq_r);
+      default:    advance_slip = '0;
+    endcase
+    case (slip_r)
+      SLIP_LATE:  tau_slip = -TAU_ONE;
+      SLIP_EARLY: tau_slip = TAU_ONE;
+      default:    tau_slip = '0;
+    endcase
+    tau_base = (prev_long_r ? (drift_r <<< (LOG_SYMBOL_LONG - LOG_DRIFT_SAMPLES)) : drift_r) + tau_slip;
   end
 
   // Place the burst centres 2 h Nb + b Ls + Nb samples after the symbol's start
@@ -280,76 +308,76 @@ module al_rx_demod_post
     if (busy_r) begin
       case (step_r)
         // Square the timing offset for the interpolation weights
-        step_t'(2): begin
+        step_t'(5): begin
           mul_a = value_t'(tau_w_r);
           mul_b = tau_w_r;
           mul_dest = MAC_TAU2;
         end
 
         // Interpolate each half's rake output to the timing offset
-        step_t'(6): begin
+        step_t'(12): begin
           mul_a = value_t'(sums_r[0][T_EARLY].re);
           mul_b = w_minus_r;
           mul_dest = MAC_Y0R;
         end
-        step_t'(7): begin
+        step_t'(13): begin
           mul_a = value_t'(sums_r[0][T_ON].re);
           mul_b = w_zero_r;
           mul_dest = MAC_Y0R;
           mul_mode = MAC_ADD;
         end
-        step_t'(8): begin
+        step_t'(14): begin
           mul_a = value_t'(sums_r[0][T_LATE].re);
           mul_b = w_plus_r;
           mul_dest = MAC_Y0R;
           mul_mode = MAC_ADD;
         end
-        step_t'(9): begin
+        step_t'(15): begin
           mul_a = value_t'(sums_r[0][T_EARLY].im);
           mul_b = w_minus_r;
           mul_dest = MAC_Y0I;
         end
-        step_t'(10): begin
+        step_t'(16): begin
           mul_a = value_t'(sums_r[0][T_ON].im);
           mul_b = w_zero_r;
           mul_dest = MAC_Y0I;
           mul_mode = MAC_ADD;
         end
-        step_t'(11): begin
+        step_t'(17): begin
           mul_a = value_t'(sums_r[0][T_LATE].im);
           mul_b = w_plus_r;
           mul_dest = MAC_Y0I;
           mul_mode = MAC_ADD;
         end
-        step_t'(12): begin
+        step_t'(18): begin
           mul_a = value_t'(sums_r[1][T_EARLY].re);
           mul_b = w_minus_r;
           mul_dest = MAC_Y1R;
         end
-        step_t'(13): begin
+        step_t'(19): begin
           mul_a = value_t'(sums_r[1][T_ON].re);
           mul_b = w_zero_r;
           mul_dest = MAC_Y1R;
           mul_mode = MAC_ADD;
         end
-        step_t'(14): begin
+        step_t'(20): begin
           mul_a = value_t'(sums_r[1][T_LATE].re);
           mul_b = w_plus_r;
           mul_dest = MAC_Y1R;
           mul_mode = MAC_ADD;
         end
-        step_t'(15): begin
+        step_t'(21): begin
           mul_a = value_t'(sums_r[1][T_EARLY].im);
           mul_b = w_minus_r;
           mul_dest = MAC_Y1I;
         end
-        step_t'(16): begin
+        step_t'(22): begin
           mul_a = value_t'(sums_r[1][T_ON].im);
           mul_b = w_zero_r;
           mul_dest = MAC_Y1I;
           mul_mode = MAC_ADD;
         end
-        step_t'(17): begin
+        step_t'(23): begin
           mul_a = value_t'(sums_r[1][T_LATE].im);
           mul_b = w_plus_r;
           mul_dest = MAC_Y1I;
@@ -357,120 +385,121 @@ module al_rx_demod_post
         end
 
         // Derotate both halves, z = y (cos - j sin)
-        step_t'(18): begin
-          mul_a = y0r;
-          mul_b = factor_t'(cos_r[0]);
-          mul_dest = MAC_A0;
-        end
-        step_t'(19): begin
-          mul_a = y0i;
-          mul_b = factor_t'(sin_r[0]);
-          mul_dest = MAC_A0;
-          mul_mode = MAC_ADD;
-        end
-        step_t'(20): begin
-          mul_a = y0i;
-          mul_b = factor_t'(cos_r[0]);
-          mul_dest = MAC_Q0;
-        end
-        step_t'(21): begin
-          mul_a = y0r;
-          mul_b = factor_t'(sin_r[0]);
-          mul_dest = MAC_Q0;
-          mul_mode = MAC_SUB;
-        end
-        step_t'(22): begin
-          mul_a = y1r;
-          mul_b = factor_t'(cos_r[1]);
-          mul_dest = MAC_A1;
-        end
-        step_t'(23): begin
-          mul_a = y1i;
-          mul_b = factor_t'(sin_r[1]);
-          mul_dest = MAC_A1;
-          mul_mode = MAC_ADD;
-        end
         step_t'(24): begin
-          mul_a = y1i;
-          mul_b = factor_t'(cos_r[1]);
-          mul_dest = MAC_Q1;
+          mul_a = y0r;
+          mul_b = factor_t'(cos_r[0]);
+          mul_dest = MAC_A0;
         end
         step_t'(25): begin
+          mul_a = y0i;
+          mul_b = factor_t'(sin_r[0]);
+          mul_dest = MAC_A0;
+          mul_mode = MAC_ADD;
+        end
+        step_t'(26): begin
+          mul_a = y0i;
+          mul_b = factor_t'(cos_r[0]);
+          mul_dest = MAC_Q0;
+        end
+        step_t'(27): begin
+          mul_a = y0r;
+          mul_b = -factor_t'(sin_r[0]);
+          mul_dest = MAC_Q0;
+          mul_mode = MAC_ADD;
+        end
+        step_t'(28): begin
           mul_a = y1r;
+          mul_b = factor_t'(cos_r[1]);
+          mul_dest = MAC_A1;
+        end
+        step_t'(29): begin
+          mul_a = y1i;
           mul_b = factor_t'(sin_r[1]);
+          mul_dest = MAC_A1;
+          mul_mode = MAC_ADD;
+        end
+        step_t'(30): begin
+          mul_a = y1i;
+          mul_b = factor_t'(cos_r[1]);
           mul_dest = MAC_Q1;
-          mul_mode = MAC_SUB;
+        end
+        step_t'(31): begin
+          mul_a = y1r;
+          mul_b = -factor_t'(sin_r[1]);
+          mul_dest = MAC_Q1;
+          mul_mode = MAC_ADD;
         end
 
         // Take the slope of the chosen half's output against the timing offset
-        step_t'(28): begin
+        step_t'(37): begin
           mul_a = value_t'(sums_r[chosen_r][T_EARLY].re);
           mul_b = d_minus_r;
           mul_dest = MAC_GR;
         end
-        step_t'(29): begin
+        step_t'(38): begin
           mul_a = value_t'(sums_r[chosen_r][T_ON].re);
           mul_b = d_zero_r;
           mul_dest = MAC_GR;
           mul_mode = MAC_ADD;
         end
-        step_t'(30): begin
+        step_t'(39): begin
           mul_a = value_t'(sums_r[chosen_r][T_LATE].re);
           mul_b = d_plus_r;
           mul_dest = MAC_GR;
           mul_mode = MAC_ADD;
         end
-        step_t'(31): begin
+        step_t'(40): begin
           mul_a = value_t'(sums_r[chosen_r][T_EARLY].im);
           mul_b = d_minus_r;
           mul_dest = MAC_GI;
         end
-        step_t'(32): begin
+        step_t'(41): begin
           mul_a = value_t'(sums_r[chosen_r][T_ON].im);
           mul_b = d_zero_r;
           mul_dest = MAC_GI;
           mul_mode = MAC_ADD;
         end
-        step_t'(33): begin
+        step_t'(42): begin
           mul_a = value_t'(sums_r[chosen_r][T_LATE].im);
           mul_b = d_plus_r;
           mul_dest = MAC_GI;
           mul_mode = MAC_ADD;
         end
-        step_t'(34): begin
-          mul_a = gr;
-          mul_b = factor_t'(cos_r[chosen_r]);
-          mul_dest = MAC_DT;
-        end
-
-        // Normalise by the amplitude, in between
-        step_t'(35): begin
+        // Normalise by the amplitude, the errors with the sign of the decided polarity
+        step_t'(43): begin
           mul_a = g0v_r;
           mul_b = factor_t'({1'b0, recip_r});
           mul_dest = MAC_G0N;
           mul_mode = MAC_NORM;
         end
-        step_t'(36): begin
-          mul_a = gi;
-          mul_b = factor_t'(sin_r[chosen_r]);
-          mul_dest = MAC_DT;
-          mul_mode = MAC_ADD;
-        end
-        step_t'(37): begin
+        step_t'(44): begin
           mul_a = g1v_r;
           mul_b = factor_t'({1'b0, recip_r});
           mul_dest = MAC_G1N;
           mul_mode = MAC_NORM;
         end
-        step_t'(38): begin
-          mul_a = negative_r ? -q_chosen : q_chosen;
-          mul_b = factor_t'({1'b0, recip_r});
+        step_t'(45): begin
+          mul_a = q_chosen;
+          mul_b = negative_r ? -factor_t'({1'b0, recip_r}) : factor_t'({1'b0, recip_r});
           mul_dest = MAC_ERRN;
           mul_mode = MAC_NORM;
         end
-        step_t'(39): begin
-          mul_a = negative_r ? -dt : dt;
-          mul_b = factor_t'({1'b0, recip_r});
+
+        // Project the slope on the chosen half's carrier
+        step_t'(47): begin
+          mul_a = gr;
+          mul_b = factor_t'(cos_r[chosen_r]);
+          mul_dest = MAC_DT;
+        end
+        step_t'(48): begin
+          mul_a = gi;
+          mul_b = factor_t'(sin_r[chosen_r]);
+          mul_dest = MAC_DT;
+          mul_mode = MAC_ADD;
+        end
+        step_t'(54): begin
+          mul_a = dt;
+          mul_b = negative_r ? -factor_t'({1'b0, recip_r}) : factor_t'({1'b0, recip_r});
           mul_dest = MAC_DTN;
           mul_mode = MAC_NORM;
         end
@@ -565,20 +594,35 @@ module al_rx_demod_post
             tau_r <= '0;
             drift_r <= drift_init;
             tau_corr_r <= '0;
-          end else begin
-            theta_r <= theta_r + advance + phase_t'(corr_r);
-            tau_r   <= tau_next;
           end
+          advance_base_r <= advance_base;
+          advance_slip_r <= advance_slip;
+          advance_carry_r <= (slip_r == SLIP_EARLY);
+          tau_base_r <= tau_base;
           prev_long_r <= long_r;
         end
+        STEP_ADVANCE: begin
+          advance_r  <= advance_base_r + advance_slip_r + phase_t'(advance_carry_r);
+          tau_step_r <= tau_base_r + tau_corr_r;
+        end
+        STEP_SUM: advance_sum_r <= advance_r + phase_t'(corr_r);
+        STEP_UPDATE: begin
+          if (!first_r) begin
+            theta_r <= theta_r + advance_sum_r;
+            tau_r   <= tau_r + tau_step_r;
+          end
+        end
         STEP_CENTRE: begin
-          half_theta_r[0] <= theta_r + phase_t'(centre_hop) + phase_t'(centre_base);
-          half_theta_r[1] <= theta_r + phase_t'(centre_hop) + phase_t'(centre_base)
-              + phase_t'(centre_half);
+          centre_base_r <= centre_base;
+          centre_hop_r <= centre_hop;
+          centre_half_r <= centre_half;
           if (tau_r > TAU_LIMIT) tau_w_r <= WEIGHT_ONE;
           else if (tau_r < -TAU_LIMIT) tau_w_r <= -WEIGHT_ONE;
           else tau_w_r <= factor_t'(tau_r >>> (TAU_FRAC - WEIGHT_FRAC));
         end
+        STEP_OFFSET: centre_off_r <= phase_t'(centre_base_r) + phase_t'(centre_hop_r);
+        STEP_HALF0: half_theta_r[0] <= theta_r + centre_off_r;
+        STEP_HALF1: half_theta_r[1] <= half_theta_r[0] + phase_t'(centre_half_r);
         STEP_TRIG: begin
           for (int half = 0; half < 2; half++) begin
             cos_r[half] <= sine(trig_index[half] + TRIG_INDEX_W'(64));
@@ -600,6 +644,7 @@ module al_rx_demod_post
         STEP_MAG1: mag1_r <= abs_value(a1);
         STEP_DECIDE: begin
           chosen_r <= (mag1_r > mag0_r);
+          mag_chosen_r <= (mag1_r > mag0_r) ? mag1_r : mag0_r;
           negative_r <= (mag1_r > mag0_r) ? a1[MUL_A_W-1] : a0[MUL_A_W-1];
           g0v_r <= mag1_r - mag0_r;
           g1v_r <= minus_a0_r - a1;
@@ -608,19 +653,22 @@ module al_rx_demod_post
         STEP_RECIP: begin
           recip_r <= RECIPROCAL[amp_index];
           exp_r <= amp_exp;
-          amp_step_r <= ((chosen_r ? mag1_r : mag0_r) - value_t'(amp_r)) >>> AMP_SHIFT;
+          amp_step_r <= (mag_chosen_r - value_t'(amp_r)) >>> AMP_SHIFT;
         end
         STEP_CLAMP: begin
           err_clamped_r <= limit_one(results.errn);
           dt_clamped_r  <= limit_one(results.dtn);
         end
-        STEP_FINISH: begin
+        STEP_GAINS: begin
           corr_r <= freq_t'(err_clamped_r) <<< KP_SHIFT;
-          freq_r <= freq_r + (freq_t'(err_clamped_r) <<< (long_r ? KI_SHIFT_LONG : KI_SHIFT_SHORT));
+          freq_gain_r <= freq_t'(err_clamped_r) <<< (long_r ? KI_SHIFT_LONG : KI_SHIFT_SHORT);
           tau_corr_r <= tau_t'(dt_clamped_r) <<< TAU_KP_SHIFT;
-          drift_r <= drift_r
-              + (tau_t'(dt_clamped_r) <<< (long_r ? TAU_KI_SHIFT_LONG : TAU_KI_SHIFT_SHORT));
-          amp_r <= amp_t'(value_t'(amp_r) + amp_step_r);
+          drift_gain_r <= tau_t'(dt_clamped_r) <<< (long_r ? TAU_KI_SHIFT_LONG : TAU_KI_SHIFT_SHORT);
+        end
+        STEP_FINISH: begin
+          freq_r  <= freq_r + freq_gain_r;
+          drift_r <= drift_r + drift_gain_r;
+          amp_r   <= amp_t'(value_t'(amp_r) + amp_step_r);
         end
         default:   ;
       endcase

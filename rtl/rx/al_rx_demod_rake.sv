@@ -38,7 +38,25 @@ module al_rx_demod_rake
   localparam logic [CIR_TAP_W-1:0] TAP_LAST = CIR_TAP_W'(RAKE_TAPS - 1);
 
   typedef logic signed [BANK_ACC_W-1:0] despread_t;
-  typedef logic signed [PROD_W-1:0] product_t;
+  localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
+  localparam int PART_W = H_W + SAMPLE_LOW_W + 1;
+
+  typedef logic signed [PART_W-1:0] part_t;
+
+  // Products of a tap with the low and the high half of a sample
+  typedef struct packed {
+    part_t low;
+    part_t high;
+  } split_t;
+
+  function automatic split_t split_product(logic signed [H_W-1:0] tap, despread_t sample);
+    split_product.low  = tap * $signed({1'b0, sample[SAMPLE_LOW_W-1:0]});
+    split_product.high = tap * $signed(sample[BANK_ACC_W-1:SAMPLE_LOW_W]);
+  endfunction
+
+  function automatic logic signed [Y_W-1:0] join_product(split_t parts);
+    return (Y_W'(parts.high) <<< SAMPLE_LOW_W) + Y_W'(parts.low);
+  endfunction
   typedef logic signed [CIR_W:0] wide_t;
 
   localparam wide_t WIDE_ONE = wide_t'(1);
@@ -50,6 +68,8 @@ module al_rx_demod_rake
   logic [MAG_W-1:0] peak_bits_r;
   logic [MAG_W-1:0] peak_bits_nxt;
   logic [CIR_SHIFT_W-1:0] shift;
+  logic [CIR_SHIFT_W-1:0] shift_less_r;
+  logic shift_zero_r;
 
   // Stage 1: despread tap and the raw template taps
   logic s1_valid_r;
@@ -77,12 +97,20 @@ module al_rx_demod_rake
   logic s3_last_r;
   logic s3_half_r;
   logic [BANK_SYMBOL_W-1:0] s3_number_r;
-  product_t s3_rr_r[TEMPLATES];
-  product_t s3_ii_r[TEMPLATES];
-  product_t s3_ri_r[TEMPLATES];
-  product_t s3_ir_r[TEMPLATES];
+  split_t s3_rr_r[TEMPLATES];
+  split_t s3_ii_r[TEMPLATES];
+  split_t s3_ri_r[TEMPLATES];
+  split_t s3_ir_r[TEMPLATES];
 
-  // Stage 4: sums
+  // Stage 4: terms
+  logic s4_valid_r;
+  logic s4_first_r;
+  logic s4_last_r;
+  logic s4_half_r;
+  logic [BANK_SYMBOL_W-1:0] s4_number_r;
+  rake_sums_t s4_terms_r;
+
+  // Stage 5: sums
   rake_sums_t acc_r;
   logic out_valid_r;
   logic out_half_r;
@@ -97,12 +125,16 @@ module al_rx_demod_rake
     return value[CIR_W-1] ? MAG_W'(-value) : MAG_W'(value);
   endfunction
 
-  // Round half up by a right shift, then saturate to H_W bits
-  function automatic logic signed [H_W-1:0] normalise(logic signed [CIR_W-1:0] value,
-                                                      logic [CIR_SHIFT_W-1:0] amount);
+  // Shift right by all but one of the amount, the first half of rounding half up
+  function automatic logic signed [CIR_W-1:0] pre_shift(logic signed [CIR_W-1:0] value);
+    return shift_zero_r ? value : value >>> shift_less_r;
+  endfunction
+
+  // Add the rounding bit and drop it, then saturate to H_W bits
+  function automatic logic signed [H_W-1:0] normalise(logic signed [CIR_W-1:0] value);
     wide_t rounded;
-    if (amount == '0) rounded = wide_t'(value);
-    else rounded = ((wide_t'(value) >>> (amount - 1'b1)) + WIDE_ONE) >>> 1;
+    if (shift_zero_r) rounded = wide_t'(value);
+    else rounded = (wide_t'(value) + WIDE_ONE) >>> 1;
     if (rounded > wide_t'(H_MAX)) return H_MAX;
     if (rounded < wide_t'(H_MIN)) return H_MIN;
     return H_W'(rounded);
@@ -149,7 +181,13 @@ module al_rx_demod_rake
     else shift = '0;
   end
 
-  // Stage 1: take the burst taps and read the three template taps
+  // Register the scale, steady from the last estimate tap on, long before the first burst tap
+  always_ff @(posedge i_clk) begin
+    shift_less_r <= shift - 1'b1;
+    shift_zero_r <= shift == '0;
+  end
+
+  // Stage 1: take the burst taps, read the three template taps and shift them
   assign take = i_bank_valid && (i_bank.kind != BANK_PREAMBLE) && !i_abort;
   assign tap  = i_bank.tap[CIR_TAP_W-1:0];
 
@@ -165,16 +203,19 @@ module al_rx_demod_rake
     s1_number_r <= i_bank.symbol;
     s1_re_r <= i_bank.re;
     s1_im_r <= i_bank.im;
-    s1_taps_r[T_ON] <= cir_r[tap];
-    s1_taps_r[T_EARLY] <= (tap == TAP_LAST) ? '0 : cir_r[tap+1'b1];
-    s1_taps_r[T_LATE] <= (tap == '0) ? '0 : cir_r[tap-1'b1];
+    s1_taps_r[T_ON].re <= pre_shift(cir_r[tap].re);
+    s1_taps_r[T_ON].im <= pre_shift(cir_r[tap].im);
+    s1_taps_r[T_EARLY].re <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[tap+1'b1].re);
+    s1_taps_r[T_EARLY].im <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[tap+1'b1].im);
+    s1_taps_r[T_LATE].re <= (tap == '0) ? '0 : pre_shift(cir_r[tap-1'b1].re);
+    s1_taps_r[T_LATE].im <= (tap == '0) ? '0 : pre_shift(cir_r[tap-1'b1].im);
   end
 
   // Stage 2: normalise the template taps
   always_comb begin
     for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-      taps_norm[template_index].re = normalise(s1_taps_r[template_index].re, shift);
-      taps_norm[template_index].im = normalise(s1_taps_r[template_index].im, shift);
+      taps_norm[template_index].re = normalise(s1_taps_r[template_index].re);
+      taps_norm[template_index].im = normalise(s1_taps_r[template_index].im);
     end
   end
 
@@ -193,7 +234,7 @@ module al_rx_demod_rake
     s2_taps_r <= taps_norm;
   end
 
-  // Stage 3: multiply conj(h) d for every template
+  // Stage 3: multiply conj(h) d for every template, by the sample's low and high halves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) s3_valid_r <= 1'b0;
     else s3_valid_r <= s2_valid_r;
@@ -205,29 +246,50 @@ module al_rx_demod_rake
     s3_half_r   <= s2_half_r;
     s3_number_r <= s2_number_r;
     for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-      s3_rr_r[template_index] <= s2_taps_r[template_index].re * s2_re_r;
-      s3_ii_r[template_index] <= s2_taps_r[template_index].im * s2_im_r;
-      s3_ri_r[template_index] <= s2_taps_r[template_index].re * s2_im_r;
-      s3_ir_r[template_index] <= s2_taps_r[template_index].im * s2_re_r;
+      s3_rr_r[template_index] <= split_product(s2_taps_r[template_index].re, s2_re_r);
+      s3_ii_r[template_index] <= split_product(s2_taps_r[template_index].im, s2_im_r);
+      s3_ri_r[template_index] <= split_product(s2_taps_r[template_index].re, s2_im_r);
+      s3_ir_r[template_index] <= split_product(s2_taps_r[template_index].im, s2_re_r);
     end
   end
 
-  // Stage 4: accumulate over the half's 32 taps
+  // Stage 4: one term of each sum, from the halves' products
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) out_valid_r <= 1'b0;
-    else out_valid_r <= s3_valid_r && s3_last_r;
+    if (!i_rst_n || i_abort) s4_valid_r <= 1'b0;
+    else s4_valid_r <= s3_valid_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (s3_valid_r) begin
+    s4_first_r  <= s3_first_r;
+    s4_last_r   <= s3_last_r;
+    s4_half_r   <= s3_half_r;
+    s4_number_r <= s3_number_r;
+    for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
+      s4_terms_r[template_index].re <= join_product(s3_rr_r[template_index])
+          + join_product(s3_ii_r[template_index]);
+      s4_terms_r[template_index].im <= join_product(s3_ri_r[template_index])
+          - join_product(s3_ir_r[template_index]);
+    end
+  end
+
+  // Stage 5: accumulate over the half's 32 taps, loading the first term
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) out_valid_r <= 1'b0;
+    else out_valid_r <= s4_valid_r && s4_last_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s4_valid_r) begin
       for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-        acc_r[template_index].re <= (s3_first_r ? '0 : acc_r[template_index].re)
-            + Y_W'(s3_rr_r[template_index]) + Y_W'(s3_ii_r[template_index]);
-        acc_r[template_index].im <= (s3_first_r ? '0 : acc_r[template_index].im)
-            + Y_W'(s3_ri_r[template_index]) - Y_W'(s3_ir_r[template_index]);
+        if (s4_first_r) begin
+          acc_r[template_index] <= s4_terms_r[template_index];
+        end else begin
+          acc_r[template_index].re <= acc_r[template_index].re + s4_terms_r[template_index].re;
+          acc_r[template_index].im <= acc_r[template_index].im + s4_terms_r[template_index].im;
+        end
       end
-      out_half_r   <= s3_half_r;
-      out_number_r <= s3_number_r;
+      out_half_r   <= s4_half_r;
+      out_number_r <= s4_number_r;
     end
   end
 
@@ -256,6 +318,9 @@ module al_rx_demod_rake
                    take && !i_bank.last |=> take);
   a_cir_before_taps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_cir_ready);
+  a_shift_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   take |-> shift_zero_r == (shift == '0) && shift_less_r == shift - 1'b1);
   a_cir_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_cir_ready |-> !i_cir_valid);
 `endif

@@ -85,6 +85,7 @@ module al_rx_sfd
   localparam int ERROR_W = 28;
   localparam int RATIO_W = 14;
   localparam int SCALED_W = RATIO_W + TIMING_GAIN_W;
+  localparam int RATIO_LOW_W = RATIO_W / 2;
   localparam int DETECT_W = DETECT_FRAC + 4;
   localparam int UNITS_SHIFT = DETECT_FRAC - 5;
   localparam int HALF_W = TIME_W / 2;
@@ -99,6 +100,8 @@ module al_rx_sfd
   localparam int LOST_BLOCK = 16;
   localparam int LOST_COUNT_W = $clog2(LOST_BLOCK);
   localparam int LOST_SUM_W = MAG_W + LOST_COUNT_W;
+  localparam int TOTAL_LOW_W = LOST_SUM_W / 2;
+  localparam int TOTAL_HIGH_W = LOST_SUM_W - TOTAL_LOW_W;
 
   // Decisions kept for the pattern, one more for the preamble symbol before it
   localparam int HISTORY = SFD_SYMBOLS + 1;
@@ -142,6 +145,7 @@ module al_rx_sfd
   // Grid of the rake symbols before any step
   logic        [    BANK_SYMBOL_W-1:0]       rake_symbol_r;
   logic        [   SAMPLE_INDEX_W-1:0]       grid_ref_r;
+  logic        [   SAMPLE_INDEX_W-1:0]       grid_next_r;
   logic        [    BANK_SYMBOL_W-1:0]       expect_r;
 
   // Rake sums of the symbol in hand
@@ -196,6 +200,8 @@ module al_rx_sfd
 
   // Detectors
   logic        [         SCALED_W-1:0]       scaled_r;
+  logic        [         SCALED_W-1:0]       scale_low_r;
+  logic        [         SCALED_W-1:0]       scale_high_r;
   logic signed [         DETECT_W-1:0]       detect;
   logic signed [         DETECT_W-1:0]       detect_r;
   logic signed [          ANGLE_W-1:0]       phase_error_r;
@@ -232,6 +238,11 @@ module al_rx_sfd
   logic                                      lost_now;
   logic                                      lost_low_r;
   logic        [       LOST_SUM_W-1:0]       block_total_r;
+  logic        [       LOST_SUM_W-1:0]       y_mag_wide;
+  logic        [        TOTAL_LOW_W:0]       total_low;
+  logic        [      TOTAL_LOW_W-1:0]       total_low_r;
+  logic                                      total_carry_r;
+  logic        [     TOTAL_HIGH_W-1:0]       total_high_r;
   logic                                      carry_on;
 
   // Reports
@@ -427,10 +438,14 @@ module al_rx_sfd
     end
   end
 
-  // Timing detector in samples, later path positive, clamped to two samples
+  // Timing detector in samples, later path positive, clamped to two samples. The products of the
+  // quotient's halves with the gain are formed every cycle, so they hold the final quotient's
+  // from the cycle after the division ends, and the scale step only adds them.
   always_ff @(posedge i_clk) begin
+    scale_low_r  <= SCALED_W'(div_quotient[RATIO_LOW_W-1:0]) * SCALED_W'(gain_r);
+    scale_high_r <= SCALED_W'(div_quotient[RATIO_W-1:RATIO_LOW_W]) * SCALED_W'(gain_r);
     if (seq_r == SQ_SCALE) begin
-      scaled_r <= (SCALED_W'(ratio_r) * SCALED_W'(gain_r)) >> DETECT_FRAC;
+      scaled_r <= ((scale_high_r << RATIO_LOW_W) + scale_low_r) >> DETECT_FRAC;
     end
   end
 
@@ -534,7 +549,7 @@ module al_rx_sfd
 
   always_ff @(posedge i_clk) begin
     if (cand_pending_r) begin
-      cand_start_r <= grid_ref_r + SYMBOL_STEP + SAMPLE_INDEX_W'(planned_r);
+      cand_start_r <= grid_next_r + SAMPLE_INDEX_W'(planned_r);
     end
   end
 
@@ -549,9 +564,11 @@ module al_rx_sfd
       rake_symbol_r <= i_rake_symbol;
       expect_r      <= i_rake_symbol;
       grid_ref_r    <= i_rake_base;
+      grid_next_r   <= i_rake_base + SYMBOL_STEP;
     end else if (seq_r == SQ_DECIDE) begin
-      expect_r   <= expect_r + 1'b1;
-      grid_ref_r <= grid_ref_r + SYMBOL_STEP;
+      expect_r    <= expect_r + 1'b1;
+      grid_ref_r  <= grid_ref_r + SYMBOL_STEP;
+      grid_next_r <= grid_next_r + SYMBOL_STEP;
     end
   end
 
@@ -579,9 +596,16 @@ module al_rx_sfd
   // Magnitude in blocks of 16 symbols, the first block as reference
   assign block_end = block_count_r == LOST_COUNT_W'(LOST_BLOCK - 1);
 
-  // Compare a cycle after the sum, both steady long before the decision
+  // Add in two halves, the high half a cycle after the low half with its carry, and compare a cycle
+  // after the sum. All are steady long before the decision.
+  assign y_mag_wide = LOST_SUM_W'(y_mag_r);
+  assign total_low = {1'b0, block_sum_r[TOTAL_LOW_W-1:0]} + {1'b0, y_mag_wide[TOTAL_LOW_W-1:0]};
+
   always_ff @(posedge i_clk) begin
-    block_total_r <= block_sum_r + LOST_SUM_W'(y_mag_r);
+    total_low_r   <= total_low[TOTAL_LOW_W-1:0];
+    total_carry_r <= total_low[TOTAL_LOW_W];
+    total_high_r  <= block_sum_r[LOST_SUM_W-1:TOTAL_LOW_W] + y_mag_wide[LOST_SUM_W-1:TOTAL_LOW_W];
+    block_total_r <= {total_high_r + TOTAL_HIGH_W'(total_carry_r), total_low_r};
     lost_low_r    <= block_total_r < (block_ref_r >> 1);
   end
 
@@ -610,10 +634,12 @@ module al_rx_sfd
 
   // RMARKER: chip 0 of the symbol after the SFD at the first path, where the path is predicted for that
   // symbol, less the pulse's peak delay. The last candidate is that symbol's base.
+  // The residual reads values that are steady from the decision to the report, so it is formed
+  // every cycle and read in SQ_UNITS.
   always_ff @(posedge i_clk) begin
+    residual_r <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC);
     if (seq_r == SQ_TIME) begin
       position_r  <= (TIME_W'(cand_start_r) + TIME_W'(fp_rake_r)) << 5;
-      residual_r  <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC);
       sfd_phase_r <= ANGLE_W'((phase_acc_r - (step_acc_r >>> 1)) >>> PHASE_EXTRA);
     end
     if (seq_r == SQ_UNITS) begin
@@ -664,6 +690,17 @@ module al_rx_sfd
   assign o_sfd_drift = drift_r;
 
 `ifndef SYNTHESIS
+  // The next symbol's grid is kept beside the grid of the symbol in flight
+  a_grid_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   cand_pending_r |-> grid_next_r == grid_ref_r + SYMBOL_STEP);
+
+  // The scale step adds the products of the quotient it took
+  a_scale_products :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   seq_r == SQ_SCALE |-> (scale_high_r << RATIO_LOW_W) + scale_low_r
+                   == SCALED_W'(ratio_r) * SCALED_W'(gain_r));
+
   // Rake symbols arrive one at a time, in order, while the sequence waits
   a_sums_waiting :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)

@@ -34,26 +34,44 @@ module al_rx_sfd_rake
 );
 
   localparam int LOW_W = BANK_ACC_W / 2;
-  localparam int PART_W = D_W + LOW_W + 1;
+  localparam int TAP_LOW_W = D_W / 2 + 1;
+  localparam int QUARTER_W = TAP_LOW_W + LOW_W + 2;
   localparam int FULL_W = D_W + BANK_ACC_W;
+  localparam int SUM_LOW_W = Y_W / 2;
+  localparam int SUM_HIGH_W = Y_W - SUM_LOW_W;
+  localparam int SUMS = 4;
 
   typedef logic signed [BANK_ACC_W-1:0] sample_t;
   typedef logic signed [D_W-1:0] tap_t;
   typedef logic signed [FULL_W-1:0] product_t;
 
-  // Product of a tap with the low and the high half of a sample
+  // Products of the low and high halves of a tap and a sample
   typedef struct packed {
-    logic signed [PART_W-1:0] low;
-    logic signed [PART_W-1:0] high;
+    logic signed [QUARTER_W-1:0] low_low;
+    logic signed [QUARTER_W-1:0] low_high;
+    logic signed [QUARTER_W-1:0] high_low;
+    logic signed [QUARTER_W-1:0] high_high;
   } split_t;
 
   function automatic split_t split_product(tap_t tap, sample_t sample);
-    split_product.low  = tap * $signed({1'b0, sample[LOW_W-1:0]});
-    split_product.high = tap * $signed(sample[BANK_ACC_W-1:LOW_W]);
+    logic signed [TAP_LOW_W:0] tap_low;
+    logic signed [D_W-TAP_LOW_W-1:0] tap_high;
+    logic signed [LOW_W:0] sample_low;
+    logic signed [BANK_ACC_W-LOW_W-1:0] sample_high;
+    tap_low = {1'b0, tap[TAP_LOW_W-1:0]};
+    tap_high = tap[D_W-1:TAP_LOW_W];
+    sample_low = {1'b0, sample[LOW_W-1:0]};
+    sample_high = sample[BANK_ACC_W-1:LOW_W];
+    split_product.low_low = QUARTER_W'(tap_low * sample_low);
+    split_product.low_high = QUARTER_W'(tap_low * sample_high);
+    split_product.high_low = QUARTER_W'(tap_high * sample_low);
+    split_product.high_high = QUARTER_W'(tap_high * sample_high);
   endfunction
 
   function automatic product_t join_product(split_t parts);
-    join_product = (FULL_W'(parts.high) <<< LOW_W) + FULL_W'(parts.low);
+    join_product = (FULL_W'(parts.high_high) <<< (TAP_LOW_W + LOW_W))
+        + (FULL_W'(parts.high_low) <<< TAP_LOW_W) + (FULL_W'(parts.low_high) <<< LOW_W)
+        + FULL_W'(parts.low_low);
   endfunction
 
   // Stage a, the beat
@@ -110,12 +128,17 @@ module al_rx_sfd_rake
   logic signed [          Y_W-1:0]       d_yd_re_r;
   logic signed [          Y_W-1:0]       d_yd_im_r;
 
-  // Sums
+  // Sums in two halves, the high half a cycle behind with the low half's carry
+  logic        [          Y_W-1:0]       d_terms       [SUMS];
+  logic        [    SUM_LOW_W:0]         low_next      [SUMS];
+  logic        [    SUM_LOW_W-1:0]       sum_low_r     [SUMS];
+  logic        [   SUM_HIGH_W-1:0]       sum_high_r    [SUMS];
+  logic        [   SUM_HIGH_W-1:0]       e_top_r       [SUMS];
+  logic        [         SUMS-1:0]       e_carry_r;
+  logic                                  e_valid_r;
+  logic                                  e_first_r;
+  logic                                  e_last_r;
   logic                                  done_r;
-  logic signed [          Y_W-1:0]       y_re_r;
-  logic signed [          Y_W-1:0]       y_im_r;
-  logic signed [          Y_W-1:0]       yd_re_r;
-  logic signed [          Y_W-1:0]       yd_im_r;
   logic        [ BANK_SYMBOL_W-1:0]      a_symbol_r;
   logic        [SAMPLE_INDEX_W-1:0]      a_start_r;
   logic        [ BANK_SYMBOL_W-1:0]      symbol_r;
@@ -128,6 +151,7 @@ module al_rx_sfd_rake
       c_valid_r <= 1'b0;
       p_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
+      e_valid_r <= 1'b0;
       done_r    <= 1'b0;
     end else begin
       a_valid_r <= i_valid;
@@ -135,7 +159,8 @@ module al_rx_sfd_rake
       c_valid_r <= b_valid_r;
       p_valid_r <= c_valid_r;
       d_valid_r <= p_valid_r;
-      done_r    <= d_valid_r && d_last_r;
+      e_valid_r <= d_valid_r;
+      done_r    <= e_valid_r && e_last_r;
     end
   end
 
@@ -152,19 +177,22 @@ module al_rx_sfd_rake
     end
   end
 
-  // Pick the taps of the beat
+  // Pick the taps of the beat. The beat's own copy loads with its valid only, so synthesis keeps
+  // it apart from the channel estimate's register of the same results.
   always_ff @(posedge i_clk) begin
     b_first_r <= a_first_r;
     b_last_r  <= a_last_r;
-    b_re_r    <= a_re_r;
-    b_im_r    <= a_im_r;
+    if (a_valid_r) begin
+      b_re_r <= a_re_r;
+      b_im_r <= a_im_r;
+    end
     b_h_re_r  <= D_W'($signed(i_h_re[a_tap_r]));
     b_h_im_r  <= D_W'($signed(i_h_im[a_tap_r]));
     b_d_re_r  <= i_d_re[a_tap_r];
     b_d_im_r  <= i_d_im[a_tap_r];
   end
 
-  // Multiply in two steps, by the sample's low and high halves and then their sum
+  // Multiply in two steps, the halves of the tap by the halves of the sample and then their sum
   always_ff @(posedge i_clk) begin
     c_first_r <= b_first_r;
     c_last_r  <= b_last_r;
@@ -201,25 +229,44 @@ module al_rx_sfd_rake
     d_yd_im_r <= Y_W'(p_dri_r) - Y_W'(p_dir_r);
   end
 
-  // Sum over the window, starting afresh on tap 0
-  always_ff @(posedge i_clk) begin
-    if (d_valid_r) begin
-      y_re_r  <= (d_first_r ? '0 : y_re_r) + d_y_re_r;
-      y_im_r  <= (d_first_r ? '0 : y_im_r) + d_y_im_r;
-      yd_re_r <= (d_first_r ? '0 : yd_re_r) + d_yd_re_r;
-      yd_im_r <= (d_first_r ? '0 : yd_im_r) + d_yd_im_r;
+  // Sum over the window, starting afresh on tap 0: the low halves first, the high halves a cycle
+  // later with their carries
+  assign d_terms[0] = d_y_re_r;
+  assign d_terms[1] = d_y_im_r;
+  assign d_terms[2] = d_yd_re_r;
+  assign d_terms[3] = d_yd_im_r;
+
+  always_comb begin
+    for (int k = 0; k < SUMS; k++) begin
+      low_next[k] = {1'b0, d_first_r ? SUM_LOW_W'(0) : sum_low_r[k]} + {1'b0, d_terms[k][SUM_LOW_W-1:0]};
     end
-    if (d_valid_r && d_last_r) begin
+  end
+
+  always_ff @(posedge i_clk) begin
+    e_first_r <= d_first_r;
+    e_last_r  <= d_last_r;
+    for (int k = 0; k < SUMS; k++) begin
+      e_top_r[k]   <= d_terms[k][Y_W-1:SUM_LOW_W];
+      e_carry_r[k] <= low_next[k][SUM_LOW_W];
+      if (d_valid_r) begin
+        sum_low_r[k] <= low_next[k][SUM_LOW_W-1:0];
+      end
+      if (e_valid_r) begin
+        sum_high_r[k] <= (e_first_r ? SUM_HIGH_W'(0) : sum_high_r[k]) + e_top_r[k]
+            + SUM_HIGH_W'(e_carry_r[k]);
+      end
+    end
+    if (e_valid_r && e_last_r) begin
       symbol_r <= a_symbol_r;
       start_r  <= a_start_r;
     end
   end
 
   assign o_valid = done_r;
-  assign o_y_re = y_re_r;
-  assign o_y_im = y_im_r;
-  assign o_yd_re = yd_re_r;
-  assign o_yd_im = yd_im_r;
+  assign o_y_re = {sum_high_r[0], sum_low_r[0]};
+  assign o_y_im = {sum_high_r[1], sum_low_r[1]};
+  assign o_yd_re = {sum_high_r[2], sum_low_r[2]};
+  assign o_yd_im = {sum_high_r[3], sum_low_r[3]};
   assign o_symbol = symbol_r;
   assign o_start = start_r;
 
