@@ -96,6 +96,9 @@ Constants
    * - ``RX_RECORD_LATENCY_MAX``
      - 2,000 cycles
      - from the cycle in which the ADC word holding the frame's last chip is presented to the cycle that ends its window
+   * - ``RX_EN_FALL_MAX``
+     - 128 cycles
+     - from the cycle in which the ADC word holding the frame's last chip is presented to the first cycle in which ``o_rx_en`` is low, for a frame without payload
    * - ``PULSE_PEAK_UNITS``
      - 240 units
      - from tap 0 of a chip to the peak of its pulse, for both pulse shapes
@@ -224,7 +227,7 @@ registers are ignored.
    * - 0x11C
      - ``W_CIR``
      - RW
-     - 0x00001010
+     - 0x00008010
      - 5:0 ``SYMBOLS`` (``E``), 15:8 ``FP`` (first-path fraction in units
        of 1/256)
    * - 0x120
@@ -349,7 +352,8 @@ The window then runs as follows.
 #. The receiver acquires the preamble, estimates the carrier offset and the
    channel, finds the SFD and fixes the RMARKER time.
 #. It demodulates the PHR and the payload. ``o_rx_en`` falls after the
-   frame's last chip while the decoders finish.
+   frame's last chip while the decoders finish. For a frame without payload
+   it falls when the PHR is decided.
 #. It writes the PSDU into its RX buffer and ends with a record.
 
 ``STATUS.PHASE`` gives the window's phase.
@@ -380,7 +384,8 @@ The window then runs as follows.
      - the cycle after the SFD is found
    * - ``DECODE``
      - 6
-     - the cycle after the frame's last chip, with ``o_rx_en`` low
+     - the cycle after the frame's last chip, or after the PHR of a frame
+       without payload is decided, with ``o_rx_en`` low
 
 ``o_rx_en`` is high exactly in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``.
 
@@ -526,10 +531,36 @@ Transmitter priority
 ``c_r - 1``) and in every cycle in which ``o_rx_en`` is high. If it is high
 in ``c_r - 1``, ``o_rx_en`` never rises and the window ends BLOCKED in that
 cycle. If it is high in a later cycle ``c`` with ``o_rx_en`` high, the window
-ends BLOCKED in ``c`` and ``o_rx_en`` is low from ``c + 1``. A pending window
+ends BLOCKED in ``c`` and ``o_rx_en`` is low from ``c + 1``, except between
+the PHR's last chip and the PHR's decision (below). A pending window
 ignores ``i_tx_en`` before ``c_r - 1``, so it stays pending across a blink,
 and a window in ``DECODE`` ignores it, so a slot frame whose lead starts
 while the decoders finish does not disturb the reception.
+
+Only the PHR tells whether a payload follows, and it is decided some cycles
+after the PHR's last chip. Let ``c_p`` be the cycle in which the window takes
+the PHR's last chip: after the PHR's last burst, and at most 4 cycles after
+the cycle in which the ADC word holding the PHR's last chip is presented. Let
+``c_h`` be the cycle in which the PHR is decided. If ``c_h`` is after ``c_p``,
+``i_tx_en`` in the cycles ``c_p`` to ``c_h - 1`` is held: ``o_rx_en`` stays
+high and the window goes on. In ``c_h`` the held request acts as follows.
+
+* A PHR without payload moves the window to ``DECODE``, so ``o_rx_en`` is low
+  from ``c_h + 1`` and the window ends with its decoders, OK for a good
+  frame. The request is not acted on, whether or not ``i_tx_en`` is still
+  high.
+* A PHR with a payload ends the window BLOCKED in ``c_h``, as does
+  ``i_tx_en`` high in ``c_h`` itself.
+* A PHR error in ``c_h`` gives PHR_ERROR and a stop in ``c_h`` ABORTED, as
+  in any cycle, and a stop while the request is held ends the window
+  ABORTED.
+
+A PHR decided before ``c_p`` leaves nothing to hold, and from ``c_h + 1`` on
+``i_tx_en`` acts as in the rest of ``DATA``. For a frame without payload
+``o_rx_en`` is low within ``RX_EN_FALL_MAX`` cycles of the ADC word that
+holds the frame's last chip, so a slot frame whose ``tx_en`` lead starts
+after the PHR's last chip never ends a received beacon without payload
+BLOCKED.
 
 Where requests meet
 -------------------
@@ -565,6 +596,12 @@ Where requests meet
    * - ``i_tx_en`` high in cycle ``c_r - 1``
      - ``o_rx_en`` never rises, BLOCKED
    * - ``i_tx_en`` high in the cycle of the frame's last chip
+     - the window goes on to ``DECODE`` and ends with its decoders
+   * - ``i_tx_en`` high in the cycle ``c_p`` of the PHR's last chip, or
+       later before the PHR is decided
+     - held: no payload, the window goes on to ``DECODE``; a payload,
+       BLOCKED in the cycle of the PHR
+   * - ``i_tx_en`` high in the cycle a PHR without payload is decided
      - the window goes on to ``DECODE`` and ends with its decoders
    * - ``i_tx_en`` high in the cycle of a timeout, a PHR error or a stop
      - TIMEOUT, PHR_ERROR or ABORTED

@@ -103,7 +103,7 @@
 #define AL_RX_W_CIR_SYMBOLS_SHIFT    0
 #define AL_RX_W_CIR_FP_MASK          0x0000FF00u
 #define AL_RX_W_CIR_FP_SHIFT         8
-#define AL_RX_W_CIR_RESET            0x00001010u
+#define AL_RX_W_CIR_RESET            0x00008010u
 
 /* W_LEAD, in cycles */
 #define AL_RX_W_LEAD_MASK            0x00000FFFu

@@ -176,6 +176,7 @@ void Bench::present_inputs() {
   t.i_lost = 0;
   t.i_sfd = 0;
   t.i_phr = 0;
+  t.i_phr_end = 0;
   t.i_air_end = 0;
   t.i_done = 0;
   t.i_wr_en = 0;
@@ -528,6 +529,7 @@ Outcome Bench::predict(Window& w, const Plan& p) const {
   int64_t lock_at = -1;
   int64_t sfd_at = -1;
   int64_t air_at = -1;
+  bool tx_held = false;
   int last_phase = kPending;
   for (int64_t c = w.c_rise; o.c_end < 0; c++) {
     int ph;
@@ -573,11 +575,27 @@ Outcome Bench::predict(Window& w, const Plan& p) const {
       status = p.crc_ok ? kOk : kCrcError;
     }
     if (status < 0 && is(p.stop, c)) status = kAborted;
-    if (status < 0 && ph == kData && is(p.air_end, c)) {
-      air_at = c;
-      continue;
+
+    // A frame without payload leaves the air with its PHR, and a transmitter request after the
+    // PHR's last chip waits for the PHR
+    if (status < 0 && ph == kData) {
+      bool phr_now = is(p.phr, c) && p.phr_ok;
+      bool empty = p.psdu_len == 0;
+      bool passed = p.phr_end >= 0 && c >= p.phr_end;
+      bool decided = p.phr >= 0 && p.phr < c;
+      if (is(p.air_end, c) || (phr_now && empty)) {
+        air_at = c;
+        continue;
+      }
+      if (phr_now && !empty && (tx_held || tx_high(c))) {
+        status = kBlocked;
+      } else if (tx_high(c) && passed && !decided && !is(p.phr, c)) {
+        tx_held = true;
+      } else if (tx_high(c)) {
+        status = kBlocked;
+      }
     }
-    if (status < 0 && ph != kDecode && tx_high(c)) status = kBlocked;
+    if (status < 0 && ph != kDecode && ph != kData && tx_high(c)) status = kBlocked;
     if (status >= 0) {
       o.c_end = c;
       o.status = status;
@@ -625,6 +643,7 @@ void Bench::play(const Window& w, const Plan& p) {
       t.i_phr_psdu_len = len;
     });
   }
+  if (p.phr_end >= 0) at(static_cast<uint64_t>(p.phr_end), [](Val_rx_host_tb& t) { t.i_phr_end = 1; });
   if (p.air_end >= 0) at(static_cast<uint64_t>(p.air_end), [](Val_rx_host_tb& t) { t.i_air_end = 1; });
   if (p.done >= 0) {
     bool ok = p.crc_ok;

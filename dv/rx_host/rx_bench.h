@@ -72,7 +72,7 @@ constexpr uint32_t kErrBadAccess = 1u << 4;
 constexpr uint32_t kErrRecordOvf = 1u << 5;
 constexpr uint32_t kErrAll = 0x3F;
 constexpr uint32_t kAcqReset = 0x00081818;
-constexpr uint32_t kCirReset = 0x00001010;
+constexpr uint32_t kCirReset = 0x00008010;
 }  // namespace reg
 
 enum Phase { kIdle = 0, kPending = 1, kLead = 2, kSearch = 3, kSfd = 4, kData = 5, kDecode = 6 };
@@ -115,7 +115,7 @@ struct Config {
   uint32_t acq_symbols = 24;
   uint32_t verify_symbols = 8;
   uint32_t cir_symbols = 16;
-  uint32_t fp = 0x10;
+  uint32_t fp = 0x80;
   uint32_t lead = 0;
 
   uint32_t phy() const { return symlen | (burst ? 1u << 4 : 0) | (code << 8) | (sfd << 16); }
@@ -136,6 +136,7 @@ struct Plan {
   int64_t phr = -1;
   bool phr_ok = true;
   uint32_t psdu_len = 0;
+  int64_t phr_end = -1;  // the PHR's last chip taken
   int64_t air_end = -1;
   int64_t done = -1;
   bool crc_ok = true;

@@ -586,6 +586,77 @@ void test_blocked(Bench& b) {
   b.outputs_left("blocked");
 }
 
+// A transmitter request between the PHR's last chip and the PHR's decision
+
+void test_phr_hold(Bench& b) {
+  struct Case {
+    const char* what;
+    int64_t decide;   // PHR decision after the PHR's last chip
+    bool payload;     // a payload follows
+    bool phr_ok;
+    int64_t tx_from;  // i_tx_en rises this many cycles after the PHR's last chip
+    int64_t tx_to;
+    int64_t stop;     // stop applied this many cycles after the PHR's last chip, or none
+    int want;
+    int64_t end;  // cycle that ends the window, after the PHR's last chip, or none to check
+  };
+  constexpr int64_t kNone = INT64_MIN;
+  const Case cases[] = {
+      {"held request, then a payload", 60, true, true, 5, 3000, kNone, kBlocked, 60},
+      {"held request, then no payload", 60, false, true, 5, 3000, kNone, kOk, kNone},
+      {"request with the PHR's last chip, then a payload", 60, true, true, 0, 3000, kNone, kBlocked, 60},
+      {"request with the PHR's last chip, then no payload", 60, false, true, 0, 3000, kNone, kOk, kNone},
+      {"short request in the gap, then a payload", 60, true, true, 10, 12, kNone, kBlocked, 60},
+      {"short request in the gap, then no payload", 60, false, true, 10, 12, kNone, kOk, kNone},
+      {"request in the decision cycle, then a payload", 60, true, true, 60, 3000, kNone, kBlocked, 60},
+      {"request in the decision cycle, then no payload", 60, false, true, 60, 3000, kNone, kOk, kNone},
+      {"request a cycle before the PHR's last chip", 60, false, true, -1, 3000, kNone, kBlocked, -1},
+      {"request after a payload was announced", 60, true, true, 61, 3000, kNone, kBlocked, 61},
+      {"stop while a request is held", 60, true, true, 5, 3000, 30, kAborted, 30},
+      {"PHR error after a held request", 60, true, false, 5, 3000, kNone, kPhrError, 60},
+      {"PHR decided before its last chip, then a request", -30, false, true, -10, 3000, kNone, kOk, kNone},
+      {"payload decided before the PHR's last chip, request in the gap", -30, true, true, 5, 3000, kNone, kBlocked,
+       5}};
+  for (const auto& cs : cases) {
+    Config c = random_config(b);
+    c.lead = 40;
+    Window w = open_window(b, c, false, 0);
+    Plan p;
+    p.lock = w.c_open + 60;
+    p.sfd = p.lock + 50;
+    fill_sfd(b, p);
+    p.phr_end = p.sfd + 300;
+    p.phr = p.phr_end + cs.decide;
+    p.phr_ok = cs.phr_ok;
+    p.psdu_len = cs.payload ? 20 : 0;
+    p.corrections = b.rand32() & 0xFF;
+    if (cs.payload) {
+      for (int k = 0; k < 5; k++) p.writes.push_back({p.phr + 20 + 3 * k, {k, b.rand32()}});
+      p.air_end = p.phr + 400;
+      p.done = p.air_end + 60;
+    } else {
+      // The demodulator's own end follows a late PHR, and the decoders end two cycles after it
+      p.air_end = std::max(p.phr_end, p.phr + 3);
+      p.done = p.phr + 2;
+    }
+    if (cs.stop != kNone) p.stop = p.phr_end + cs.stop;
+    p.tx = {{p.phr_end + cs.tx_from, p.phr_end + cs.tx_to}};
+    b.play(w, p);
+    if (p.stop >= 0) b.stop_at(p.stop);
+    Outcome o = b.finish(w, p, cs.what);
+    if (o.status != cs.want) b.fail("%s predicted %s", cs.what, status_name(o.status));
+    if (cs.end != kNone && o.c_end != p.phr_end + cs.end)
+      b.fail("%s predicted to end %" PRId64 " cycles after the PHR's last chip", cs.what, o.c_end - p.phr_end);
+    if (cs.want == kOk && !cs.payload && o.c_fall != p.phr + 1)
+      b.fail("%s: o_rx_en predicted to fall %" PRId64 " cycles after the PHR", cs.what, o.c_fall - p.phr);
+    b.note("%s: %s, o_rx_en high until %" PRId64 " cycles after the PHR's last chip", cs.what, status_name(o.status),
+           o.c_fall - p.phr_end);
+    b.check_head(cs.what);
+    b.pop(cs.what);
+  }
+  b.outputs_left("PHR hold");
+}
+
 // The SFD limit counted from the detect symbol
 
 void test_sfd_limit(Bench& b) {
@@ -1185,6 +1256,7 @@ int main(int argc, char** argv) {
                         {"start at a time, late starts, start lanes, wrap", test_start_at_time},
                         {"refused starts", test_refusals},
                         {"transmitter priority and BLOCKED", test_blocked},
+                        {"transmitter request held for the PHR", test_phr_hold},
                         {"SFD limit of 1,040 symbols", test_sfd_limit},
                         {"statuses and record fields", test_statuses},
                         {"buffer ownership and hold until pop", test_ownership},

@@ -50,6 +50,7 @@ module al_rx_ctrl
     input logic                              i_phr,
     input logic                              i_phr_ok,
     input logic        [     PSDU_LEN_W-1:0] i_phr_psdu_len,
+    input logic                              i_phr_end,
     input logic                              i_air_end,
     input logic                              i_done,
     input logic                              i_done_crc_ok,
@@ -80,13 +81,16 @@ module al_rx_ctrl
 
   // Start pipeline and time arithmetic
   // The first rise decision is made START_LATENCY - 1 cycles after the start command's data
-  // phase, once the reference times below are registered.
+  // phase, once the reference times below are registered. The compares read the system time
+  // registered once more, so the timeout's reference is set three cycles ahead. The rise and
+  // open compares are registered as well, so their references are set four cycles ahead.
   localparam int START_LATENCY = 5;
   localparam int SETUP_W = 2;
   localparam logic [SETUP_W-1:0] SETUP_READY = 2'd2;
   localparam int LEAD_UNITS_W = RX_LEAD_W + 8;
   localparam logic [TIME_W-1:0] NOW_UNITS = TIME_W'(unsigned'(START_LATENCY * UNITS_PER_CYCLE));
-  localparam logic [TIME_W-1:0] LOOKAHEAD_UNITS = TIME_W'(unsigned'(2 * UNITS_PER_CYCLE));
+  localparam logic [TIME_W-1:0] LOOKAHEAD_UNITS = TIME_W'(unsigned'(3 * UNITS_PER_CYCLE));
+  localparam logic [TIME_W-1:0] HIT_LOOKAHEAD_UNITS = TIME_W'(unsigned'(4 * UNITS_PER_CYCLE));
   localparam int UNITS_SHIFT_HIGH = 6;
   localparam int UNITS_SHIFT_LOW = 4;
   localparam int CLOSE_LOW_W = TIME_W / 2;
@@ -116,7 +120,9 @@ module al_rx_ctrl
   logic                                ready;
 
   // Reference times, datapath only
+  logic          [         TIME_W-1:0] time_r;
   logic          [         TIME_W-1:0] now_r;
+  logic          [   LEAD_UNITS_W-1:0] lead_units;
   logic          [   LEAD_UNITS_W-1:0] lead_units_r;
   logic          [   LEAD_UNITS_W-1:0] lead_ahead_r;
   logic          [         TIME_W-1:0] timeout_units_r;
@@ -127,8 +133,8 @@ module al_rx_ctrl
   logic          [      CLOSE_LOW_W:0] close_low_r;
   logic          [   CLOSE_HIGH_W-1:0] open_high_r;
   logic          [   CLOSE_HIGH_W-1:0] timeout_high_r;
-  logic                                rise_hit;
-  logic                                open_hit;
+  logic                                rise_hit_r;
+  logic                                open_hit_r;
   logic                                close_hit;
 
   // SFD limit
@@ -151,12 +157,29 @@ module al_rx_ctrl
   logic                                take_phr;
   logic                                take_done;
 
+  // PHR outcome against the PHR's last chip, and a transmitter request held in between
+  logic                                phr_end_seen_r;
+  logic                                phr_decided_r;
+  logic                                phr_only_r;
+  logic                                tx_held_r;
+  logic                                tx_held_nxt;
+  logic                                phr_passed;
+  logic                                phr_only_now;
+  logic                                payload_now;
+  logic                                phr_gap;
+
   // Decisions of the current cycle
   assign ready = phase_r == PHASE_PENDING && setup_r == SETUP_READY;
-  assign rise_hit = reached(i_time, rise_ref_r);
-  assign open_hit = reached(i_time, open_ref_r);
-  assign close_hit = reached(i_time, close_ref_r);
+  assign close_hit = reached(time_r, close_ref_r);
   assign limit_hit = limit_stage_r == 2'd2 && i_word_valid && i_word_index >= limit_index_r;
+
+  // The PHR's last chip is taken, and the PHR is decided
+  assign phr_passed = phr_end_seen_r || i_phr_end;
+  assign phr_only_now = i_phr && i_phr_ok && i_phr_psdu_len == '0;
+  assign payload_now = i_phr && i_phr_ok && i_phr_psdu_len != '0;
+  assign phr_gap = phr_passed && !phr_decided_r;
+  assign tx_held_nxt = phase_r == PHASE_DATA && !i_phr && !i_done && !i_stop && !i_air_end
+      && (tx_held_r || (i_tx_en && phr_gap));
 
   // Window phases, own outcome first, then a stop, then the transmitter
   always_comb begin
@@ -176,13 +199,13 @@ module al_rx_ctrl
         if (i_stop) begin
           end_nxt = 1'b1;
           status_nxt = RX_ABORTED;
-        end else if (ready && rise_hit) begin
+        end else if (ready && rise_hit_r) begin
           if (i_tx_en) begin
             end_nxt = 1'b1;
             status_nxt = RX_BLOCKED;
           end else begin
             rx_en_nxt = 1'b1;
-            phase_nxt = open_hit ? PHASE_SEARCH : PHASE_LEAD;
+            phase_nxt = open_hit_r ? PHASE_SEARCH : PHASE_LEAD;
           end
         end
       end
@@ -199,7 +222,7 @@ module al_rx_ctrl
           status_nxt = RX_BLOCKED;
         end else if (take_lock) begin
           phase_nxt = PHASE_SFD;
-        end else if (open_hit) begin
+        end else if (open_hit_r) begin
           phase_nxt = PHASE_SEARCH;
         end
       end
@@ -219,6 +242,9 @@ module al_rx_ctrl
         end
       end
 
+      // The control learns that a frame has no payload only from its PHR, so o_rx_en falls with
+      // that decision. A transmitter request after the PHR's last chip is held until the PHR
+      // tells whether a payload follows.
       PHASE_DATA: begin
         if (i_phr && !i_phr_ok) begin
           end_nxt = 1'b1;
@@ -229,10 +255,13 @@ module al_rx_ctrl
         end else if (i_stop) begin
           end_nxt = 1'b1;
           status_nxt = RX_ABORTED;
-        end else if (i_air_end) begin
+        end else if (i_air_end || phr_only_now) begin
           rx_en_nxt = 1'b0;
           phase_nxt = PHASE_DECODE;
-        end else if (i_tx_en) begin
+        end else if (payload_now && (tx_held_r || i_tx_en)) begin
+          end_nxt = 1'b1;
+          status_nxt = RX_BLOCKED;
+        end else if (i_tx_en && !phr_gap) begin
           end_nxt = 1'b1;
           status_nxt = RX_BLOCKED;
         end
@@ -264,11 +293,13 @@ module al_rx_ctrl
       end_r <= 1'b0;
       status_r <= RX_OK;
       setup_r <= '0;
+      tx_held_r <= 1'b0;
     end else begin
       phase_r  <= phase_nxt;
       rx_en_r  <= rx_en_nxt;
       end_r    <= end_nxt;
       status_r <= status_nxt;
+      tx_held_r <= tx_held_nxt;
       if (phase_r == PHASE_IDLE) begin
         setup_r <= '0;
       end else if (setup_r != SETUP_READY) begin
@@ -279,19 +310,31 @@ module al_rx_ctrl
 
   // Reference times, registered in the setup cycles
   // Sampling starts at T_open, and o_rx_en rises in the first cycle whose time plus the lead is
-  // at or past it. Each compare looks one cycle ahead, so the outputs switch in the cycle named.
-  // The timeout reference is added in two halves over two cycles, because it is first compared in
-  // LEAD, a cycle after the rise reference.
+  // at or past it. Each decision looks one cycle ahead, so the outputs switch in the cycle named.
+  // The rise reference is formed from the start's own values, so its registered compare is ready
+  // for the first decision. The open reference of an immediate window is a cycle later, and there
+  // T_open is reached at the first decision exactly when the lead is 0. The timeout reference is
+  // added in two halves over two cycles, because it is first compared in LEAD, a cycle after the
+  // rise decision.
+  assign lead_units = (LEAD_UNITS_W'(i_lead) << UNITS_SHIFT_HIGH) + (LEAD_UNITS_W'(i_lead) << UNITS_SHIFT_LOW);
+
   always_ff @(posedge i_clk) begin
+    time_r <= i_time;
     if (phase_r == PHASE_IDLE && i_start) begin
       now_r <= i_time + NOW_UNITS;
     end
-    lead_units_r <= (LEAD_UNITS_W'(i_lead) << UNITS_SHIFT_HIGH) + (LEAD_UNITS_W'(i_lead) << UNITS_SHIFT_LOW);
-    lead_ahead_r <= lead_units_r + LEAD_UNITS_W'(LOOKAHEAD_UNITS);
+    lead_units_r <= lead_units;
+    lead_ahead_r <= lead_units + LEAD_UNITS_W'(HIT_LOOKAHEAD_UNITS);
     timeout_units_r <= TIME_W'(i_timeout) - LOOKAHEAD_UNITS;
     open_time_r <= i_start_at ? i_start_time : now_r + TIME_W'(lead_units_r);
-    rise_ref_r <= open_time_r - TIME_W'(lead_ahead_r);
-    open_ref_r <= open_time_r - LOOKAHEAD_UNITS;
+    rise_ref_r <= i_start_at ? i_start_time - TIME_W'(lead_ahead_r) : now_r - HIT_LOOKAHEAD_UNITS;
+    open_ref_r <= (i_start_at ? i_start_time : open_time_r) - HIT_LOOKAHEAD_UNITS;
+    rise_hit_r <= reached(time_r, rise_ref_r);
+    if (!i_start_at && setup_r == SETUP_W'(1)) begin
+      open_hit_r <= i_lead == '0;
+    end else begin
+      open_hit_r <= reached(time_r, open_ref_r);
+    end
     close_low_r <= (CLOSE_LOW_W + 1)'(open_time_r[CLOSE_LOW_W-1:0])
         + (CLOSE_LOW_W + 1)'(timeout_units_r[CLOSE_LOW_W-1:0]);
     open_high_r <= open_time_r[TIME_W-1:CLOSE_LOW_W];
@@ -300,6 +343,25 @@ module al_rx_ctrl
       open_high_r + timeout_high_r + CLOSE_HIGH_W'(close_low_r[CLOSE_LOW_W]),
       close_low_r[CLOSE_LOW_W-1:0]
     };
+  end
+
+  // Follow the PHR in the data phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || phase_r == PHASE_IDLE) begin
+      phr_end_seen_r <= 1'b0;
+      phr_decided_r <= 1'b0;
+      phr_only_r <= 1'b0;
+    end else if (phase_r == PHASE_DATA) begin
+      if (i_phr_end) begin
+        phr_end_seen_r <= 1'b1;
+      end
+      if (i_phr) begin
+        phr_decided_r <= 1'b1;
+      end
+      if (phr_only_now) begin
+        phr_only_r <= 1'b1;
+      end
+    end
   end
 
   // SFD limit from the detect symbol
@@ -413,7 +475,19 @@ module al_rx_ctrl
                    i_sfd || i_lost |-> phase_r == PHASE_SFD || end_r);
   a_phr_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_phr || i_air_end |-> phase_r == PHASE_DATA || end_r);
+                   i_phr |-> phase_r == PHASE_DATA || end_r);
+  a_air_end_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_air_end || i_phr_end
+                   |-> phase_r == PHASE_DATA || end_r || (phase_r == PHASE_DECODE && phr_only_r));
+
+  // A request is held only between the PHR's last chip and its decision, with o_rx_en high
+  a_held_gap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   tx_held_r |-> phase_r == PHASE_DATA && phr_end_seen_r && !phr_decided_r && rx_en_r);
+  a_phr_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_phr && phase_r == PHASE_DATA |-> !phr_decided_r);
   a_done_phase :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_done |-> phase_r inside {PHASE_DATA, PHASE_DECODE} || end_r);
@@ -423,6 +497,16 @@ module al_rx_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    phase_r inside {PHASE_LEAD, PHASE_SEARCH}
                    |-> close_ref_r == TIME_W'(open_time_r + timeout_units_r));
+
+  // The registered compares are those of the open time, a cycle late
+  a_rise_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ready |-> rise_hit_r == reached($past(time_r),
+                                                   TIME_W'(open_time_r - TIME_W'(lead_units_r) - HIT_LOOKAHEAD_UNITS)));
+  a_open_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ready || phase_r == PHASE_LEAD
+                   |-> open_hit_r == reached($past(time_r), TIME_W'(open_time_r - HIT_LOOKAHEAD_UNITS)));
 
   // The limit is counted only while the SFD is searched
   a_limit_phase :

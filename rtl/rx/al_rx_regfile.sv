@@ -131,7 +131,7 @@ module al_rx_regfile
   localparam int CIR_SYMBOLS_LSB = 0;
   localparam int CIR_FP_LSB = 8;
   localparam logic [THRESHOLD_W-1:0] ACQ_THRESHOLD_RESET = 8'h18;
-  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h10;
+  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h80;
   localparam logic [CODE_INDEX_W-1:0] CODE_LIMIT = CODE_INDEX_W'(unsigned'(CODE_COUNT));
   localparam rx_cfg_t CFG_RESET = '{
       acq_threshold: ACQ_THRESHOLD_RESET,

@@ -146,10 +146,8 @@ module al_uwb_rx
   // Demodulator and decode path
   logic                                                  pair_valid;
   soft_pair_t                                            pair;
+  logic                                                  phr_end;
   logic                                                  air_end;
-  logic                                                  phr_only;
-  logic                                                  frame_air_end;
-  logic                                                  air_end_told_r;
   logic                                                  demod_busy;
   logic                                                  demod_error;
   logic                                                  decode_idle;
@@ -259,7 +257,8 @@ module al_uwb_rx
       .i_phr               (phr_valid),
       .i_phr_ok            (phr_ok),
       .i_phr_psdu_len      (phr_psdu_len),
-      .i_air_end           (frame_air_end),
+      .i_phr_end           (phr_end),
+      .i_air_end           (air_end),
       .i_done              (done_valid),
       .i_done_crc_ok       (done_crc_ok),
       .i_done_corrections  (RECORD_CORRECTIONS_W'(done_corrections)),
@@ -477,6 +476,7 @@ module al_uwb_rx
       .i_phr_valid       (phr_valid),
       .i_phr_ok          (phr_ok),
       .i_phr_payload_bits(phr_payload_bits),
+      .o_phr_end         (phr_end),
       .o_air_end         (air_end),
       .o_busy            (demod_busy),
       .o_error           (demod_error)
@@ -509,20 +509,6 @@ module al_uwb_rx
       .o_wr_addr         (wr_addr),
       .o_wr_data         (wr_data)
   );
-
-  // End of the frame on air, at the PHR event for a frame without payload
-  // The demodulator learns that no payload follows only from the PHR, after the frame's last chip,
-  // so that event moves the window to DECODE. A later end from the demodulator is not passed on.
-  assign phr_only = phr_valid && phr_ok && phr_payload_bits == '0;
-  assign frame_air_end = (air_end || phr_only) && !air_end_told_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || unit_abort) begin
-      air_end_told_r <= 1'b0;
-    end else if (frame_air_end) begin
-      air_end_told_r <= 1'b1;
-    end
-  end
 
 `ifndef SYNTHESIS
   // Windows between a start and its record
