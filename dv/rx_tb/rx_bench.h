@@ -1,0 +1,168 @@
+// Receiver top-level testbench harness
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "al_uwb_rx_regs.h"
+#include "rx_sources.h"
+
+class VerilatedContext;
+class Val_uwb_rx;
+
+namespace rxtb {
+
+constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
+constexpr int64_t kUnitsPerCycle = 80;
+constexpr int64_t kWordUnits = 160;
+constexpr int64_t kSampleUnits = 32;
+constexpr int64_t kSymbolUnits = 32512;
+constexpr int kLanes = 5;
+
+enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
+
+struct Beat {
+  uint8_t trans = kNonSeq;
+  uint32_t addr = 0;
+  bool write = false;
+  uint8_t size = 2;
+  uint32_t wdata = 0;
+  bool sel = true;
+  // Results
+  uint32_t rdata = 0;
+  bool error = false;
+  int waits = 0;
+  uint64_t address_cycle = 0;
+  uint64_t data_cycle = 0;  // the cycle that ends the data phase, or the first of an ERROR's two cycles
+};
+
+// Level changes of an output or a driven input, by cycle
+struct Edge {
+  uint64_t cycle = 0;
+  bool level = false;
+};
+
+// Difference of two 40-bit times, as a signed value
+inline int64_t time_diff(uint64_t a, uint64_t b) {
+  uint64_t d = (a - b) & kTimeMask;
+  return d >= (uint64_t{1} << 39) ? static_cast<int64_t>(d) - (int64_t{1} << 40) : static_cast<int64_t>(d);
+}
+
+inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, uint64_t seed, const std::string& name, int64_t time_base);
+  ~Bench();
+
+  // Clock, reset and time. The bench keeps an unwrapped system time that advances by 80
+  // a cycle, and i_time reads it one cycle late.
+  void tick();
+  void idle(uint64_t cycles);
+  void run_until(uint64_t cycle);
+  void reset(int cycles);
+  void reset_with_transfers(int cycles, std::vector<Beat>& beats);
+  uint64_t cycle() const { return cycle_; }
+  int64_t time_of(uint64_t cycle) const { return time_base_ + kUnitsPerCycle * static_cast<int64_t>(cycle); }
+  int64_t now() const { return time_of(cycle_); }
+  uint64_t cycle_at(double time) const;  // first cycle whose system time is at or after time
+  int64_t word_grid(int64_t time) const;  // latest ADC word time at or before time
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
+  bool in_reset() const { return in_reset_; }
+  uint64_t reset_end() const { return reset_end_; }
+
+  // Bus
+  void transfer(std::vector<Beat>& beats);
+  void stream(const std::function<bool(Beat&)>& next, const std::function<void(const Beat&, size_t)>& done);
+  bool write(uint32_t addr, uint32_t data, uint8_t size = 2);
+  uint32_t read(uint32_t addr, bool* error = nullptr, uint8_t size = 2);
+  void expect_write(uint32_t addr, uint32_t data, bool error, const char* what);
+  uint32_t expect_read(uint32_t addr, bool error, const char* what);
+  const Beat& last_beat() const { return last_beat_; }
+
+  // ADC model: one word every second cycle from the source, always or only while o_rx_en
+  // has been high for settle cycles
+  void set_source(std::shared_ptr<Source> source) { source_ = std::move(source); }
+  void set_adc_gated(bool gated, int settle) {
+    adc_gated_ = gated;
+    adc_settle_ = settle;
+  }
+  bool word_cycle(uint64_t cycle) const { return ((time_of(cycle) - adc_phase_) % kWordUnits) == 0; }
+  int64_t adc_phase() const { return adc_phase_; }
+  uint64_t words_presented() const { return words_; }
+
+  // Transmitter enable, set now or at a later cycle
+  void set_tx_en(bool level);
+  void schedule_tx_en(uint64_t cycle, bool level);
+  void allow_tx_en_hold(bool allow) { tx_en_hold_ = allow; }  // o_rx_en may stay high while a request is held
+
+  // Observed outputs
+  bool irq() const;
+  bool rx_en() const;
+  const std::vector<Edge>& rx_en_edges() const { return rx_en_edges_; }
+  const std::vector<Edge>& irq_edges() const { return irq_edges_; }
+  const std::vector<Edge>& tx_en_edges() const { return tx_en_edges_; }
+  uint64_t rx_en_high_cycles() const { return rx_en_high_; }
+  bool rx_en_since(uint64_t cycle, bool* level, uint64_t* at) const;  // first edge at or after cycle
+
+  // Results
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool failed() const { return failures_ > 0; }
+  int failures() const { return failures_; }
+  std::mt19937_64& rng() { return rng_; }
+  uint64_t random() { return rng_(); }
+  const std::string& name() const { return name_; }
+
+ private:
+  void drive_inputs();
+  void monitor();
+  void check_protocol();
+
+  std::unique_ptr<Val_uwb_rx> top_;
+  std::string name_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  int64_t time_base_ = 0;
+  uint64_t watchdog_ = 0;
+  bool in_reset_ = false;
+  uint64_t reset_end_ = 0;
+  int failures_ = 0;
+
+  // Bus state
+  bool dp_ours_ = false;
+  bool dp_active_ = false;
+  bool error_first_ = false;
+  bool hready_ = true;
+  int release_after_accepts_ = -1;
+  uint32_t sampled_rdata_ = 0;
+  bool sampled_resp_ = false;
+  Beat last_beat_;
+
+  // ADC and transmitter enable
+  std::shared_ptr<Source> source_;
+  int64_t adc_phase_ = 0;
+  bool adc_gated_ = false;
+  int adc_settle_ = 0;
+  uint64_t words_ = 0;
+  bool tx_en_ = false;
+  bool tx_en_hold_ = false;
+  std::vector<Edge> tx_en_plan_;
+
+  // Observations
+  bool rx_en_now_ = false;
+  bool irq_now_ = false;
+  uint64_t rx_en_rise_ = 0;
+  uint64_t rx_en_high_ = 0;
+  std::vector<Edge> rx_en_edges_;
+  std::vector<Edge> irq_edges_;
+  std::vector<Edge> tx_en_edges_;
+};
+
+}  // namespace rxtb

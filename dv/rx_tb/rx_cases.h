@@ -1,0 +1,77 @@
+// Receiver top-level case lists and shared helpers
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "rx_bench.h"
+#include "rx_host.h"
+#include "rx_sources.h"
+
+namespace rxtb {
+
+struct Case {
+  std::string name;
+  std::function<void(Bench&)> run;
+  std::string covers;
+  int64_t time_base = 0;
+};
+
+std::vector<Case> directed_cases();
+void add_status_cases(std::vector<Case>& list);
+void add_host_cases(std::vector<Case>& list);
+
+// Link figures over many beacons in noise, outside CI
+struct LinkOptions {
+  int beacons = 1000;
+  int two_path = 200;
+  int noise_windows = 1000;
+  int shard = 0;
+  int shards = 1;
+  uint32_t acq = AL_RX_W_ACQ_RESET;  // W_ACQ of every window
+  uint32_t cir = 0;                  // W_CIR, 0 takes the reset value
+};
+int run_link(Bench& b, const LinkOptions& options);
+
+constexpr int64_t kSym = kSymbolUnits;
+constexpr int64_t kLeadTime = 1500 * kUnitsPerCycle;  // from now to a window's T_open
+constexpr int kLead = 64;
+
+
+al::Desc beacon(int chips, int burst, int preamble, int psdu, int code, uint8_t sfd, uint16_t seed, int shape = 0);
+const char* mode_name(const al::Desc& d);
+
+// T_open lies kLeadTime ahead, and the first chip leaves the anchor at T_open + open_to_first, so it
+// arrives tau and the path delay later
+struct Placement {
+  int64_t t_open = 0;
+  int64_t t_first = 0;  // anchor time of the first chip
+};
+Placement place(Bench& b, int64_t open_to_first);
+std::shared_ptr<ChannelSource> source_at(Bench& b, const al::Desc& d, uint64_t payload_seed, const Placement& p,
+                                         const Air& air);
+double sample_phase(const Bench& b, double time);  // units after the latest ADC sample
+WindowConfig window_at(const al::Desc& d, const Placement& p, int64_t open_to_first);
+uint64_t end_limit(Bench& b, const ChannelSource& s);
+
+// One beacon, start to record
+struct Beacon {
+  al::Desc desc;
+  Air air;
+  int64_t open_to_first = 2 * kSym;
+  uint16_t antd = 0;
+  uint64_t payload_seed = 1;
+  int status = AL_RX_OK;
+  uint32_t cir = 0;  // W_CIR, 0 takes the reset value
+};
+Window receive(Host& h, const Beacon& beacon, std::shared_ptr<ChannelSource>* out = nullptr);
+
+double fraction(Bench& b);
+uint16_t seed_of(Bench& b);
+uint8_t sfd_of(Bench& b);
+
+}  // namespace rxtb

@@ -1,0 +1,118 @@
+// Receiver top-level test driver
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <memory>
+#include <stdexcept>
+#include <string>
+#include <vector>
+
+#include "Val_uwb_rx.h"
+#include "rx_cases.h"
+#include "verilated.h"
+
+namespace {
+
+uint64_t name_seed(const std::string& name) {
+  uint64_t h = 1469598103934665603ull;
+  for (char c : name) h = (h ^ static_cast<uint8_t>(c)) * 1099511628211ull;
+  return h;
+}
+
+double seconds_since(std::chrono::steady_clock::time_point start) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+
+  std::vector<std::string> wanted;
+  bool list = false;
+  bool link = false;
+  uint64_t watchdog = 8000000;
+  rxtb::LinkOptions options;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto value = [&]() -> std::string {
+      if (i + 1 >= argc) {
+        std::fprintf(stderr, "missing value for %s\n", arg.c_str());
+        std::exit(2);
+      }
+      return argv[++i];
+    };
+    if (arg == "--test") wanted.push_back(value());
+    else if (arg == "--list") list = true;
+    else if (arg == "--link") link = true;
+    else if (arg == "--beacons") options.beacons = std::atoi(value().c_str());
+    else if (arg == "--two-path") options.two_path = std::atoi(value().c_str());
+    else if (arg == "--noise") options.noise_windows = std::atoi(value().c_str());
+    else if (arg == "--shard") options.shard = std::atoi(value().c_str());
+    else if (arg == "--shards") options.shards = std::max(1, std::atoi(value().c_str()));
+    else if (arg == "--acq") options.acq = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    else if (arg == "--cir") options.cir = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    else if (arg == "--watchdog") watchdog = std::strtoull(value().c_str(), nullptr, 0);
+    else if (arg[0] == '+') continue;
+    else {
+      std::fprintf(stderr, "unknown argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+  std::vector<rxtb::Case> cases = rxtb::directed_cases();
+  if (list) {
+    for (const auto& c : cases) std::printf("%s\n", c.name.c_str());
+    return 0;
+  }
+
+  // Link figures, one shard of the beacons in this process
+  if (link) {
+    std::string name = "link-" + std::to_string(options.shard);
+    int failures = 1;
+    try {
+      rxtb::Bench bench(context.get(), name_seed(name), name, int64_t{0x3A5} << 30);
+      failures = rxtb::run_link(bench, options);
+    } catch (const std::exception& error) {
+      std::printf("  stopped: %s\n", error.what());
+    }
+    std::printf("%s %s\n", failures ? "FAIL" : "PASS", name.c_str());
+    return failures ? 1 : 0;
+  }
+
+  // Directed cases, each on a fresh instance
+  int passed = 0;
+  int failed = 0;
+  auto start = std::chrono::steady_clock::now();
+  for (const auto& c : cases) {
+    if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), c.name) == wanted.end()) continue;
+    auto t0 = std::chrono::steady_clock::now();
+    std::printf("test %s%s%s\n", c.name.c_str(), c.covers.empty() ? "" : ", covers review ", c.covers.c_str());
+    std::fflush(stdout);
+    bool ok = false;
+    uint64_t cycles = 0;
+    try {
+      int64_t base = c.time_base != 0 ? c.time_base : static_cast<int64_t>(name_seed(c.name) >> 25);
+      rxtb::Bench bench(context.get(), name_seed(c.name), c.name, base);
+      bench.set_watchdog(watchdog);
+      c.run(bench);
+      ok = !bench.failed();
+      cycles = bench.cycle();
+    } catch (const std::exception& error) {
+      std::printf("  stopped: %s\n", error.what());
+    }
+    std::printf("%s %s (%llu cycles, %.1f s)\n", ok ? "PASS" : "FAIL", c.name.c_str(),
+                static_cast<unsigned long long>(cycles), seconds_since(t0));
+    std::fflush(stdout);
+    (ok ? passed : failed)++;
+  }
+  if (passed + failed == 0) {
+    std::printf("no test matched\n0 passed, 1 failed\n");
+    return 1;
+  }
+  std::printf("directed tests took %.1f s\n", seconds_since(start));
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
