@@ -55,6 +55,10 @@ active-low reset, ``i_rst_n``. The AHB-Lite port runs on the same clock.
      - out
      - 1 each
      - AFE enables
+   * - ``o_time``
+     - out
+     - 40
+     - system time of the previous cycle, for the beacon receiver's ``i_time``
 
 Every output other than the AHB-Lite read path comes from a flop.
 
@@ -118,7 +122,10 @@ Time and the lane bus
 
 The system time is a 40-bit count in units of 1/16 DAC sample (31.3 ps). It
 reads 0 in the first cycle after reset and advances by 80 every cycle, so it
-wraps after 34.4 s. Its low four bits are always zero.
+wraps after 34.4 s. Its low four bits are always zero. ``o_time`` is a copy of
+the system time one register stage late, so from the second cycle after reset
+on it reads the system time of the previous cycle (the current time less 80,
+unless a load was taken in the current cycle).
 
 The lane bus is defined against the system time. The sample on lane ``l`` in
 the cycle in which the system time reads ``T`` is the sample at time

@@ -29,11 +29,15 @@ module al_uwb_tx
     // AFE enables
     output logic o_tx_en,
     output logic o_pa_en,
-    output logic o_lo_en
+    output logic o_lo_en,
+
+    // System time for the receiver
+    output logic [TIME_W-1:0] o_time
 );
 
   // Time and control
   logic [TIME_W-1:0] time_now;
+  logic [TIME_W-1:0] time_copy_r;
   logic time_load;
   logic [TIME_W-1:0] time_load_value;
   logic abort;
@@ -508,6 +512,15 @@ module al_uwb_tx
       .o_last_tap_parity(last_tap_parity)
   );
 
+  // Copy the system time for the receiver
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_copy_r <= '0;
+    end else begin
+      time_copy_r <= time_now;
+    end
+  end
+
   // Lane bus and enables, all from unit flops
   always_comb begin
     o_dac_data = dac;
@@ -516,6 +529,7 @@ module al_uwb_tx
     o_tx_en = tx_en;
     o_pa_en = pa_en;
     o_lo_en = lo_en;
+    o_time = time_copy_r;
   end
 
 `ifndef SYNTHESIS
@@ -533,6 +547,14 @@ module al_uwb_tx
   // No frame is armed while CW or PN runs
   a_no_arm_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) test_hold |-> !arm);
+
+  // The time copy lags the system time by exactly one cycle
+  a_time_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) |-> o_time == $past(
+      time_now
+  ));
 `endif
 
 endmodule

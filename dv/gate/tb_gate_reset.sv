@@ -29,6 +29,7 @@ module tb_gate_reset;
   logic        o_tx_en;
   logic        o_pa_en;
   logic        o_lo_en;
+  logic [39:0] o_time;
 
   int          errors = 0;
 
@@ -53,7 +54,8 @@ module tb_gate_reset;
       .o_rmarker_lane(o_rmarker_lane),
       .o_tx_en       (o_tx_en),
       .o_pa_en       (o_pa_en),
-      .o_lo_en       (o_lo_en)
+      .o_lo_en       (o_lo_en),
+      .o_time        (o_time)
   );
 
   always #(HALF_PERIOD) i_clk = ~i_clk;
@@ -70,6 +72,7 @@ module tb_gate_reset;
     if ($isunknown(o_lo_en)) report_unknown("o_lo_en", cycle);
     if ($isunknown(o_dac_data)) report_unknown("o_dac_data", cycle);
     if ($isunknown(o_hrdata)) report_unknown("o_hrdata", cycle);
+    if ($isunknown(o_time)) report_unknown("o_time", cycle);
   endtask
 
   task automatic report_unknown(input string name, input int cycle);
