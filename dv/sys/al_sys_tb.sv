@@ -1,0 +1,202 @@
+// Tag system bench top
+
+module al_sys_tb
+  import al_pkg::*;
+  import al_rx_pkg::*;
+#(
+    parameter int HADDR_W = 13
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Host bus, transmitter at 0x0000 and receiver at 0x1000
+    input  logic               i_hsel,
+    input  logic [HADDR_W-1:0] i_haddr,
+    input  logic [        1:0] i_htrans,
+    input  logic               i_hwrite,
+    input  logic [        2:0] i_hsize,
+    input  logic [        2:0] i_hburst,
+    input  logic [        3:0] i_hprot,
+    input  logic [       31:0] i_hwdata,
+    output logic [       31:0] o_hrdata,
+    output logic               o_hready,
+    output logic               o_hresp,
+    output logic               o_tx_irq,
+    output logic               o_rx_irq,
+
+    // ADC bus from the channel model
+    input logic                            i_adc_valid,
+    input logic [ADC_LANES-1:0][ADC_W-1:0] i_adc_i,
+    input logic [ADC_LANES-1:0][ADC_W-1:0] i_adc_q,
+
+    // Transmitter lane bus and enables
+    output logic [ LANES-1:0][SAMPLE_W-1:0] o_dac_data,
+    output logic                            o_rmarker,
+    output logic [LANE_W-1:0]               o_rmarker_lane,
+    output logic                            o_tx_en,
+    output logic                            o_pa_en,
+    output logic                            o_lo_en,
+
+    // Receiver enable and the time that links the two blocks
+    output logic              o_rx_en,
+    output logic [TIME_W-1:0] o_time
+);
+
+  localparam int SLAVE_BIT = HADDR_W - 1;
+  localparam int SLAVE_ADDR_W = HADDR_W - 1;
+
+  typedef enum logic [1:0] {
+    DATA_NONE = 2'b00,
+    DATA_TX   = 2'b01,
+    DATA_RX   = 2'b10
+  } data_owner_e;
+
+  // Slave selects and the shared ready
+  logic                     tx_hsel;
+  logic                     rx_hsel;
+  logic                     hready;
+  data_owner_e              data_owner_r;
+  data_owner_e              data_owner_nxt;
+
+  // Slave responses
+  logic        [      31:0] tx_hrdata;
+  logic                     tx_hreadyout;
+  logic                     tx_hresp;
+  logic        [      31:0] rx_hrdata;
+  logic                     rx_hreadyout;
+  logic                     rx_hresp;
+
+  // Links between the blocks
+  logic        [TIME_W-1:0] system_time;
+  logic                     tx_en;
+
+  // Decode the address phase
+  always_comb begin
+    tx_hsel = i_hsel && !i_haddr[SLAVE_BIT];
+    rx_hsel = i_hsel && i_haddr[SLAVE_BIT];
+    data_owner_nxt = data_owner_r;
+    if (hready) begin
+      if (tx_hsel) begin
+        data_owner_nxt = DATA_TX;
+      end else if (rx_hsel) begin
+        data_owner_nxt = DATA_RX;
+      end else begin
+        data_owner_nxt = DATA_NONE;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_owner_r <= DATA_NONE;
+    end else begin
+      data_owner_r <= data_owner_nxt;
+    end
+  end
+
+  // Return the data phase of the slave that owns it
+  always_comb begin
+    unique case (data_owner_r)
+      DATA_TX: begin
+        o_hrdata = tx_hrdata;
+        hready   = tx_hreadyout;
+        o_hresp  = tx_hresp;
+      end
+      DATA_RX: begin
+        o_hrdata = rx_hrdata;
+        hready   = rx_hreadyout;
+        o_hresp  = rx_hresp;
+      end
+      default: begin
+        o_hrdata = '0;
+        hready   = 1'b1;
+        o_hresp  = 1'b0;
+      end
+    endcase
+    o_hready = hready;
+  end
+
+  al_uwb_tx u_tx (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_hsel        (tx_hsel),
+      .i_haddr       (i_haddr[SLAVE_ADDR_W-1:0]),
+      .i_htrans      (i_htrans),
+      .i_hwrite      (i_hwrite),
+      .i_hsize       (i_hsize),
+      .i_hburst      (i_hburst),
+      .i_hprot       (i_hprot),
+      .i_hwdata      (i_hwdata),
+      .i_hready      (hready),
+      .o_hrdata      (tx_hrdata),
+      .o_hreadyout   (tx_hreadyout),
+      .o_hresp       (tx_hresp),
+      .o_irq         (o_tx_irq),
+      .o_dac_data    (o_dac_data),
+      .o_rmarker     (o_rmarker),
+      .o_rmarker_lane(o_rmarker_lane),
+      .o_tx_en       (tx_en),
+      .o_pa_en       (o_pa_en),
+      .o_lo_en       (o_lo_en),
+      .o_time        (system_time)
+  );
+
+  al_uwb_rx u_rx (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_hsel     (rx_hsel),
+      .i_haddr    (i_haddr[SLAVE_ADDR_W-1:0]),
+      .i_htrans   (i_htrans),
+      .i_hwrite   (i_hwrite),
+      .i_hsize    (i_hsize),
+      .i_hburst   (i_hburst),
+      .i_hprot    (i_hprot),
+      .i_hwdata   (i_hwdata),
+      .i_hready   (hready),
+      .o_hrdata   (rx_hrdata),
+      .o_hreadyout(rx_hreadyout),
+      .o_hresp    (rx_hresp),
+      .o_irq      (o_rx_irq),
+      .i_time     (system_time),
+      .i_tx_en    (tx_en),
+      .i_adc_valid(i_adc_valid),
+      .i_adc_i    (i_adc_i),
+      .i_adc_q    (i_adc_q),
+      .o_rx_en    (o_rx_en)
+  );
+
+  // Observed links
+  always_comb begin
+    o_tx_en = tx_en;
+    o_time  = system_time;
+  end
+
+`ifndef SYNTHESIS
+  // One slave owns a data phase at a time
+  a_owner_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(data_owner_r));
+
+  // A stalled data phase keeps its owner
+  a_owner_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hready |=> $stable(data_owner_r));
+
+  // The transmitter has priority, so the receive AFE is never on in the cycle after tx_en
+  a_rx_yields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_en |=> !o_rx_en);
+
+  // The shared time advances by one cycle's units between loads
+  a_time_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_rst_n
+  ) && $past(
+      i_rst_n, 2
+  ) && $past(
+      i_rst_n, 3
+  ) && !$past(
+      u_tx.time_load, 2
+  ) |-> system_time == $past(
+      system_time
+  ) + TIME_W'(UNITS_PER_CYCLE));
+`endif
+
+endmodule

@@ -1,0 +1,289 @@
+// Tag system testbench harness
+
+#include "sys_bench.h"
+
+#include <cstdarg>
+#include <cstdio>
+#include <stdexcept>
+
+#include "../cov/coverage_dump.h"
+#include "Val_sys_tb.h"
+#include "verilated.h"
+
+namespace sys {
+
+namespace {
+
+int8_t dac_lane(uint64_t bus, int lane) { return static_cast<int8_t>((bus >> (8 * lane)) & 0xFF); }
+
+void set_adc_lane(uint32_t& bus, int lane, int8_t value) {
+  uint32_t mask = uint32_t{0x3F} << (6 * lane);
+  bus = (bus & ~mask) | ((static_cast<uint32_t>(static_cast<uint8_t>(value)) & 0x3F) << (6 * lane));
+}
+
+}  // namespace
+
+// ADC timeline
+
+void Timeline::word(int64_t time, rxtb::AdcWord& i, rxtb::AdcWord& q) {
+  rxtb::Source* source = nullptr;
+  for (const auto& part : parts_) {
+    if (part.first <= time) source = part.second.get();
+  }
+  if (!source) {
+    i.fill(0);
+    q.fill(0);
+    return;
+  }
+  source->word(time, i, q);
+}
+
+// Construction and reports
+
+SysBench::SysBench(VerilatedContext* context, uint64_t seed, const std::string& name)
+    : top_(new Val_sys_tb(context, "top")), name_(name), rng_(seed) {
+  top_->i_clk = 0;
+  top_->i_rst_n = 0;
+  top_->i_hsel = 0;
+  top_->i_htrans = kIdle;
+  top_->i_adc_valid = 0;
+  top_->eval();
+  reset(8);
+}
+
+SysBench::~SysBench() {
+  al_coverage_dump(top_->contextp(), "sys");
+  top_->final();
+  top_->contextp()->time(0);
+}
+
+void SysBench::fail(const char* format, ...) {
+  failures_++;
+  if (failures_ > 60) return;
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("  FAIL [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
+  std::fflush(stdout);
+}
+
+void SysBench::note(const char* format, ...) {
+  char text[1024];
+  va_list args;
+  va_start(args, format);
+  std::vsnprintf(text, sizeof text, format, args);
+  va_end(args);
+  std::printf("  [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
+  std::fflush(stdout);
+}
+
+// Time
+
+int64_t SysBench::time_of(uint64_t cycle) const {
+  if (cycle < base_cycle_) throw std::logic_error("time asked for a cycle before the last reset or load");
+  return base_time_ + kUnitsPerCycle * static_cast<int64_t>(cycle - base_cycle_);
+}
+
+uint64_t SysBench::cycle_of_sample(int64_t sample) const {
+  int64_t first = base_time_ >> 4;
+  int64_t offset = sample - first;
+  if (offset < 0) throw std::logic_error("sample before the last reset or load");
+  return base_cycle_ + static_cast<uint64_t>(offset / kLanes);
+}
+
+int64_t SysBench::word_grid(int64_t time) const {
+  int64_t floor = time >= 0 ? time / kWordUnits : -((-time + kWordUnits - 1) / kWordUnits);
+  return floor * kWordUnits;
+}
+
+// A taken load makes the time read the value in the cycle after the load's data phase
+void SysBench::follow_time_load(uint64_t data_cycle, uint64_t value) {
+  if (cycle_ > data_cycle + 1)
+    fail("time load followed too late (cycle %llu)", static_cast<unsigned long long>(data_cycle));
+  base_cycle_ = data_cycle + 1;
+  base_time_ = static_cast<int64_t>(value & ~uint64_t{15});
+}
+
+// Clock
+
+void SysBench::drive_adc() {
+  bool running = reset_seen_ && top_->i_rst_n && top_->o_rx_en;
+  int64_t time = running ? time_of(cycle_) : 0;
+  bool valid = running && source_ && (((time % kWordUnits) + kWordUnits) % kWordUnits) == 0;
+  rxtb::AdcWord i{};
+  rxtb::AdcWord q{};
+  if (valid) {
+    source_->word(time, i, q);
+    words_++;
+  } else {
+    // Garbage on the lanes while no word is valid
+    for (size_t lane = 0; lane < kLanes; lane++) {
+      i[lane] = static_cast<int8_t>(static_cast<int>(rng_() % 64) - 32);
+      q[lane] = static_cast<int8_t>(static_cast<int>(rng_() % 64) - 32);
+    }
+  }
+  uint32_t bus_i = 0;
+  uint32_t bus_q = 0;
+  for (int lane = 0; lane < kLanes; lane++) {
+    set_adc_lane(bus_i, lane, i[static_cast<size_t>(lane)]);
+    set_adc_lane(bus_q, lane, q[static_cast<size_t>(lane)]);
+  }
+  top_->i_adc_valid = valid;
+  top_->i_adc_i = bus_i;
+  top_->i_adc_q = bus_q;
+}
+
+void SysBench::tick() {
+  if (watchdog_ != 0 && cycle_ >= watchdog_) {
+    fail("watchdog expired");
+    throw std::runtime_error("watchdog expired");
+  }
+  drive_adc();
+  top_->i_clk = 0;
+  top_->eval();
+  hready_ = top_->o_hready != 0;
+  sampled_rdata_ = top_->o_hrdata;
+  sampled_resp_ = top_->o_hresp != 0;
+  monitor();
+  top_->i_clk = 1;
+  top_->eval();
+  cycle_++;
+  top_->contextp()->time(cycle_);
+}
+
+void SysBench::idle(uint64_t cycles) {
+  top_->i_hsel = 0;
+  top_->i_htrans = kIdle;
+  for (uint64_t n = 0; n < cycles; n++) tick();
+}
+
+void SysBench::run_until(uint64_t cycle) {
+  if (cycle_ < cycle) idle(cycle - cycle_);
+}
+
+void SysBench::reset(int cycles) {
+  top_->i_rst_n = 0;
+  idle(static_cast<uint64_t>(cycles));
+  top_->i_rst_n = 1;
+  reset_seen_ = true;
+  base_cycle_ = cycle_;
+  base_time_ = 0;
+}
+
+// Monitors
+
+void SysBench::monitor() {
+  bool levels[kPins] = {top_->o_tx_en != 0, top_->o_pa_en != 0, top_->o_lo_en != 0,
+                        top_->o_rx_en != 0, top_->o_tx_irq != 0, top_->o_rx_irq != 0};
+
+  // Both blocks hold every output low from the second reset cycle on
+  if (top_->i_rst_n == 0) {
+    if (in_reset_) {
+      bool quiet = top_->o_dac_data == 0 && top_->o_rmarker == 0 && top_->o_rmarker_lane == 0 && top_->o_time == 0;
+      for (bool level : levels) quiet = quiet && !level;
+      if (!quiet) fail("output not low in reset");
+    }
+    in_reset_ = true;
+    last_time_valid_ = false;
+    for (int p = 0; p < kPins; p++) {
+      if (level_[p]) edges_[p].push_back({cycle_, false});
+      level_[p] = false;
+    }
+    tx_en_before_ = false;
+    return;
+  }
+  in_reset_ = false;
+
+  // o_time reads the system time of the previous cycle, and 0 in the first cycle after reset
+  int64_t time = time_of(cycle_);
+  uint64_t expect = last_time_valid_ ? wrap(last_time_) : 0;
+  if (top_->o_time != expect)
+    fail("o_time reads 0x%010llx, expected 0x%010llx", static_cast<unsigned long long>(top_->o_time),
+         static_cast<unsigned long long>(expect));
+  last_time_ = time;
+  last_time_valid_ = true;
+
+  // Lane bus by absolute sample
+  int64_t first_sample = time >> 4;
+  for (int lane = 0; lane < kLanes; lane++) {
+    int8_t value = dac_lane(top_->o_dac_data, lane);
+    if (value != 0) samples_[first_sample + lane] = value;
+  }
+  if (top_->o_rmarker) {
+    if (top_->o_rmarker_lane >= kLanes) fail("o_rmarker_lane %d out of range", top_->o_rmarker_lane);
+    rmarkers_.push_back(first_sample + top_->o_rmarker_lane);
+  } else if (top_->o_rmarker_lane != 0) {
+    fail("o_rmarker_lane %d without o_rmarker", top_->o_rmarker_lane);
+  }
+
+  // The transmitter has priority over reception
+  if (levels[kRxEn] && tx_en_before_) fail("o_rx_en high in the cycle after tx_en");
+  tx_en_before_ = levels[kTxEn];
+
+  for (int p = 0; p < kPins; p++) {
+    if (levels[p] != level_[p]) edges_[p].push_back({cycle_, levels[p]});
+    level_[p] = levels[p];
+  }
+}
+
+// Bus functional model: one master, address and data phases overlapped
+
+void SysBench::transfer(std::vector<Beat>& beats) {
+  size_t next = 0;
+  bool have_data = false;
+  size_t data_index = 0;
+  while (next < beats.size() || have_data) {
+    bool have_addr = next < beats.size();
+    if (have_addr) {
+      const Beat& beat = beats[next];
+      top_->i_hsel = 1;
+      top_->i_haddr = beat.addr & 0x1FFF;
+      top_->i_htrans = kNonSeq;
+      top_->i_hwrite = beat.write;
+      top_->i_hsize = 2;
+      top_->i_hburst = 0;
+      top_->i_hprot = 3;
+    } else {
+      top_->i_hsel = 0;
+      top_->i_htrans = kIdle;
+    }
+    top_->i_hwdata = (have_data && beats[data_index].write) ? beats[data_index].wdata : static_cast<uint32_t>(rng_());
+    tick();
+
+    if (have_data && !hready_) beats[data_index].waits++;
+    if (!hready_) continue;
+    if (have_data) {
+      Beat& beat = beats[data_index];
+      beat.rdata = sampled_rdata_;
+      beat.error = sampled_resp_;
+      beat.data_cycle = sampled_resp_ ? cycle_ - 2 : cycle_ - 1;
+      last_beat_ = beat;
+    }
+    have_data = have_addr;
+    data_index = next;
+    if (have_addr) next++;
+  }
+  top_->i_hsel = 0;
+  top_->i_htrans = kIdle;
+}
+
+uint32_t SysBench::read(uint32_t addr, bool* error) {
+  std::vector<Beat> beats(1);
+  beats[0].addr = addr;
+  transfer(beats);
+  if (error) *error = beats[0].error;
+  return beats[0].rdata;
+}
+
+bool SysBench::write(uint32_t addr, uint32_t data) {
+  std::vector<Beat> beats(1);
+  beats[0].addr = addr;
+  beats[0].write = true;
+  beats[0].wdata = data;
+  transfer(beats);
+  return !beats[0].error;
+}
+
+}  // namespace sys

@@ -1,0 +1,148 @@
+// Tag system testbench harness
+
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "rx_sources.h"
+
+class VerilatedContext;
+class Val_sys_tb;
+
+namespace sys {
+
+constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
+constexpr int64_t kWrap = int64_t{1} << 40;
+constexpr int64_t kUnitsPerCycle = 80;
+constexpr int64_t kWordUnits = 160;
+constexpr int64_t kSymbolUnits = 32512;
+constexpr int kLanes = 5;
+
+// Both blocks on one bus, the receiver above the transmitter
+constexpr uint32_t kTxBase = 0x0000;
+constexpr uint32_t kRxBase = 0x1000;
+
+// Signed difference of two 40-bit times
+inline int64_t time_diff(uint64_t a, uint64_t b) {
+  uint64_t d = (a - b) & kTimeMask;
+  return d >= (uint64_t{1} << 39) ? static_cast<int64_t>(d) - kWrap : static_cast<int64_t>(d);
+}
+
+inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
+
+enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
+
+struct Beat {
+  uint32_t addr = 0;
+  bool write = false;
+  uint32_t wdata = 0;
+  // Results
+  uint32_t rdata = 0;
+  bool error = false;
+  int waits = 0;
+  uint64_t data_cycle = 0;  // the cycle that ends the data phase, or the first of an ERROR's two cycles
+};
+
+struct Edge {
+  uint64_t cycle = 0;
+  bool level = false;
+};
+
+// Outputs whose level changes are kept
+enum Pin : int { kTxEn = 0, kPaEn = 1, kLoEn = 2, kRxEn = 3, kTxIrq = 4, kRxIrq = 5, kPins = 6 };
+
+// ADC input that switches from one source to the next at given bench times
+class Timeline : public rxtb::Source {
+ public:
+  void add(int64_t from, std::shared_ptr<rxtb::Source> source) { parts_.push_back({from, std::move(source)}); }
+  void word(int64_t time, rxtb::AdcWord& i, rxtb::AdcWord& q) override;
+
+ private:
+  std::vector<std::pair<int64_t, std::shared_ptr<rxtb::Source>>> parts_;
+};
+
+class SysBench {
+ public:
+  SysBench(VerilatedContext* context, uint64_t seed, const std::string& name);
+  ~SysBench();
+
+  // Clock, reset and the bench's own count of the system time, unwrapped
+  void tick();
+  void idle(uint64_t cycles);
+  void run_until(uint64_t cycle);
+  void reset(int cycles);
+  uint64_t cycle() const { return cycle_; }
+  int64_t time_of(uint64_t cycle) const;
+  int64_t now() const { return time_of(cycle_); }
+  uint64_t cycle_of_sample(int64_t sample) const;  // cycle whose lane bus carries an absolute sample
+  int64_t word_grid(int64_t time) const;           // latest ADC word time at or before time
+  void follow_time_load(uint64_t data_cycle, uint64_t value);
+  void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
+
+  // Bus
+  void transfer(std::vector<Beat>& beats);
+  uint32_t read(uint32_t addr, bool* error = nullptr);
+  bool write(uint32_t addr, uint32_t data);
+  const Beat& last_beat() const { return last_beat_; }
+
+  // ADC, one word every second cycle while o_rx_en is high
+  void set_source(std::shared_ptr<rxtb::Source> source) { source_ = std::move(source); }
+  uint64_t words() const { return words_; }
+
+  // Observations
+  bool pin(Pin p) const { return level_[p]; }
+  const std::vector<Edge>& edges(Pin p) const { return edges_[p]; }
+  const std::map<int64_t, int8_t>& lane_samples() const { return samples_; }  // nonzero, by absolute sample
+  const std::vector<int64_t>& rmarkers() const { return rmarkers_; }         // absolute sample of each pulse
+
+  // Results
+  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
+  bool failed() const { return failures_ > 0; }
+  std::mt19937_64& rng() { return rng_; }
+
+ private:
+  void drive_adc();
+  void monitor();
+
+  std::unique_ptr<Val_sys_tb> top_;
+  std::string name_;
+  std::mt19937_64 rng_;
+  uint64_t cycle_ = 0;
+  uint64_t watchdog_ = 0;
+  int failures_ = 0;
+
+  // Reset and time
+  bool in_reset_ = false;
+  bool reset_seen_ = false;
+  uint64_t base_cycle_ = 0;
+  int64_t base_time_ = 0;
+  int64_t last_time_ = 0;
+  bool last_time_valid_ = false;
+
+  // Bus state
+  bool hready_ = true;
+  uint32_t sampled_rdata_ = 0;
+  bool sampled_resp_ = false;
+  Beat last_beat_;
+
+  // ADC
+  std::shared_ptr<rxtb::Source> source_;
+  uint64_t words_ = 0;
+
+  // Observations
+  std::array<bool, kPins> level_{};
+  std::array<std::vector<Edge>, kPins> edges_;
+  std::map<int64_t, int8_t> samples_;
+  std::vector<int64_t> rmarkers_;
+  bool tx_en_before_ = false;
+};
+
+}  // namespace sys
