@@ -22,8 +22,8 @@ all: lint elab test
 # Everything CI runs
 ci: lint elab test sqnr formal coverage mutants
 
-# Lint the shipped build with both tools
-lint: lint-verilator lint-slang
+# Lint both shipped builds with both tools
+lint: lint-verilator lint-slang lint-rx
 
 lint-verilator:
 	@echo "lint: verilator -Wall over $(RTL_F)"
@@ -37,8 +37,8 @@ lint-slang:
 test: model-lib
 	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(TESTS)
 
-# Read the design as synthesis does
-elab:
+# Read both designs as synthesis does
+elab: elab-rx
 	@echo "elab: design read with latch, loop and driver checks"
 	$(call ELAB_CHECK,$(TOP),$(RTL_F),syn/macros.v)
 
