@@ -250,3 +250,849 @@ in the scheduler was rewritten for slot frames, and M50, whose out-of-range
 select in the test-mode unit does not build in slang or synthesis. Five
 survivors are proved equivalent by eqy (``make equiv``), and two are waived
 as equivalent with their reasons in the table.
+
+Beacon receiver
+---------------
+
+The receiver is checked against what was sent, never against the design. A
+C++ channel model builds the anchor's frame with the transmitter's reference
+model, passes it through a channel and quantises it to the ADC words that
+``al_uwb_rx`` takes, and it gives the PSDU that was sent and the true arrival
+of the RMARKER. The decoders are checked against reference decoders written
+from the decoding rules of the receiver's microarchitecture document, and the
+RS reference also against galois and reedsolo. The hardest units have
+benches of their own, the preamble path and the demodulator are checked as
+chains on the channel model's words, and the top-level testbench drives the
+whole receiver through its AHB-Lite port. The bench of ``test-rx-host`` was
+written together with the RTL it checks, from the specification, so it is not
+independent of the design. Every RTL bench starts from random initial state
+with assertions on, runs on fixed seeds, and ends with a line of the form
+``N passed, M failed``.
+
+Receiver test targets
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Expected values from
+   * - ``test-rx-channel``
+     - the channel model: a matched filter over the preamble and SFD at 20
+       random fractional delays, Eb/N0 at 4, 8 and 12 dB over both rates and
+       burst modes, the phase advance per preamble symbol at carrier offsets
+       up to 40 ppm with and without a clock offset, symbol times on the
+       receiver's clock at 40 ppm clock offset, the rounding and clamp rule on
+       every code of clean frames, clamp counts against the Gaussian tail,
+       repeatable and seeded noise, and the sum over paths
+     - the bench's own correlator on the pulse definition, the set Eb/N0,
+       the offsets and the normal distribution
+   * - ``test-rx-channel-py``
+     - the pulse against the coefficient generator's, and two whole frames
+       with two paths, fractional delay, carrier and clock offsets against a
+       NumPy waveform within 1e-9: Eb, ``P_pre``, gain, ``N0``, arrival,
+       PSDU, word times and every ADC code
+     - a NumPy model of the channel written from the section Channel model
+       below, with the reference model's chips and PSDU
+   * - ``test-rx-search``
+     - the search for every code index on random full-range samples, every
+       result of every symbol bit for bit, words every second cycle and with
+       random gaps, constant full-scale samples and the code at the sample
+       limits, a window that stops inside a symbol, and the schedule (cycles
+       per transform, latency to the last beat). Acquisition through the
+       search on noisy preambles with known even and odd delays, carrier
+       offsets and random codes, integrations of 1 to 63 symbols and
+       thresholds of 18 to 40, with every decision (pass, ``p*``, ``P``,
+       ``S``) and all 508 energies at every decision, the lock hypothesis,
+       lock and detect symbols, the lock within one hypothesis of the true
+       delay, noise alone without a lock, a path that moves between
+       acquisition and verify, and abort, restart and reset in
+       mid-integration followed by a clean window. Acquisition alone on
+       random full-scale beats with the -8192 limit, random peaks at their
+       critical threshold (passes) and one step above it (fails), flat beats
+       that tie at every hypothesis (the lowest wins, threshold 15 passes and
+       16 does not), and planted peaks that move by 2 and 3 across the
+       wrap-around. Under a cycle watchdog.
+     - the bench's direct circular correlation with the reference model's
+       preamble symbol, and the bench's own model of the acquisition rules
+   * - ``test-rx-search-py``
+     - the search's transform rules (input states, Walsh-Hadamard transform,
+       output indices and the backward readout step) for every code index on
+       random, constant full-scale and code-aligned chip sums, and the bound
+       of 8,128 on a result
+     - direct correlation with the sequence built from the transmitter's
+       recurrence, with SciPy's Hadamard matrix
+   * - ``test-rx-bank``
+     - every tap of every group of the correlator bank, bit exact, and the
+       first beat 5 or 6 cycles after the word with the group's last sample
+       whenever the stream is free. Two back-to-back wide symbols for each of
+       the 80 residues of the base modulo 5 and 16, which covers every code
+       index, on uniform and full-scale samples; pulse trains matched to the
+       code on taps 0 and 127, the latter wrapping past the symbol end; data
+       symbols of 512 and 128 chips in both burst modes with random slots and
+       polarities, one-sample timing steps and full-scale bursts that reach
+       the -4096 limit; the SFD search use (wide symbols, a held start into
+       rake symbols, PHR hypotheses on every later symbol with random steps,
+       then a stop and data symbols); held starts that change code and width
+       with bases from ``E - 4`` to ``E + 700``, a start that replaces
+       another, a stop in mid-symbol, and a stop and start in one cycle;
+       abort and reset in every phase of the bank followed by exact results;
+       indices that pass 2^32 and words two or three cycles apart.
+       ``o_error`` stays low except in the last case, where a burst completes
+       while a wide symbol still leaves and a start's base has left the
+       window, and ``i_abort`` clears it.
+     - the bench's direct correlation of its own samples
+   * - ``test-rx-bank-py``
+     - every group of the same run, recomputed from the recorded samples
+     - NumPy, the preamble by an FFT circular correlation with the code from
+       the transmitter's recurrence and the bursts by dot products
+   * - ``test-rx-sync``
+     - the preamble path (front, search, acquisition, bank, channel estimate,
+       SFD unit) under one bench top on the channel model's words: clean
+       windows at every 1/16 sample fraction and every sample phase, all 18
+       codes, SFD bytes with a single negated symbol in each position and
+       eight more, carrier and clock offsets of 0 and +-40 ppm in every
+       pairing, windows opened before the frame and 40 and 60 symbols into
+       the preamble, a system-time wrap in the preamble, two 1,024-symbol
+       preambles at +-40 ppm clock offset, two paths with the first at half
+       the second's amplitude, a preamble that stops without an SFD, and
+       abort and reset in the estimate followed by a clean window. Every
+       window checks one SFD at the right symbol, the RMARKER within one ADC
+       sample (32 units) of the true arrival, the offset within 2^-10 turn per
+       symbol, the PHR start with the first path's tap, fraction and timing
+       within a quarter sample of the RMARKER chip's peak, the phase of
+       ``h[f_r]`` with ``o_sfd_phase`` within 1/64 turn of the carrier, the net
+       grid steps within 1.5 of the path's drift, the 32-beat CIR stream,
+       candidates at least 64 cycles ahead, no bank error and no lost event.
+       Stopped windows check that nothing is output after the stop. The
+       acquisition time is printed. Under a cycle watchdog, about 20 s.
+     - the channel model's truth: the true arrival on the receiver clock, the
+       carrier and clock offsets, the carrier phase and the first path's
+       delay
+   * - ``test-rx-demod``
+     - the bank, the demodulator and the decode path on the channel model's
+       words, with the SFD unit's values computed from the channel's truth,
+       25 frames: clean frames in both burst modes and both payload lengths at
+       carrier and clock offsets of 0 and +-40 ppm, eight arrival phases a
+       quarter sample apart, estimates with a timing error of up to 0.4 sample
+       and the drift left unknown, PHR-only frames, two paths, an abort in the
+       payload and a frame after it, 1,023-byte payloads at 512 and 128 chips
+       at 40 ppm, and AWGN at Eb/N0 6 and 8 dB. Every hard decision equals the
+       coded bit and the PHR decodes without a correction (clean), the PSDU
+       in the buffer is exact with a good FCS, the payload's sign error rate
+       stays below the ideal receiver's at 1 dB less Es/N0, the grid stays
+       within 1.5 samples and the timing offset within 0.6 sample of the path,
+       the end event comes with the word that holds the last symbol's end,
+       the PHR end event comes once, with the word that holds the PHR's end,
+       and nothing leaves after an abort. About 50 s.
+     - the transmitter's model (coded bits, PSDU), the channel's truth
+       (arrival, last chip, offsets), a coherent matched filter on the
+       unquantised samples and the statistics of an ideal receiver
+   * - ``test-rx-viterbi``
+     - 40 noise-free sections (decoded bits equal to the sent bits, values of
+       random magnitude, saturated at +7 and -8), 800 PHR sections and 160
+       payload sections of 1 to 1,564 symbols (9,390 pairs) at ten noise
+       levels with erasures and saturation, every decided bit compared;
+       random, one-sided, burst and sparse (one pair per 100 cycles)
+       backpressure on both sides; one pair per cycle at full rate; last pair
+       to last symbol within 16 cycles; a start in mid-section ignored;
+       ``o_idle`` after the start and after the last symbol; abort in
+       mid-section and while the last symbols drain; reset in mid-traffic with
+       pair 0 offered in the first cycle after reset, with and without the
+       start in that cycle
+     - the bench's own encoder and soft-decision Viterbi decoder, written from
+       the code and the decoder's metric and decision rules
+   * - ``test-rx-rs``
+     - every ``k`` from 1 to 55 with 0 to 8 symbol errors at random positions
+       and values, errors at the first and last positions and in the parity
+       only, words at distance 5 to 8 from the sent codeword and 1 to 4 from
+       another, data, ``fail`` and ``corrections`` on every beat,
+       backpressure on both sides, the command before, with and after the
+       first symbol, streaming latency within 200 cycles, isolated-block
+       latency within ``n + k + 25``, abort in mid-block, and reset under
+       traffic with a command and a symbol waiting in the first cycle after
+       it
+     - the bench's own decoder (Peterson-Gorenstein-Zierler, error values
+       from the syndrome equations, full check of the corrected word)
+   * - ``test-rx-rs-py``
+     - the bench's RS encoder and decoder on 3,000 random blocks of every
+       length with 0 to 8 errors: parity, outcome, corrected data and
+       correction count
+     - galois and reedsolo
+   * - ``test-rx-decode``
+     - frames of the transmitter's reference model sent as soft pairs through
+       the decode path. Clean frames (+-7, and with -8) for ``P`` = 0, 2, 3,
+       5, 42 (last block of one symbol), 43, 100 and 1023 at 512 and 128 chips
+       in both burst modes, and ``P`` = 1. Pair spacing of the real symbol
+       rate, the minimum of 100 cycles, bursts of up to 32 back-to-back pairs
+       and fast feeds. Noise with erasures and flipped values, inverted
+       windows that make the Viterbi decoder fail on a few symbols, and 0 to
+       4 symbol errors injected into every RS block and the PHR, with the
+       corrections counted. Uncorrectable blocks, a failed block whose data
+       symbols are intact, a wrong FCS and a changed body byte (CRC error,
+       bytes kept). Every checked PHR field alone, the unchecked segment code,
+       a configured length of 32 chips, and PHR blocks beyond the RS code
+       (PHR error, payload pairs dropped). The PHR of every length from 0 to
+       1023. Abort in the start cycle, in the PHR, during the PHR check, in
+       the payload, while the last blocks drain and in the cycle of each
+       event. Reset in mid-traffic with a pair, with and without a start, in
+       the first cycle after reset. Starts in mid-frame and the demodulator's
+       ``last`` mark ignored. Every buffer write, every event field, the PHR
+       deadline and the frame event latency.
+     - the transmitter's reference model and what was sent, the reference
+       decoders of ``test-rx-viterbi`` and ``test-rx-rs`` for noisy and
+       corrupted frames, and the frame format for the PHR and FCS rules
+   * - ``test-rx-host``
+     - the host port, window control and front under one bench top, with the
+       C++ harness playing the signal-processing units' events and the
+       deframer's writes. Every register's reset value and fields, read-only
+       registers, bad accesses, W1C and the interrupt level, buffer words and
+       narrow accesses with IDLE and BUSY beats and other-slave waits.
+       Immediate windows with leads 0 to 4095 (``o_rx_en`` rise, phases,
+       timeout, front words exact to the cycle), 60 windows at a time with
+       the rise on its boundary, late starts, every start lane, both ADC word
+       parities and the 40-bit wrap. Every refused start and its precedence,
+       a refused START with STOP, START with STOP while idle, a stop while
+       idle. ``i_tx_en`` while pending, over and in the decision cycle, at and
+       after the rise, in ``LEAD``, ``SEARCH``, ``SFD``, ``DATA`` and
+       ``DECODE``, and in the cycle of seven other events. ``i_tx_en``
+       between the PHR's last chip and the PHR: held over a late PHR with and
+       without payload, rising with the last chip, a short pulse in the gap,
+       rising in the PHR's cycle, a cycle before the last chip, after a
+       payload was announced, a stop and a PHR error while held, and PHRs
+       decided before the last chip. The SFD limit with no SFD (limit sample
+       on lane 4 of a word), an SFD in the limit cycle and a 1,024-symbol
+       preamble from before the frame, and a lost preamble.
+       Every status with random record fields, records in order, bytes read
+       before the pop, ownership at the start and end of a window to the
+       cycle, the hold until the pop, a held buffer behind a popped record,
+       overflow of TIMEOUT and OK records, a pop and a W1C in the record write
+       cycle, the record readable two cycles after the ending cycle. RX_STOP in
+       every phase, in the ending cycle and after it, events meeting in one
+       cycle, reset in three phases with an access in the last reset cycle and
+       one in the first cycle after, a start in the record write cycle, and
+       configuration writes during a window.
+     - the bench's own model of the specification's window, record and buffer
+       rules, and ADC samples tagged with their absolute time
+   * - ``test-rx-top``
+     - the directed top-level cases below, one process each
+     - the channel model, the reference model's frames and the receiver's
+       interface specification
+   * - ``test-sys``
+     - both blocks on one bus and one system time: a beacon's slot
+       assignment programs the slot timer, and the tag's slot frame is exact
+       at the lane bus (section System test below)
+     - the reference model, the channel model's truth, and the two interface
+       specifications
+
+The targets below run outside ``make ci``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it checks
+     - Expected values from
+   * - ``test-rx-sync-sweep``
+     - the windows of ``test-rx-sync`` and 64 random ones (preambles of 128,
+       256 and 1,024 symbols, any code, byte, delay, offset and opening up to
+       60 symbols into the preamble). ``--noise N EBN0`` adds ``N`` windows
+       with white noise, which are measured and not judged.
+     - as ``test-rx-sync``
+   * - ``test-rx-demod-sweep``
+     - 200 random frames over every mode, offsets within +-40 ppm, estimate
+       timing errors within half a sample, a third with the drift unknown, and
+       half of the frames with a PSDU at Eb/N0 8 dB
+     - as ``test-rx-demod``
+   * - ``test-rx-link``
+     - the link targets of the receiver plan: 1,000 beacons of 20 bytes at
+       Eb/N0 8 dB over both rates and burst modes with carrier and clock
+       offsets across +-40 ppm (frame-error rate at most 1%, 99% of
+       timestamps within two samples), 1,000 two-path beacons at 10 dB with
+       the second path 40 to 800 units late (frame-error rate at most 1%),
+       and 1,000 noise-only windows of 100 us (no record but TIMEOUT). It runs
+       in shards, several hours at these counts. ``LINK_BEACONS``,
+       ``LINK_TWO_PATH`` and ``LINK_NOISE`` set smaller counts.
+     - the channel model and the targets of the receiver plan
+
+The receiver's lint (``lint-rx``), its design read with the latch, loop and
+driver rules (``elab-rx``, and per unit ``elab-rx-bank``, ``elab-rx-sync`` and
+``elab-rx-demod``) and its synthesis at the slow corner (``synth-rx``) also
+run outside ``make ci``.
+
+Channel model
+~~~~~~~~~~~~~
+
+The channel model in ``dv/rx_channel`` drives the ADC bus of every receiver
+bench. It builds the anchor's frame with the transmitter's reference model,
+passes it through a channel with a fractional arrival time, multipath, a
+carrier offset, a sample-clock offset and complex white noise, and quantises
+the result to 6-bit ADC words. Nothing in it depends on the receiver's
+design. A ``Channel`` object is built from a ``Config`` and is then a pure
+function of the sample index. The words of a window can be asked for in any
+order, and the same seed always gives the same noise.
+
+Times are in the transmitter's units of 1/16 DAC sample. A chip is 64 units,
+an ADC sample 32 units and an ADC word of five samples 160 units. The model
+keeps times as 64-bit integers and doubles without the 40-bit wrap, and a bench
+takes them modulo 2^40 when it compares them with ``i_time`` or a timestamp.
+The anchor's clock is taken as true time. The receiver's ADC starts at
+``adc_start``, where both clocks read the same, and its sample ``k`` is taken
+at true time ``adc_start + 32 k (1 + eps)``, with
+``eps = clock_ppm * 1e-6``. The receiver's clock reads ``adc_start + 32 k`` at
+that sample, and this is the sample's tag. Word ``m`` holds samples ``5m`` to
+``5m + 4`` and is tagged ``adc_start + 160 m``. A positive ``clock_ppm`` is a
+receiver clock that runs slow, and a true instant ``t`` reads
+``adc_start + (t - adc_start) / (1 + eps)`` on the receiver's clock.
+
+The frame comes from an ``al::Desc`` without STS and the TX buffer bytes, by
+the reference model's frame chips ``c_n`` (+1, 0 or -1). It is placed by the
+at-time rule. ``T_r = D_TIME + D_ANTD`` is tap 0 of the RMARKER chip,
+``T_first = T_r - (R + 8) * 32512`` is tap 0 of the first chip, and chip ``n``
+has its tap 0 at ``t_n = T_first + 64 n``. The noise-free sample at true time
+``t`` is
+
+``s(t) = exp(j (2 pi df (t - T_first) + phi)) * sum over paths p of g_p * sum over n of c_n h((t - t_n - tau - d_p) / 16)``
+
+where ``tau`` is the arrival delay in units, ``d_p`` (at least 0) and ``g_p``
+are the delay and complex gain of path ``p``, and ``h`` is the unit-peak
+continuous pulse of the frame's shape (document Pulse shapes) at a time in
+DAC samples after tap 0, in double precision. It is centred on 15 DAC samples
+(240 units) and nonzero only strictly inside 3 to 27 DAC samples. The model
+leaves out the transmitter's coefficient rounding, gain and output rounding,
+whose SQNR is above 40 dB. The default channel is one path with ``d = 0`` and
+``g = 1``. The carrier offset is ``df = carrier_ppm * 1e-6 * 7987.2 MHz``,
+and the carrier turns a quarter cycle per unit, so the phase advances by
+``2 pi * carrier_ppm * 1e-6 * 0.25 * 32512`` between consecutive preamble
+symbols (2.043 rad at 40 ppm). For a receiver whose LO and ADC share one
+crystal, set ``carrier_ppm`` equal to ``clock_ppm``. The true RMARKER arrival
+is ``arrival = T_r + tau + min d_p``, and ``arrival_rx`` is the same instant
+on the receiver's clock, which a receiver should report less its RX antenna
+delay.
+
+Eb/N0 is set per PSDU bit at the ADC input on the unquantised samples of the
+frame, ``Eb = (sum over k of |s_k|^2) / (8 P)``, where ``s_k`` runs over the
+samples of the payload section alone (all its ``6 S + 6`` data symbols, RS
+parity and tail included) as far as its pulses reach, and ``P`` is the PSDU
+length in bytes. ``N0 = Eb / 10^(EbN0/10)`` is ``E|n_k|^2`` per complex sample,
+so I and Q each carry white Gaussian noise of variance ``N0/2``. A frame
+without a payload cannot set a noise level. Sample ``k`` draws its noise from
+``a = splitmix64(key + G (2k + 1))`` and ``b = splitmix64(key + G (2k + 2))``,
+with ``G = 0x9E3779B97F4A7C15`` and
+``key = splitmix64(seed XOR 0x6A09E667F3BCC908)``. With
+``u1 = ((a >> 11) + 1) 2^-53`` and ``u2 = (b >> 11) 2^-53``, the noise is
+``sqrt(N0/2) sqrt(-2 ln u1) (cos 2 pi u2 + j sin 2 pi u2)``. At Eb/N0 8 dB
+with a 20-byte PSDU, 512-chip symbols and the 124.8 MHz mode, a preamble
+symbol arrives at 6.66 dB Es/N0, as the receiver plan assumes.
+
+The ADC gain is fixed for a window, as an AGC settled on the preamble would
+leave it, ``G = adc_rms * sqrt(2 / (P_pre + N0))``. ``P_pre`` is the mean of
+``|s_k|^2`` over one period (1,016 samples) of an endless repetition of the
+frame's preamble symbol, noise-free, all paths included, on the window's
+sample phase ``(adc_start - T_first) mod 32``. ``adc_rms`` is therefore the rms
+of I and of Q over the preamble. Each of I and Q is quantised as
+``code = clamp(floor(G x + 1/2), -32, 31)``, and clamped values are counted,
+high and low apart. A noise-only window keeps the noise level and gain that
+its frame would set. At the default scale the noise at Eb/N0 8 dB is 5.9 LSB
+rms per part, clean frames of both rates and burst modes reach codes of 22
+and never clamp, and with ``adc_rms`` at 9 a clean frame in the 124.8 MHz mode
+clamps 882 of its 260,000 values.
+
+.. list-table:: Configuration (``Config``)
+   :header-rows: 1
+
+   * - Field
+     - Default
+     - Meaning
+   * - ``desc``, ``seq``, ``txbuf``
+     - set by the bench
+     - the anchor's descriptor (STS off), sequence number and TX buffer
+   * - ``send_frame``
+     - true
+     - false gives noise alone, at the frame's level and gain
+   * - ``tau``
+     - 0
+     - arrival delay in units
+   * - ``paths``
+     - one path, delay 0, gain 1
+     - delay in units and complex gain of each path
+   * - ``carrier_ppm``, ``carrier_phase``
+     - 0, 0
+     - carrier offset, and the phase in radians at ``T_first``
+   * - ``clock_ppm``
+     - 0
+     - sample-clock offset in ppm
+   * - ``noise``, ``ebn0_db``
+     - false, 10
+     - complex white noise at the given Eb/N0 in dB
+   * - ``adc_rms``
+     - 6
+     - rms of I and of Q over the preamble, in LSB
+   * - ``adc_start``
+     - 0
+     - time of sample 0
+   * - ``seed``
+     - 1
+     - noise seed
+
+.. list-table:: Expected values (``Truth``)
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``psdu``, ``chips``, ``rmarker_chip``
+     - PSDU bytes as sent (header and FCS included), frame chips, RMARKER
+       chip index
+   * - ``t_first``, ``t_r``
+     - anchor time of tap 0 of the first and of the RMARKER chip
+   * - ``arrival``, ``arrival_rx``
+     - true RMARKER arrival in true and in receiver time
+   * - ``last_chip_rx``, ``signal_end_rx``
+     - receiver time of tap 0 of the last chip on the earliest path, and of
+       the end of the last pulse on the latest path
+   * - ``eb``, ``n0``, ``preamble_power``, ``gain``
+     - ``Eb``, ``N0``, ``P_pre`` and ``G``
+
+.. list-table:: Methods of ``Channel``
+   :header-rows: 1
+
+   * - Method
+     - Result
+   * - ``word(m)``
+     - ADC word ``m`` with its time, counting clamps in ``stats()``
+   * - ``word_time(m)``, ``word_index(time)``
+     - tag of word ``m``, and the word that holds a receiver time
+   * - ``first_signal_word()``, ``last_signal_word()``
+     - first and last word with a sample inside a pulse (may be negative)
+   * - ``signal(k)``, ``noise(k)``, ``sample(k)``
+     - unquantised sample ``k`` before the gain
+   * - ``true_time(k)``, ``rx_time(k)``, ``to_rx(t)``, ``to_true(t)``
+     - the two clocks
+   * - ``pulse(shape, t)``
+     - unit-peak pulse at ``t`` DAC samples
+
+A bench that presents one word every second cycle gives word
+``word_index(T)`` in the cycle whose ``i_time``, after its specified offset,
+reads ``T``, and ``adc_start`` must then lie a multiple of 160 units from the
+times of those cycles.
+
+``make rx-channel`` also builds ``channel_cli``, which writes one frame's ADC
+words to a text file for unit benches. It takes ``key=value`` words: the
+descriptor fields (``psdu_len``, ``sym_len``, ``burst_mode``,
+``preamble_len``, ``code_index``, ``sfd``, ``shape``, ``antd``, ``scr_seed``,
+``sched_time``, ``auto_hdr``, ``tag_id``, ``seq``), ``txbuf`` in hex or
+``payload_seed``, ``frame``, ``tau``, ``paths`` as ``DELAY:RE:IM`` items
+separated by commas, ``carrier_ppm``, ``carrier_phase``, ``clock_ppm``,
+``ebn0`` (which turns noise on), ``adc_rms``, ``seed``, ``start``, ``words``,
+``out`` and ``format``. Without ``sched_time`` the first chip is at 2^20
+units, without ``start`` the window opens 50 words before the signal, and
+without ``words`` it ends 50 words after it. The file starts with lines
+``# key value`` that give ``adc_start``, ``words``, ``t_first``, ``t_r``,
+``arrival``, ``arrival_rx``, ``last_chip_rx``, ``signal_end_rx``,
+``psdu_len``, ``psdu`` (hex, or ``-``), ``gain``, ``eb``, ``n0`` and
+``preamble_power``. Each word is then one line of eleven decimal numbers, the
+time and then I of lanes 0 to 4 and Q of lanes 0 to 4. A last line
+``# clamped HIGH LOW of SAMPLES`` gives the clamp counts. With
+``format=float`` each line is instead a sample index and the unquantised
+sample before the gain.
+
+Top-level testbench
+~~~~~~~~~~~~~~~~~~~
+
+The receiver's top-level testbench in ``dv/rx_tb`` drives ``al_uwb_rx``
+alone. A C++ harness plays the transmitter's side of the ports. It drives
+``i_time`` one register stage behind a 40-bit system time that advances by 80
+units a cycle, raises ``i_tx_en`` when a case asks for it, and presents one ADC
+word every second cycle from the channel model, each word carrying the
+samples at its absolute time. An AHB-Lite bus-functional model reads
+``STATUS`` back to back while a window runs, so the phase, the buffer bits and
+``RX_EN`` are known in every cycle, and a case can put a write or a buffer
+access into that stream at a chosen cycle. The host driver is written from the
+receiver's interface specification alone. It configures a window, starts it
+immediately or at ``T_open``, waits for the interrupt, reads the record and
+the PSDU, and pops the record. It keeps its own model of the record FIFO and
+the held buffers, from which it predicts the buffer each window takes,
+``REC_COUNT``, ``HELD`` and overflow. Every window writes all its ``W_``
+registers, with the reset values of ``W_ACQ`` and ``W_CIR`` unless a case says
+otherwise.
+
+Frames that the transmitter never sends (a PHR announcing 32-chip symbols, an
+STS or the other burst mode, a PHR or an RS block with too many symbol errors,
+a wrong FCS, a preamble of 1,150 symbols without an SFD) are built by the
+bench from the transmitter's data-symbol rules. The case composer_check shows
+that this composer gives the reference model's chips and the channel model's
+ADC words for ordinary frames. For each window the bench computes ``c_r``,
+the first ``SEARCH`` cycle and ``c_t`` from the start's data phase and the
+configuration, and checks:
+
+* ``o_rx_en`` rises in ``c_r``, is high exactly in ``LEAD`` to ``DATA`` and
+  equals ``STATUS.RX_EN`` in every cycle, and falls in ``c_e + 1`` for a window
+  that ends with it high;
+* ``PENDING`` from ``c_d + 1``, ``LEAD`` until the first cycle at or past
+  ``T_open``, phases in order, ``IDLE`` in ``c_e + 1``, and the window's buffer
+  shown owned from ``c_d + 1`` through ``c_e + 1`` and the other never;
+* a TIMEOUT window ends in ``c_t - 1``, a stop ends the window in the cycle
+  after its data phase, ``i_tx_en`` ends it in its own cycle, and ``o_rx_en``
+  is never high in the cycle after one with ``i_tx_en`` high, except where a
+  case holds the request across the PHR decision;
+* ``o_irq`` rises ``RX_END_LATENCY`` cycles after ``c_e`` (one cycle more is
+  accepted, because the specification does not tie ``o_irq`` to
+  ``IRQ_STATUS``), ``IRQ_STATUS.DONE`` is set unless the record was dropped,
+  and ``REC_COUNT`` and the held bits follow the model;
+* the record's status, buffer and ``HELD``, zero timestamp, path and
+  carrier-offset fields without an SFD, zero corrections without the
+  decoders' end, and the PSDU length of the frame;
+* for every received beacon, the PSDU bytes exact in the buffer, the bytes
+  after it in its last word zero and every later word unchanged, the
+  timestamp within one ADC sample (32 units) of the true arrival less
+  ``W_ANTD``, the window's end within ``RX_RECORD_LATENCY_MAX`` cycles of the
+  ADC word that holds the last chip, ``o_rx_en`` not falling before that word
+  and, for a frame without payload, falling within ``RX_EN_FALL_MAX`` cycles
+  of it, and lock within 64 preamble symbols of the first preamble symbol
+  inside the window;
+* in a clean channel, the carrier-offset estimate within 0.03 turn per
+  preamble symbol of the channel's, and no RS correction.
+
+Receiver top-level cases
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it does
+   * - composer_check
+     - the bench's frame composer against the reference model and the channel
+       model
+   * - clean_512_62, clean_512_124, clean_128_62, clean_128_124
+     - two beacons in a clean channel for each rate and burst mode, random
+       code, SFD, seed and arrival, one with an RX antenna delay
+   * - codes_0_2 to codes_15_17
+     - a PHR-only beacon for each of the 18 code indices, the window opened 40
+       symbols into the preamble
+   * - sfd_single_inverted, sfd_patterns
+     - SFD bytes 0x01 and 0x80 (a single inverted symbol), then 0xFE, 0xFF
+       and 0x5A
+   * - arrival_sweep_0 to arrival_sweep_7
+     - four beacons each, so that ``T_r mod 32`` takes all 32 values (every
+       ADC sample phase and 1/16 fraction), with a sub-unit delay
+   * - offsets_plus_40_512, offsets_minus_40_512, offsets_mixed_512, and the
+       same for 128
+     - carrier and clock offsets at +40 ppm, at -40 ppm, and at +40 and
+       -40 ppm, for both burst modes of each rate
+   * - two_path_clean
+     - two beacons in a clean channel with a second path 320 units late at
+       0.7 of the first, and 150 units late at 1.8 times the first
+   * - preamble_1024_before
+     - a 1,024-symbol preamble with the window opened before the frame, which
+       must not end SFD_TIMEOUT
+   * - window_mid_preamble
+     - windows that open 900 symbols into a 1,024-symbol preamble and 62
+       symbols into a 128-symbol one
+   * - phr_only, psdu_shortest, psdu_42, psdu_1023_plus_40, psdu_400_minus_40
+     - PSDU lengths 0, 2, 42, 1,023 and 400 bytes, the two longest with
+       offsets of +40 and -40 ppm
+   * - first_path_shape0
+     - beacons of pulse shape 0 at the sample phases where its sidelobe
+       before the peak is largest (0.124 of the peak), which a first-path
+       fraction below it takes for the first path
+   * - time_wrap, gated_adc
+     - a window across the 40-bit wrap with the largest antenna delay, and an
+       ADC that runs only while ``o_rx_en`` is high
+   * - timeout
+     - TIMEOUT in noise for an immediate and an at-time window, a timeout of
+       0 with no lead (``o_rx_en`` high for one cycle), and a ``T_open``
+       already past
+   * - sfd_timeout_stop, sfd_timeout_limit
+     - a preamble that stops without an SFD, and a 1,150-symbol preamble whose
+       SFD_TIMEOUT must come when the window takes sample ``1016 (d + 1040)``
+       for a ``d`` between 0 and the lock symbol
+   * - phr_error_modes, phr_error_fields, phr_error_rate
+     - PHRs announcing 32-chip symbols and an STS in each position, then the
+       other burst mode and a PHR with five symbol errors, and a 128-chip
+       frame received by a window set for 512 chips
+   * - crc_error
+     - a wrong FCS under good RS blocks (bytes kept as sent) and six symbol
+       errors in one RS block
+   * - blocked_before_rise, blocked_phases, decode_tail_tx_en
+     - ``i_tx_en`` in ``c_r - 1``, from before the rise, and rising in
+       ``c_r``, then in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``, and in
+       ``DECODE``, where it must not disturb the reception
+   * - tx_en_phr_hold
+     - ``i_tx_en`` rising 4 and 40 cycles after the ADC word of the PHR's last
+       chip of a frame without payload (received OK), and 4 cycles after it
+       for a frame with a payload (BLOCKED, not before the enable)
+   * - aborted_phases, aborted_before_rise
+     - a stop in each phase from ``PENDING`` to ``DECODE``, and one applied in
+       ``c_r - 1``
+   * - record_overflow, record_pop_meet
+     - a fifth record dropped with ``RECORD_OVF`` and no ``DONE``, a received
+       beacon dropped with its buffer released, the four records read back in
+       order, and ``REC_POP`` in the cycle a record is written on a full and on
+       an empty FIFO
+   * - registers
+     - reset values, identification, bad accesses, reserved bits and W1C
+   * - start_refused
+     - every invalid configuration, a start while pending and in the cycle
+       after a taken start, a start with ``STOP`` while open, a stop while
+       idle, ``START`` with ``STOP`` while idle, and ``NO_BUFFER`` with both
+       buffers held, in the order of precedence
+   * - buffer_ownership
+     - accesses to an owned buffer (address phase in ``c_d``, during the
+       window, and either side of ``c_e + 1``), the PSDU read before the pop,
+       windows started before and after the pop, and a start whose data phase
+       is the cycle the record is written
+   * - blink_pending
+     - two blinks while a window waits for ``T_open``, the second ending in
+       ``c_r - 2``, and the beacon then received
+   * - reset_mid_frame
+     - reset in ``DATA`` and in ``SEARCH`` with records stored, a transfer
+       held over the last reset cycle and accesses in the first cycle after
+       it, buffer contents kept, then a beacon received
+   * - config_latched
+     - ``W_`` writes during a window leave it alone and take effect in the next
+       window
+
+System test
+~~~~~~~~~~~
+
+The system test in ``dv/sys`` joins both blocks as a tag carries them. Its
+testbench top ``al_sys_tb`` holds one ``al_uwb_tx`` and one ``al_uwb_rx`` on
+one clock and reset. The transmitter's ``o_time`` drives the receiver's
+``i_time`` and its ``o_tx_en`` drives ``i_tx_en``. A small AHB-Lite decoder
+puts both blocks on one host bus, the transmitter at 0x0000 and the receiver
+at 0x1000. The C++ harness keeps its own count of the system time from reset
+and from each time load, and it feeds the ADC bus from the channel model with
+one word every second cycle while ``o_rx_en`` is high.
+
+An anchor's beacon is a frame of the reference model, separate from the tag's
+transmitter, with the automatic header and a PSDU of 20 bytes. After the
+header it carries a slot assignment, with every field little-endian.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 3
+     - type, 0xA5
+   * - 4 to 5
+     - tag ID
+   * - 6 to 9
+     - slot offset, in time units from the beacon's RMARKER to the tag's slot
+       0
+   * - 10 to 13
+     - slot period, in time units
+   * - 14 to 17
+     - beacon interval, in time units from one beacon's RMARKER to the next
+
+The host code is written from the two interface specifications, as the tag's
+firmware would use them. It opens an at-time window, sleeps until the
+receiver's interrupt, reads the record and the PSDU and pops the record. It
+then takes ``S_0`` as the timestamp plus the slot offset, modulo 2^40, and
+checks through ``SYSTIME`` that ``S_0`` lies far enough ahead for the slot
+frame's preamble and leads. It writes ``SLOT_START``, ``SLOT_PERIOD`` and
+``SLOT_CORR`` = 0, enables the slot timer, writes the payload into TX buffer 0
+and pushes a slot-mode descriptor. Where a case asks for it, the firmware then
+opens the window for the next beacon at the timestamp plus the beacon
+interval, less the beacon's preamble and SFD and four symbols, before the slot
+frame goes out. The bench checks:
+
+* ``o_time`` in every cycle against its own count (the system time of the
+  previous cycle, and 0 in reset and in the first cycle after it), and a
+  ``SYSTIME`` read against the same count;
+* the beacon's PSDU as sent, and its timestamp within one ADC sample (32
+  units) of the true arrival less ``W_ANTD``;
+* the slot frame at ``T_r = timestamp + slot offset + D_SLOT_OFFSET +
+  D_ANTD`` modulo 2^40, which must lie within 32 units of the ``T_r`` that the
+  true arrival gives;
+* every lane sample of the run against the reference model's frame at that
+  ``T_r`` (and 0 outside it), one ``o_rmarker`` at the RMARKER chip's tap 0,
+  a SENT record with that timestamp and sequence number 0, and tx_en, pa_en
+  and lo_en high from ``c0 - lead`` through ``c31 + lag`` with no other edge;
+* with the next beacon's window opened before the blink, that tx_en is high
+  only while that window is ``PENDING`` (``STATUS`` is read every 48 cycles
+  meanwhile), that ``o_rx_en`` then rises in ``c_r``, and that the next beacon
+  is received as above;
+* that ``o_rx_en`` is never high in the cycle after a cycle with tx_en high,
+  which is also a concurrent assertion in the testbench top, together with
+  the rule that the shared time advances by 80 a cycle between loads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Set-up
+   * - slot_from_beacon
+     - beacon at 128-chip symbols and 124.8 MHz with ``W_ANTD`` = 10,768, slot
+       frame at 32-chip symbols and 124.8 MHz (32 preamble symbols, pulse
+       shape 1, gain 40, ``D_ANTD`` = 16,436), next beacon's window pending
+       across the blink
+   * - slot_across_wrap
+     - beacon at 62.4 MHz with pulse shape 1, carrier offset +20 ppm and
+       clock offset -15 ppm, the system time loaded so that the 40-bit wrap
+       falls after the beacon's record and before the slot frame (``S_0``
+       wraps), slot frame at 128-chip symbols and 62.4 MHz (16 preamble
+       symbols, ``D_SLOT_OFFSET`` = 0x3000)
+
+Targets of the receiver plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of the receiver plan
+     - Make target
+   * - clean channel, single path, any arrival phase, carrier and clock
+       offsets across +-40 ppm, both rates and burst modes: every beacon
+       received, PSDU exact, timestamp within 32 units
+     - ``test-rx-top``: clean_512_62 to clean_128_124, arrival_sweep_0 to
+       arrival_sweep_7, offsets_plus_40_512 to offsets_mixed_128;
+       ``test-rx-sync``
+   * - AWGN at Eb/N0 8 dB over both rates and burst modes, 1,000 beacons:
+       at most 1% frame errors and 99% of timestamps within two samples
+     - ``test-rx-link`` (outside CI), run at reduced counts only
+   * - two-path channel within the rake window at Eb/N0 10 dB: at most 1%
+       frame errors
+     - ``test-rx-link`` (outside CI), run at reduced counts only
+   * - noise only, 1,000 windows of 100 us: no record but TIMEOUT
+     - ``test-rx-link`` (outside CI), run at reduced counts only
+   * - record within 2,000 cycles of the frame's last chip
+     - ``test-rx-top``: every received beacon
+   * - system test: the tag's slot frame, programmed from a beacon's
+       timestamp and PSDU, exact at the transmitter's lane bus
+     - ``test-sys``: slot_from_beacon, slot_across_wrap
+   * - 399.36 MHz at the slow corner
+     - ``synth-rx`` (outside CI)
+
+Measured figures of the receiver benches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Figure
+     - Result
+   * - ``test-rx-channel``
+     - matched-filter peak against ``arrival``, noise-free, no offsets
+     - within 0.80 units on ADC words and 0.11 before the ADC
+   * - ``test-rx-channel``
+     - Eb/N0 from 2,000,000 generated noise samples
+     - within 0.0023 dB of the set value, and 0.0104 dB from the ADC words of
+       a noise-only window (quantisation noise included)
+   * - ``test-rx-channel``
+     - phase advance per preamble symbol
+     - within 3e-15 rad, 5.1e-6 rad with a clock offset, 0.0066 rad on ADC
+       words
+   * - ``test-rx-channel``
+     - symbol times at 40 ppm clock offset
+     - within 0.51 units of the prediction, with the SFD's end 98 units off
+       its true time
+   * - ``test-rx-channel``
+     - clamps of noise at 13.75 LSB rms
+     - 39,748 of 2,000,000 values, 40,087 expected
+   * - ``test-rx-channel-py``
+     - NumPy waveform
+     - within 1.5e-11
+   * - ``test-rx-sync-sweep``
+     - RMARKER against the true arrival, clean, 90 windows
+     - within 2.8 units
+   * - ``test-rx-sync``, ``test-rx-sync-sweep``
+     - carrier offset and phase at the PHR start, clean
+     - within 0.00052 turns per symbol and 0.0038 turns
+   * - ``test-rx-sync``, ``test-rx-sync-sweep``
+     - lock and first rake symbol after the first preamble symbol in the
+       window
+     - at most 32.9 and 58.8 symbols
+   * - ``test-rx-sync``
+     - SFD event after the last bank beat of the SFD's last symbol, and
+       candidate ahead of the word that carries its start
+     - 124 cycles, and at least 248 cycles
+   * - ``test-rx-sync-sweep --noise``
+     - Eb/N0 11 dB (preamble Es/N0 9.7 dB), 30 windows, ``FP`` 0x60
+     - SFD found in 30, RMARKER within two samples in 30, offset error 0.007
+       turns rms
+   * - ``test-rx-sync-sweep --noise``
+     - Eb/N0 8 dB, 40 windows, ``FP`` 0xA0
+     - acquisition locked in 23 (18 in time for the SFD), SFD found in 13,
+       all 13 within two samples
+   * - ``test-rx-demod``
+     - timing offset against the path, clean frames
+     - within 0.05 sample (rms 0.03) once settled, 0.52 at most in the first
+       symbols after an estimate 0.4 sample off with the drift unknown
+   * - ``test-rx-demod``
+     - 1,023-byte payloads at 40 ppm
+     - 388 slips at 512 chips and 99 at 128 chips, no hard error, grid within
+       0.71 sample of the path
+   * - ``test-rx-demod``
+     - sign error rate at Eb/N0 6 dB (Es/N0 5.4 dB), erasures counted half
+     - 0.059 and 0.062, against 0.046 for an ideal receiver and 0.043 to
+       0.049 for the matched filter on the unquantised samples
+   * - ``test-rx-demod``
+     - soft values at zero in AWGN at Eb/N0 6 dB
+     - 5 to 7% of the payload's values
+   * - ``test-rx-demod-sweep``
+     - 200 frames, 78 of them in AWGN at Eb/N0 8 dB
+     - every frame decoded, every check passed
+
+Sampling at two samples a chip aliases a little of the pulse, which moves its
+sampled matched-filter peak by up to 0.11 units, and a clean channel repeats
+the same quantisation error on every pulse, which moves the peak on ADC words
+by up to 0.8 units. Both are properties of the signal and not of the model.
+In the noise windows of ``test-rx-sync-sweep`` at Eb/N0 8 dB the preamble
+path does not meet the AWGN target. Acquisition locks in time in under half of
+them, and the SFD rule, which takes hard decisions on nine symbols, misses the
+SFD at a rake output near 4 dB a symbol when one sign of nine is wrong.
+
+``test-rx-link`` was run at reduced counts only (40 beacons at 8 dB, 20
+two-path beacons at 10 dB and 20 noise-only windows, in two shards, 8.3
+million cycles in 460 s), with ``W_CIR`` at 0x00006010. The full counts were
+not run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of the receiver plan
+     - Result at reduced counts
+   * - AWGN 8 dB, frame-error rate at most 1%
+     - missed: 7 of 40 lost, all in the 512-chip 124.8 MHz mode (7 of its
+       10, every one TIMEOUT), and 30 of 30 received in the other three modes
+   * - AWGN 8 dB, 99% of timestamps within two samples
+     - 33 of 33 received
+   * - two-path 10 dB, frame-error rate at most 1%
+     - missed: 2 of 20 lost, both TIMEOUT in the 512-chip 124.8 MHz mode,
+       and one of the 18 received placed 130 units off
+   * - noise only, no record but TIMEOUT
+     - 20 of 20 windows TIMEOUT
+
+The directed cases of ``test-rx-top`` gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+   * - beacons received in the directed cases (clean channel)
+     - 92 of 92, PSDU exact
+   * - timestamp error against the true arrival less ``W_ANTD``
+     - 3.0 units at most
+   * - first preamble symbol inside the window to lock
+     - 26.9 to 32.9 symbols
+   * - window end after the ADC word of the last chip
+     - 214 cycles at most (1,023 bytes at 128 chips)
+   * - carrier-offset estimate at +-40 ppm
+     - within 0.0001 turn per preamble symbol
+   * - ``o_irq`` after the cycle that ends the window
+     - 2 cycles
+   * - SFD_TIMEOUT of the 1,150-symbol preamble
+     - 5 cycles after the ADC word of window sample ``1016 x 1040``
+   * - run time of ``test-rx-top``
+     - 651 s on two processes at about 10,000 to 18,000 simulated cycles a
+       second, where psdu_1023_plus_40 (1.05 million cycles) takes 70 to
+       130 s and every other case less than 65 s
+
+With a first-path fraction of 1/16, which lies below the sidelobe of pulse
+shape 0, the first path was placed 3 samples early (timestamp error -90.7
+units), which is why ``W_CIR`` resets to a fraction of one half.
