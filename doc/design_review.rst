@@ -142,3 +142,101 @@ testbench after a colon.
        interval is below the frame's airtime is refused.
      - ``test-top``: repeat_on_time, repeat_late, repeat_interval;
        ``test-host`` (airtime at every PSDU length); ``test-fctrl``
+
+Review of the beacon receiver plan
+----------------------------------
+
+Before the beacon receiver was built, its plan was reviewed by one reviewer
+who had the requirements, the transmitter's plan and specification and the
+receiver plan, and who recomputed the plan's budgets. The five faults found
+are below, in the form of the table above. Test names are make targets, with
+the case name of the receiver's top-level testbench (``test-rx-top``) after a
+colon.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A beacon at 512 chips in the 124.8 MHz mode arrives at Eb/N0 8 dB with
+       offsets of 40 ppm. A preamble symbol then holds about 6.7 dB Es/N0,
+       the best single ADC sample carries only 46 to 65% of a pulse's energy,
+       and the carrier offset costs 1.6 dB within a symbol. Sweeping 8
+       windows of 128 hypotheses with dwells of 4 symbols, at a threshold
+       that keeps noise-only windows clean, detects the path in 0.1 to 8.5%
+       of the visits, so most beacons with a 128-symbol preamble are missed.
+     - critical
+     - Acquisition tests all 508 chip hypotheses in every symbol with a fast
+       m-sequence transform (a permutation, a 128-point Walsh-Hadamard
+       transform and a second permutation), integrates each over 24 symbols
+       in an energy memory with the neighbouring hypotheses added at the
+       peak, and verifies over 8 more symbols.
+     - ``test-rx-search`` (noisy preambles with carrier offsets);
+       ``test-rx-sync`` (+-40 ppm in every pairing, acquisition time
+       printed); ``test-rx-top``: offsets_plus_40_512,
+       offsets_minus_40_512, offsets_mixed_512, offsets_plus_40_128,
+       offsets_minus_40_128, offsets_mixed_128 (clean channel, lock within
+       64 symbols). The AWGN frame-error target at Eb/N0 8 dB and the
+       noise-only target are not yet covered. ``test-rx-link`` measures
+       them outside CI and was run at reduced counts only, where 7 of 40
+       beacons at 8 dB were lost (all TIMEOUT at 512 chips in the 124.8 MHz
+       mode) and 20 of 20 noise-only windows ended TIMEOUT.
+   * - A clean single-path beacon. The transmitter's ``T_r`` is tap 0 of the
+       RMARKER chip and both pulse shapes peak 240 units later, while the
+       earliest tap above a fraction of the peak lies 1 to 1.5 samples before
+       the peak. Timestamps taken at that tap are 192 to 240 units late
+       against a 32-unit target, and the slot frame that the host derives
+       from them carries the error.
+     - major
+     - The fraction only chooses the path. The timestamp is taken at the
+       first path's own peak tap, less the specified pulse delay of 240
+       units and the RX antenna delay.
+     - ``test-rx-top``: clean_512_62, clean_512_124, clean_128_62,
+       clean_128_124, arrival_sweep_0 to arrival_sweep_7 (every ADC sample
+       phase and 1/16 fraction), two_path_clean (a later path 1.8 times as
+       strong), first_path_shape0;
+       ``test-rx-sync`` (every fraction and sample phase, two paths);
+       ``test-sys``: slot_from_beacon, slot_across_wrap (the slot frame
+       exact at the transmitter's lane bus)
+   * - A 1,024-symbol preamble, the window opened before the frame and lock by
+       symbol 6. The SFD ends at symbol 1,032, more than 1,024 symbols after
+       lock, so a good beacon ends SFD_TIMEOUT.
+     - major
+     - The SFD limit is counted from the first symbol of the integration that
+       detected the preamble and is 1,040 symbols.
+     - ``test-rx-top``: preamble_1024_before, sfd_timeout_limit,
+       sfd_timeout_stop; ``test-rx-host`` (the limit with no SFD, an SFD in
+       the limit cycle, a 1,024-symbol preamble from before the frame);
+       ``test-rx-sync`` (two 1,024-symbol preambles at +-40 ppm, a preamble
+       that stops without an SFD)
+   * - The host pops the record of buffer 0 and starts the next window at
+       once. That window may take buffer 0, so the PSDU that the host was
+       about to read is refused or overwritten. Before the pop the buffer
+       could not be read at all.
+     - major
+     - Hardware ownership ends when the record is written. After an OK or
+       CRC_ERROR record the buffer is held for the host, readable and never
+       given to a window, until the record is popped or dropped.
+     - ``test-rx-top``: buffer_ownership, record_overflow; ``test-rx-host``
+       (ownership to the cycle, the hold until the pop, bytes read before the
+       pop, a held buffer behind a popped record)
+   * - A window armed 400 us ahead ends BLOCKED when a blink 100 us ahead
+       raises tx_en. A beacon that has been received in full ends BLOCKED when
+       a slot frame's lead raises tx_en during the 2,000-cycle decode tail.
+     - major
+     - ``i_tx_en`` acts only in the cycle before ``o_rx_en`` would rise and
+       while it is high. ``o_rx_en`` falls after the frame's last chip, the
+       decoders finish without it, and a pending window stays pending across
+       a blink. Only the PHR tells whether a payload follows, so a request
+       between the PHR's last chip and the PHR is held. Without a payload the
+       window goes on to ``DECODE``, and with one it ends BLOCKED when the
+       PHR is decided.
+     - ``test-rx-top``: blink_pending, blocked_before_rise, blocked_phases,
+       decode_tail_tx_en, tx_en_phr_hold; ``test-sys``: slot_from_beacon
+       (the next beacon's window pending across the blink);
+       ``test-rx-host`` (``i_tx_en`` while pending, in the decision cycle, at
+       and after the rise, in every phase, and held between the PHR's last
+       chip and the PHR)
