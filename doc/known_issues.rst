@@ -75,31 +75,48 @@ Transmitter weaknesses
 Beacon receiver
 ---------------
 
-The receiver's units, top level and unit benches are in the repository and
-run in ``make ci``, but the block is not released. These items are open.
+The receiver is built unit by unit and end to end, runs in ``make ci`` with
+its unit benches, its top-level testbench and the system test, and meets
+399.36 MHz after synthesis. It is not released yet, and these items are
+open.
 
 .. list-table::
    :header-rows: 1
 
    * - Item
      - Reason and effect
-   * - Top-level tests, system test and ``o_time``
-     - The receiver's top-level testbench, the system test that joins both
-       blocks and the transmitter's ``o_time`` output are not in this
-       release.
-   * - Timing of the receiver
-     - The receiver's synthesis at the slow corner (``make synth-rx``) missed
-       399.36 MHz by 216.5 ps in the channel estimate, SFD and demodulator
-       units.
-   * - Lint and design read of the receiver top
-     - ``make lint-rx`` and ``make elab-rx`` pass but are not part of
-       ``make ci`` yet.
-   * - Link targets
-     - The AWGN, two-path and noise-only targets of the receiver's plan have
-       not been measured at their full counts.
+   * - AWGN and two-path targets missed
+     - At reduced counts ``test-rx-link`` lost 7 of 40 beacons at Eb/N0 8 dB,
+       all of them TIMEOUT in the 512-chip, 124.8 MHz mode, where
+       acquisition locks too seldom and the SFD rule needs all eight signs
+       right, against at most 1% frame errors. Two of 20 two-path beacons at
+       10 dB were lost. The full 1,000-beacon run and the noise-only run have
+       not been made.
+   * - Peak field of the record
+     - The specification gives the first path's peak magnitude, and the
+       design records the strongest CIR magnitude. They differ in
+       multipath. The top-level tests check only that the field is nonzero.
+   * - Coverage, proofs and layout of the receiver
+     - Not run: line and branch coverage of the receiver's RTL, the buffer
+       ownership and record-order proofs, and layout with equivalence.
+   * - Timing margin of the receiver
+     - ``make synth-rx`` meets the clock with +93.5 ps, but synthesis's own
+       layout estimate leaves 14 ps. Two register copies in the
+       demodulator's multiplier and the SFD rake keep their fan-out low only
+       while synthesis does not merge them.
    * - Memories built from flops
      - The search and acquisition units keep about 41,000 bits in flop banks
-       below the RAM wrapper's macro threshold, about half the receiver's
+       below the RAM wrapper's macro threshold, about half of the receiver's
        area.
-   * - Coverage, proofs and layout of the receiver
-     - Not run for the receiver.
+   * - Receiver benches written with their RTL
+     - ``test-rx-host``, ``test-rx-search`` and ``test-rx-bank`` were written
+       by the designers of the units they check. The top-level cases were
+       written from the specification alone.
+   * - Timing tracking before the rake
+     - Tracking of the path starts at the first rake symbol rather than at
+       lock. The drift before it, at most about 1.1 samples, is absorbed by
+       the channel estimate.
+   * - First-path search
+     - The first path is searched only within 24 taps before the strongest
+       tap, so a first path further ahead of a stronger later path is
+       missed.

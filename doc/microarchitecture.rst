@@ -136,7 +136,8 @@ Timebase (``al_timebase``)
 ``i_load``, ``i_load_value[39:0]`` and ``o_time[39:0]``. ``o_time`` is a
 register, 0 in the first cycle after reset. It reads ``i_load_value`` with
 bits 3:0 cleared in the cycle after ``i_load``, and otherwise adds 80 each
-cycle.
+cycle. The top level registers it once more for its own ``o_time`` port, the
+beacon receiver's ``i_time``.
 
 Scheduler (``al_scheduler``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

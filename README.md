@@ -1,4 +1,4 @@
-# Alloa-UWB transmit baseband
+# Alloa-UWB transmit baseband and beacon receiver
 
 Release 1.0 of the transmitter (`VERSION` reads 0x00010000).
 
@@ -26,7 +26,7 @@ ASAP7.
              |   AFE sequencer --> o_tx_en, o_pa_en, o_lo_en      |                     |
              +----------------------------------------------------|---------------------+
                                                                   v
-                                          o_dac_data[5][8], o_rmarker, o_rmarker_lane
+                                 o_dac_data[5][8], o_rmarker, o_rmarker_lane, o_time
 ```
 
 ## Features
@@ -69,6 +69,9 @@ ASAP7.
 | `syn/README.rst` | synthesis and layout |
 | `tools/README.rst` | which tool runs each step, and their versions |
 | `sw/al_uwb_tx_regs.h` | register header for software |
+| `doc/rx_interface.rst` | the beacon receiver's ports, registers, windows and records |
+| `doc/rx_microarchitecture.rst` | the beacon receiver's units and internal timing |
+| `sw/al_uwb_rx_regs.h` | the beacon receiver's register header |
 
 ## Building and testing
 
@@ -93,10 +96,46 @@ cryptography, which `.ci/run` installs in a virtual environment under
 
 ## Beacon receiver
 
-The companion downlink beacon receiver `al_uwb_rx` is under development in
-`rtl/rx/`, specified in `doc/rx_interface.rst`. Its units and their benches
-(`test-rx-*`) run in `make ci`, but it is not part of this release: the open
-items are in `doc/known_issues.rst`.
+The companion downlink beacon receiver `al_uwb_rx` listens in a window that
+the host opens, finds an anchor's beacon in the ADC samples (998.4 MS/s,
+five complex 6-bit samples every second clock), decodes its PHR and PSDU
+into one of two RX buffers, and reports the RMARKER's arrival on the
+transmitter's system-time grid, which it takes from the transmitter's
+`o_time`. It is built end to end and tested, but not released: its open
+items, the missed AWGN target among them, are in `doc/known_issues.rst`.
+
+```
+              +------------------------------- al_uwb_rx ---------------------------------+
+ AHB-Lite --->| host port: registers, window configuration, 4-record FIFO, 2 x 1 KiB RX   |--> o_irq
+              |            buffers held for the host until the record is popped           |
+ i_time ----->| window control (T_open, o_rx_en lead, timeout, TX priority) ------------->|--> o_rx_en
+ i_tx_en ---->|                                                                            |
+ ADC words -->| front --> search (fast m-sequence transform) --> acquisition (energy, verify)|
+              |       \-> correlator bank (128 taps) --> channel estimate (CFO, CIR, first  |
+              |            path) --> SFD (rake, phase loop, RMARKER time)                   |
+              |                  \--> demodulator (bursts, rake, soft bits, tracking)       |
+              |                         --> Viterbi --> RS decoder --> deframer --> buffer |
+              +----------------------------------------------------------------------------+
+```
+
+- Acquisition over all 508 chip-rate hypotheses of every preamble symbol,
+  for all 18 codes, with energy integration and verification.
+- Carrier-offset estimate, coherent CIR, first path, 32-tap rake, SFD search
+  and a timestamp that subtracts the specified pulse delay and the RX antenna
+  delay.
+- Both payload rates (512 and 128 chips) and burst modes, phase and timing
+  tracking, soft-decision Viterbi and bounded-distance RS decoding,
+  CRC-16/KERMIT.
+- Every status of the specification: OK, TIMEOUT, SFD_TIMEOUT, PHR_ERROR,
+  CRC_ERROR, BLOCKED, ABORTED, and record overflow.
+
+| Figure | Result | Target | Make target |
+| --- | --- | --- | --- |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, preambles of 128 and 1,024 symbols, PSDU lengths, every status, meeting requests, resets | 59 of 59 pass, timestamps within 3.1 units in a clean channel | within 32 units | `test-rx-top` |
+| Record after the frame's last chip | at most 214 cycles | 2,000 cycles | `test-rx-top` |
+| Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.5 ps, 323,178 cells, 48,416 um^2 | >= 0 | `synth-rx` |
+| AWGN at Eb/N0 8 dB (reduced count of 40) | 7 of 40 lost | at most 1% | `test-rx-link` (outside CI) |
 
 ## Measured results
 
