@@ -3,8 +3,8 @@ Known issues
 
 This list holds every missed target, every failing or missing test and every
 weakness found in this release, one line and a reason each.
-``dv/known_failures.txt`` names the test targets that are expected to fail,
-and is empty in this release. Every feature of the transmitter's
+``dv/known_failures.txt`` names the test targets that are expected to fail:
+it holds one target of the beacon receiver, and none of the transmitter. Every feature of the transmitter's
 requirements is built. The beacon receiver is not released, and its open
 items are listed at the end.
 
@@ -92,6 +92,13 @@ open.
        right, against at most 1% frame errors. Two of 20 two-path beacons at
        10 dB were lost. The full 1,000-beacon run and the noise-only run have
        not been made.
+   * - Timestamp in a two-path channel
+     - The case two_path_clean of the receiver's top-level bench fails: in a
+       clean channel with a second path inside the rake window, the
+       timestamp is 154 units from the true arrival, against one ADC sample
+       (32 units). It runs as ``test-rx-top-known``, which
+       ``dv/known_failures.txt`` names, and ``test-rx-top`` runs every other
+       case.
    * - Peak field of the record
      - The specification gives the first path's peak magnitude, and the
        design records the strongest CIR magnitude. They differ in

@@ -476,9 +476,14 @@ Receiver test targets
      - the bench's own model of the specification's window, record and buffer
        rules, and ADC samples tagged with their absolute time
    * - ``test-rx-top``
-     - the directed top-level cases below, one process each
+     - the directed top-level cases below, one process each, except those
+       that stand in the known-issues list
      - the channel model, the reference model's frames and the receiver's
        interface specification
+   * - ``test-rx-top-known``
+     - the top-level cases that fail and stand in the known-issues list
+       (two_path_clean), named in ``dv/known_failures.txt``
+     - as ``test-rx-top``
    * - ``test-sys``
      - both blocks on one bus and one system time: a beacon's slot
        assignment programs the slot timer, and the tag's slot frame is exact

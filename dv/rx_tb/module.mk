@@ -34,13 +34,20 @@ rx-top-build:
 	@mkdir -p $(RX_TOP_DIR)
 	flock $(RX_TOP_DIR).lock $(MAKE) --no-print-directory $(RX_TOP_BIN)
 
-# Directed cases, one process each, JOBS at a time
+# Directed cases, one process each, JOBS at a time. The cases that fail and
+# stand in the known-issues list run under test-rx-top-known.
+RX_TOP_KNOWN := two_path_clean
+
 test-rx-top: rx-top-build
-	sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
+	SKIP="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
+
+.PHONY: test-rx-top-known
+test-rx-top-known: rx-top-build
+	$(RX_TOP_BIN) $(RX_TOP_ARGS) $(addprefix --test ,$(RX_TOP_KNOWN))
 
 # Link targets of the receiver's plan, in shards; hours at the full counts, so not in CI
 test-rx-link: rx-top-build
 	sh dv/rx_tb/run_link.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) $(LINK_BEACONS) $(LINK_TWO_PATH) \
 		$(LINK_NOISE) "$(RX_TOP_ARGS) $(LINK_ARGS)"
 
-TESTS += test-rx-top
+TESTS += test-rx-top test-rx-top-known

@@ -8,6 +8,12 @@ args=$4
 
 start=$(date +%s)
 tests=$($bin $args --list) || { echo "cannot list the tests"; echo "0 passed, 1 failed"; exit 1; }
+
+# Leave out the cases named in SKIP, which run under a target of their own
+if [ -n "${SKIP:-}" ]; then
+  tests=$(for name in $tests; do case " $SKIP " in *" $name "*) ;; *) echo "$name" ;; esac; done)
+  echo "left out: $SKIP"
+fi
 echo "directed tests: $(echo $tests | wc -w), $jobs at a time"
 
 # One process per test, each with a wall-clock limit

@@ -131,7 +131,7 @@ items, the missed AWGN target among them, are in `doc/known_issues.rst`.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, preambles of 128 and 1,024 symbols, PSDU lengths, every status, meeting requests, resets | 59 of 59 pass, timestamps within 3.1 units in a clean channel | within 32 units | `test-rx-top` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, preambles of 128 and 1,024 symbols, PSDU lengths, every status, meeting requests, resets | 59 of 60 pass, timestamps within 3.1 units in a clean single-path channel; two_path_clean fails with a timestamp 154 units off (a known issue) | within 32 units | `test-rx-top`, `test-rx-top-known` |
 | Record after the frame's last chip | at most 214 cycles | 2,000 cycles | `test-rx-top` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +93.5 ps, 323,178 cells, 48,416 um^2 | >= 0 | `synth-rx` |
