@@ -146,7 +146,7 @@ items, the missed AWGN target among them, are in `doc/known_issues.rst`.
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,281), 100% branches (935) | 90% each | `coverage` |
-| Planted faults (74 deliberate test bugs, 50 in the transmitter and 24 in the receiver's units) | 66 killed, 6 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
+| Planted faults (73 deliberate test bugs, 50 in the transmitter and 23 in the receiver's units) | 65 killed, 6 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 40,268 cells, 6,429 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +105.0 ps | >= 0 | `synth` |
