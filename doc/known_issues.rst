@@ -86,12 +86,13 @@ open.
    * - Item
      - Reason and effect
    * - AWGN and two-path targets missed
-     - At reduced counts ``test-rx-link`` lost 7 of 40 beacons at Eb/N0 8 dB,
-       all of them TIMEOUT in the 512-chip, 124.8 MHz mode, where
-       acquisition locks too seldom and the SFD rule needs all eight signs
-       right, against at most 1% frame errors. Two of 20 two-path beacons at
-       10 dB were lost. The full 1,000-beacon run and the noise-only run have
-       not been made.
+     - At reduced counts ``test-rx-link`` lost 9 of 10 beacons at Eb/N0 8 dB
+       in the 512-chip, 124.8 MHz mode, all of them TIMEOUT with no lock
+       within 90 symbols, against at most 1% frame errors. The other three
+       rate and burst modes received 30 of 30. Two of 20 two-path beacons at
+       10 dB were lost, both in the same mode. Ten of 10 noise-only windows
+       ended TIMEOUT. The full counts (about 320 million cycles) have not
+       been run.
    * - Timestamp in a two-path channel
      - The case two_path_clean of the receiver's top-level bench fails: in a
        clean channel with a second path inside the rake window, the
@@ -103,6 +104,12 @@ open.
      - The specification gives the first path's peak magnitude, and the
        design records the strongest CIR magnitude. They differ in
        multipath. The top-level tests check only that the field is nonzero.
+   * - Open points of the receiver's specification
+     - It gives no latency from ``IRQ_STATUS`` to ``o_irq`` (2 cycles after
+       the window's end were measured), no PSDU length for a PHR_ERROR
+       record whose PHR decodes but announces a mode the receiver does not
+       take, and no latency of the PHR decision after the PHR's last chip.
+       The top-level bench accepts either reading where the text is open.
    * - Coverage, proofs and layout of the receiver
      - Not run: line and branch coverage of the receiver's RTL, the buffer
        ownership and record-order proofs, and layout with equivalence.

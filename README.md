@@ -132,10 +132,10 @@ items, the missed AWGN target among them, are in `doc/known_issues.rst`.
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
 | Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, preambles of 128 and 1,024 symbols, PSDU lengths, every status, meeting requests, resets | 59 of 60 pass, timestamps within 3.1 units in a clean single-path channel; two_path_clean fails with a timestamp 154 units off (a known issue) | within 32 units | `test-rx-top`, `test-rx-top-known` |
-| Record after the frame's last chip | at most 214 cycles | 2,000 cycles | `test-rx-top` |
+| Record after the ADC word of the frame's last chip | at most 236 cycles | 2,000 cycles | `test-rx-top` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +93.5 ps, 323,178 cells, 48,416 um^2 | >= 0 | `synth-rx` |
-| AWGN at Eb/N0 8 dB (reduced count of 40) | 7 of 40 lost | at most 1% | `test-rx-link` (outside CI) |
+| AWGN at Eb/N0 8 dB, reduced counts | 9 of 10 lost in the 512-chip, 124.8 MHz mode, 30 of 30 received in the other modes | at most 1% frame errors | `test-rx-link` (outside CI) |
 
 ## Measured results
 
