@@ -34,6 +34,10 @@ struct LinkOptions {
   int shards = 1;
   uint32_t acq = AL_RX_W_ACQ_RESET;  // W_ACQ of every window
   uint32_t cir = 0;                  // W_CIR, 0 takes the reset value
+  int mode = -1;                     // rate and burst mode of every beacon, -1 takes all four in turn
+  double ebn0_db = 8.0;              // Eb/N0 of the AWGN beacons and the noise-only windows
+  double ppm = 0.0;                  // fixed carrier and clock offset, used where ppm_fixed is set
+  bool ppm_fixed = false;
 };
 int run_link(Bench& b, const LinkOptions& options);
 

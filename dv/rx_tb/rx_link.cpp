@@ -25,17 +25,18 @@ void link_beacon(Host& h, const LinkOptions& o, uint64_t index, bool two_path, T
   Bench& b = h.bench();
   std::mt19937_64 rng(al_channel::splitmix64(index * 2 + (two_path ? 1 : 0)));
   auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
-  int mode = static_cast<int>(index % 4);
+  int mode = o.mode >= 0 ? o.mode : static_cast<int>(index % 4);
   Beacon x;
   x.desc = beacon(mode < 2 ? 512 : 128, mode % 2, 128, 20, static_cast<int>(rng() % 18),
                   static_cast<uint8_t>(1 + rng() % 255), static_cast<uint16_t>(1 + rng() % 0x7FFF));
   double ppm = uniform(-40.0, 40.0);
+  if (o.ppm_fixed) ppm = o.ppm;
   x.air.tau = uniform(0.0, 64.0);
   x.air.carrier_ppm = ppm;
   x.air.clock_ppm = ppm;
   x.air.carrier_phase = uniform(0.0, 6.2831853);
   x.air.noise = true;
-  x.air.ebn0_db = two_path ? 10.0 : 8.0;
+  x.air.ebn0_db = two_path ? 10.0 : o.ebn0_db;
   x.air.seed = rng();
   x.open_to_first = static_cast<int64_t>(uniform(1.0, 8.0) * kSym);
   x.payload_seed = rng();
@@ -81,7 +82,7 @@ void link_noise(Host& h, const LinkOptions& o, uint64_t index, Tally& tally) {
   Air air;
   air.send_frame = false;
   air.noise = true;
-  air.ebn0_db = 8.0;
+  air.ebn0_db = o.ebn0_db;
   air.seed = al_channel::splitmix64(index + 0x5EED);
   auto source = source_at(b, beacon(index % 2 ? 128 : 512, static_cast<int>(index / 2 % 2), 128, 20, 0, 1, 1), 1,
                           place(b, 0), air);

@@ -55,6 +55,12 @@ int main(int argc, char** argv) {
     else if (arg == "--shards") options.shards = std::max(1, std::atoi(value().c_str()));
     else if (arg == "--acq") options.acq = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
     else if (arg == "--cir") options.cir = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
+    else if (arg == "--mode") options.mode = std::atoi(value().c_str());
+    else if (arg == "--ebn0") options.ebn0_db = std::atof(value().c_str());
+    else if (arg == "--ppm") {
+      options.ppm = std::atof(value().c_str());
+      options.ppm_fixed = true;
+    }
     else if (arg == "--watchdog") watchdog = std::strtoull(value().c_str(), nullptr, 0);
     else if (arg[0] == '+') continue;
     else {
