@@ -99,6 +99,9 @@ Constants
    * - ``RX_EN_FALL_MAX``
      - 128 cycles
      - from the cycle in which the ADC word holding the frame's last chip is presented to the first cycle in which ``o_rx_en`` is low, for a frame without payload
+   * - ``PHR_DECISION_MAX``
+     - 3,276 cycles
+     - from the cycle ``c_p`` that takes the PHR's last chip to the cycle ``c_h`` that decides the PHR (the time of 32 payload symbols of 128 chips)
    * - ``PULSE_PEAK_UNITS``
      - 240 units
      - from tap 0 of a chip to the peak of its pulse, for both pulse shapes
@@ -480,7 +483,9 @@ Records
      - set for OK and CRC_ERROR, whose buffer is held until the record is popped
    * - PSDU length
      - 10
-     - from the PHR once a good PHR is decoded, else 0
+     - from the PHR once a good PHR is decoded, else 0 (a PHR that decodes but
+       announces a mode the receiver does not take is not good, and its
+       PHR_ERROR record reads 0)
    * - timestamp
      - 40
      - as above once the SFD is found, else 0
@@ -497,7 +502,11 @@ Records
      - 8
      - symbols corrected in the PHR and payload, saturating at 255, once the decoders end, else 0
 
-A value found in the cycle that ends the window is still recorded. The
+A value found in the cycle that ends the window is still recorded.
+``o_irq`` is high in exactly the cycles in which the ``IRQ_STATUS`` and
+``IRQ_ENABLE`` values that a read would return share a set bit, so it rises
+in cycle ``c_e + RX_END_LATENCY`` with ``IRQ_STATUS.DONE`` when ``DONE`` is
+enabled. The
 record FIFO holds ``RX_RECORD_DEPTH`` records and ``REC_COUNT`` gives how many
 it holds. The head record is read from ``REC_STATUS`` to ``REC_CFO`` and
 removed by ``REC_POP``. A record that finds the FIFO full is dropped, sets
@@ -541,7 +550,8 @@ Only the PHR tells whether a payload follows, and it is decided some cycles
 after the PHR's last chip. Let ``c_p`` be the cycle in which the window takes
 the PHR's last chip: after the PHR's last burst, and at most 4 cycles after
 the cycle in which the ADC word holding the PHR's last chip is presented. Let
-``c_h`` be the cycle in which the PHR is decided. If ``c_h`` is after ``c_p``,
+``c_h`` be the cycle in which the PHR is decided, at most ``PHR_DECISION_MAX``
+cycles after ``c_p``. If ``c_h`` is after ``c_p``,
 ``i_tx_en`` in the cycles ``c_p`` to ``c_h - 1`` is held: ``o_rx_en`` stays
 high and the window goes on. In ``c_h`` the held request acts as follows.
 

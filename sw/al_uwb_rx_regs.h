@@ -148,5 +148,6 @@
 #define AL_RX_START_LATENCY          5u
 #define AL_RX_END_LATENCY            2u
 #define AL_RX_RECORD_LATENCY_MAX     2000u
+#define AL_RX_PHR_DECISION_MAX       3276u
 
 #endif /* AL_UWB_RX_REGS_H */
