@@ -6,27 +6,33 @@ RX_TOP_F ?= rtl/al_uwb_rx.f
 RX_TOP_SRC := dv/rx_tb/rx_bench.cpp dv/rx_tb/rx_sources.cpp dv/rx_tb/rx_host.cpp dv/rx_tb/rx_cases.cpp \
 	dv/rx_tb/rx_status.cpp dv/rx_tb/rx_hostcases.cpp dv/rx_tb/rx_link.cpp dv/rx_tb/rx_main.cpp \
 	dv/rx_channel/channel.cpp
+RX_TOP_SRC += dv/rx_tb/rx_covercases.cpp
 RX_TOP_HDR := dv/rx_tb/rx_bench.h dv/rx_tb/rx_sources.h dv/rx_tb/rx_host.h dv/rx_tb/rx_cases.h \
 	dv/rx_channel/channel.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h
 RX_TOP_RTL := $(shell cat $(RX_TOP_F) dv/models/models.f 2>/dev/null)
 RX_TOP_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 
-# Link figures outside CI: counts of beacons, two-path beacons and noise-only windows
+# Link figures and curves outside CI: beacons at 8 dB, 512-chip 124.8 MHz beacons at each offset
+# limit, two-path beacons, noise-only windows, and curve beacons at each Eb/N0 point
 LINK_BEACONS ?= 1000
+LINK_EDGE ?= 100
 LINK_TWO_PATH ?= 1000
 LINK_NOISE ?= 1000
 LINK_SHARDS ?= $(JOBS)
 LINK_ARGS ?=
+CURVE_BEACONS ?= 200
+CURVE_EBN0 ?= 4,6,8,10,12
 
 # A missing file list fails the build, and with it the target
-$(RX_TOP_BIN): $(RX_TOP_F) dv/models/models.f $(RX_TOP_RTL) $(RX_TOP_SRC) $(RX_TOP_HDR) $(MODEL_LIB) $(MODEL_HDR)
+$(RX_TOP_BIN): $(RX_TOP_F) dv/models/models.f $(RX_TOP_RTL) $(RX_HOST_CHECKS) $(RX_TOP_SRC) $(RX_TOP_HDR) \
+		$(MODEL_LIB) $(MODEL_HDR)
 	@mkdir -p $(RX_TOP_DIR)
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
 		--x-initial unique --x-assign unique \
 		-CFLAGS "$(CXXOPT) -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/dv/rx_channel -I$(CURDIR)/dv/rx_tb -I$(CURDIR)/sw" \
 		-LDFLAGS "$(CURDIR)/$(MODEL_LIB)" \
 		--top-module al_uwb_rx --Mdir $(RX_TOP_DIR) -o Val_uwb_rx \
-		-f $(RX_TOP_F) -f dv/models/models.f $(RX_TOP_SRC)
+		-f $(RX_TOP_F) -f dv/models/models.f $(RX_HOST_CHECKS) $(RX_TOP_SRC)
 
 # Both targets can start at once, so the build is serialised by a lock
 .PHONY: rx-top-build test-rx-top test-rx-link
@@ -47,7 +53,13 @@ test-rx-top-known: rx-top-build
 
 # Link targets of the receiver's plan, in shards; hours at the full counts, so not in CI
 test-rx-link: rx-top-build
-	sh dv/rx_tb/run_link.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) $(LINK_BEACONS) $(LINK_TWO_PATH) \
-		$(LINK_NOISE) "$(RX_TOP_ARGS) $(LINK_ARGS)"
+	sh dv/rx_tb/run_link.sh link $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
+		$(LINK_BEACONS) $(LINK_EDGE) $(LINK_TWO_PATH) $(LINK_NOISE)
+
+# Frame-error and timestamp curves over Eb/N0, tables in the build folder; hours, so not in CI
+.PHONY: test-rx-curves
+test-rx-curves: rx-top-build
+	sh dv/rx_tb/run_link.sh curves $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
+		$(CURVE_BEACONS) $(CURVE_EBN0)
 
 TESTS += test-rx-top test-rx-top-known

@@ -1,44 +1,217 @@
 #!/bin/sh
-# Receiver link figures from several shards, summed against the plan's targets
+# Receiver link figures and curves from several shards, summed against the plan's targets
 
-bin=$1
-dir=$2
-jobs=$3
-shards=$4
-beacons=$5
-two_path=$6
-noise=$7
-args=$8
+kind=$1
+bin=$2
+dir=$3
+jobs=$4
+shards=$5
+args=$6
+shift 6
 
-start=$(date +%s)
-echo "link: $beacons beacons at 8 dB, $two_path two-path beacons at 10 dB, $noise noise-only windows, $shards shards"
+case "$kind" in
+  link)
+    beacons=$1
+    edge=$2
+    two_path=$3
+    noise=$4
+    options="--beacons $beacons --edge $edge --two-path $two_path --noise $noise"
+    items=$((beacons + 2 * edge + two_path))
+    windows=$noise
+    echo "link: $beacons beacons at 8 dB, $edge at +40 and $edge at -40 ppm in the 512-chip 124.8 MHz mode," \
+      "$two_path two-path beacons at 10 dB, $noise noise-only windows, $shards shards, $jobs at a time"
+    ;;
+  curves)
+    beacons=$1
+    points=$2
+    options="--curve $points --beacons $beacons"
+    items=$((beacons * $(echo "$points" | tr ',' ' ' | wc -w)))
+    windows=0
+    echo "curves: $beacons beacons at each Eb/N0 of $points dB, $shards shards, $jobs at a time"
+    ;;
+  *)
+    echo "unknown run $kind"
+    echo "0 passed, 1 failed"
+    exit 1
+    ;;
+esac
+
+# Bound each shard by its share of the longest beacons and windows, so that a hang ends
+watchdog=$(((600000 * items + 60000 * windows) / shards + 2000000))
 
 # One process per shard
+start=$(date +%s)
+rm -f "$dir/$kind"-*.log
 seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
-  "$bin $args --link --shard SHARD --shards $shards --beacons $beacons --two-path $two_path --noise $noise \
-   --watchdog 4000000000 > $dir/link-SHARD.log 2>&1; echo \"shard SHARD: \$(tail -n 1 $dir/link-SHARD.log)\""
+  "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; \
+   echo \"shard SHARD: exit code \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+elapsed=$(($(date +%s) - start))
 
-# Sum the shards; a shard without its figures line fails the run
+# A shard without its closing line or with bench failures fails the run
 missing=0
 for shard in $(seq 0 $((shards - 1))); do
-  grep -q "^LINK " "$dir/link-$shard.log" || { missing=$((missing + 1)); echo "shard $shard gave no figures"; }
+  log=$dir/$kind-$shard.log
+  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log"; then
+    missing=$((missing + 1))
+    echo "--- shard $shard did not report cleanly"
+    grep -E "FAIL|stopped" "$log" 2>/dev/null | head -n 20
+  fi
 done
-cat "$dir"/link-*.log | awk -v missing="$missing" -v elapsed="$(($(date +%s) - start))" '
-  /^LINK / { af += $3; ae += $4; ar += $5; aw += $6; tf += $8; te += $9; nf += $11; no += $12; cycles += $16 }
-  /^FAIL link/ { bench_failed++ }
+
+if [ "$kind" = link ]; then
+  cat "$dir"/link-*.log | awk -v missing="$missing" -v shards="$shards" -v elapsed="$elapsed" \
+    -v want_awgn="$beacons" -v want_edge="$((2 * edge))" -v want_two="$two_path" -v want_noise="$noise" '
+    function abs(x) { return x < 0 ? -x : x }
+    function rate(a, b) { return b > 0 ? a / b : 0 }
+    BEGIN {
+      name[0] = "512 chips 62.4 MHz"; name[1] = "512 chips 124.8 MHz"
+      name[2] = "128 chips 62.4 MHz"; name[3] = "128 chips 124.8 MHz"
+      limit = 2000
+    }
+    /^BEACON / {
+      set = $2; mode = $4; status = $6; good = status == "OK" && $7 == 1
+      key = set == "edge" ? ($5 > 0 ? "+40" : "-40") : mode
+      n[set]++; n[set, key]++
+      if (!good) { e[set]++; e[set, key]++ }
+      if (status == "OK") {
+        r[set]++; r[set, key]++
+        if (abs($9) <= 64) { w[set]++; w[set, key]++ }
+      }
+      if (status == "TIMEOUT" || status == "SFD_TIMEOUT") before[set, key]++
+      else if (!good && (status == "OK" || status == "PHR_ERROR" || status == "CRC_ERROR")) after[set, key]++
+      else if (!good) other[set, key]++
+      if ($8 != "-") {
+        locked[set, key]++; acq_sum[set, key] += $8
+        if (!((set, key) in acq_max) || $8 > acq_max[set, key]) acq_max[set, key] = $8
+      }
+      if ($10 != "-") {
+        gaps++
+        if (gaps == 1 || $10 + 0 > gap_max) gap_max = $10 + 0
+        if ($10 + 0 > limit) late++
+      }
+    }
+    /^NOISE / { nw++; if ($4 != "TIMEOUT") { no++; printf "noise window %s ended %s\n", $2, $4 } }
+    /^SET / { sec[$2] += $4; cyc[$2] += $5; all_sec += $4; all_cyc += $5 }
+    /^LINK done / { reported++ }
+    /^  FAIL / { bench_fail++ }
+    END {
+      # AWGN set over all modes and per mode
+      printf "AWGN 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most)\n", \
+        n["awgn"], e["awgn"], rate(e["awgn"], n["awgn"])
+      printf "AWGN 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
+        w["awgn"], r["awgn"], rate(w["awgn"], r["awgn"])
+      for (m = 0; m < 4; m++)
+        printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after\n", \
+          name[m], n["awgn", m], e["awgn", m], rate(e["awgn", m], n["awgn", m]), w["awgn", m], r["awgn", m], \
+          before["awgn", m], after["awgn", m]
+
+      # Edge mode at the offset limits
+      for (s = 0; s < 2; s++) {
+        k = s ? "-40" : "+40"
+        printf "512 chips 124.8 MHz at %s ppm: %d beacons, %d frame errors (%.4f), lost %d before the SFD (%.4f) and %d after (%.4f)", \
+          k, n["edge", k], e["edge", k], rate(e["edge", k], n["edge", k]), before["edge", k], \
+          rate(before["edge", k], n["edge", k]), after["edge", k], rate(after["edge", k], n["edge", k])
+        if (other["edge", k] > 0) printf ", %d other", other["edge", k]
+        printf "\n"
+        if (locked["edge", k] > 0)
+          printf "  %s ppm: lock %.1f symbols after the first preamble symbol in the window on average, %.1f at most, over %d locked; %d of %d timestamps within two samples\n", \
+            k, acq_sum["edge", k] / locked["edge", k], acq_max["edge", k], locked["edge", k], w["edge", k], r["edge", k]
+        else if (n["edge", k] > 0)
+          printf "  %s ppm: no window locked, so no acquisition time\n", k
+      }
+
+      printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples\n", \
+        n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"]
+      printf "noise only: %d windows, %d records other than TIMEOUT (target 0)\n", nw, no
+      printf "record: %d windows ran to the decoders, the latest ended %d cycles after the ADC word of the last chip, %d later than %d\n", \
+        gaps, gap_max, late, limit
+      printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
+        elapsed, all_sec, all_cyc, rate(all_cyc, all_sec)
+      split("awgn edge two_path noise", sets, " ")
+      for (i = 1; i <= 4; i++)
+        printf "  %s: %.0f s of shard time, %.0f cycles\n", sets[i], sec[sets[i]], cyc[sets[i]]
+
+      # Targets, each failed where it could not be judged
+      passed = 0; failed = 0
+      if (n["awgn"] == want_awgn && n["awgn"] > 0 && rate(e["awgn"], n["awgn"]) <= 0.01) passed++; else { failed++; print "missed: AWGN frame-error rate" }
+      if (r["awgn"] > 0 && rate(w["awgn"], r["awgn"]) >= 0.99) passed++; else { failed++; print "missed: AWGN timestamps" }
+      if (n["two_path"] == want_two && n["two_path"] > 0 && rate(e["two_path"], n["two_path"]) <= 0.01) passed++; else { failed++; print "missed: two-path frame-error rate" }
+      if (nw == want_noise && nw > 0 && no == 0) passed++; else { failed++; print "missed: noise-only windows" }
+      if (gaps > 0 && late == 0) passed++; else { failed++; print "missed: record within " limit " cycles of the last chip" }
+      if (n["edge"] != want_edge) { failed++; print "missed: edge beacons not all run" }
+      if (missing > 0 || bench_fail > 0 || reported != shards) {
+        failed++
+        printf "missed: %d of %d shards reported, %d bench failures\n", reported, shards, bench_fail
+      } else passed++
+      printf "%d passed, %d failed\n", passed, failed
+      exit failed > 0
+    }'
+  exit $?
+fi
+
+# Curves: one row per Eb/N0 point, all modes together, and per mode in the text table
+cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elapsed="$elapsed" \
+  -v text="$dir/rx_curves.txt" -v rst="$dir/rx_curves.rst" '
+  function abs(x) { return x < 0 ? -x : x }
+  function rate(a, b) { return b > 0 ? a / b : 0 }
+  function share(a, b, form) { return b > 0 ? sprintf(form, a / b) : "-" }
+  function row(label, k) {
+    return sprintf("%-26s %7d %7d %8.4f %9s %9s %8s", label, n[k], e[k], rate(e[k], n[k]), \
+      share(one[k], r[k], "%.4f"), share(two[k], r[k], "%.4f"), r[k] > 0 ? sprintf("%.1f", sqrt(sq[k] / r[k])) : "-")
+  }
+  BEGIN {
+    name[0] = "512 chips 62.4 MHz"; name[1] = "512 chips 124.8 MHz"
+    name[2] = "128 chips 62.4 MHz"; name[3] = "128 chips 124.8 MHz"
+  }
+  /^BEACON curve / {
+    p = $3 + 0; m = $4; good = $6 == "OK" && $7 == 1
+    if (!(p in seen)) { seen[p] = 1; points[++count] = p }
+    n[p]++; n[p, m]++
+    if (!good) { e[p]++; e[p, m]++ }
+    if ($6 == "OK") {
+      r[p]++; r[p, m]++; sq[p] += $9 * $9; sq[p, m] += $9 * $9
+      if (abs($9) <= 32) { one[p]++; one[p, m]++ }
+      if (abs($9) <= 64) { two[p]++; two[p, m]++ }
+    }
+  }
+  /^SET / { all_sec += $4; all_cyc += $5 }
+  /^LINK done / { reported++ }
+  /^  FAIL / { bench_fail++ }
   END {
-    passed = 0; failed = 0
-    fer = af ? ae / af : 1; share = ar ? aw / ar : 0; tfer = tf ? te / tf : 1
-    printf "AWGN 8 dB: %d frames, %d errors, frame-error rate %.4f (target 0.01 at most)\n", af, ae, fer
-    printf "AWGN 8 dB: %d of %d timestamps within two samples, %.4f (target 0.99 at least)\n", aw, ar, share
-    printf "two-path 10 dB: %d frames, %d errors, frame-error rate %.4f (target 0.01 at most)\n", tf, te, tfer
-    printf "noise only: %d windows, %d records other than TIMEOUT (target 0)\n", nf, no
-    printf "link run: %d s wall time, %d cycles simulated\n", elapsed, cycles
-    if (af > 0 && fer <= 0.01) passed++; else failed++
-    if (ar > 0 && share >= 0.99) passed++; else failed++
-    if (tf > 0 && tfer <= 0.01) passed++; else failed++
-    if (nf > 0 && no == 0) passed++; else failed++
-    if (bench_failed > 0 || missing > 0) { printf "%d shards with bench failures, %d without figures\n", bench_failed, missing; failed++ }
+    # Points in rising order
+    for (i = 1; i <= count; i++)
+      for (j = i + 1; j <= count; j++)
+        if (points[j] < points[i]) { t = points[i]; points[i] = points[j]; points[j] = t }
+
+    header = sprintf("%-26s %7s %7s %8s %9s %9s %8s", "Eb/N0, mode", "beacons", "errors", "FER", "1 sample", "2 samples", "rms")
+    print header; print header > text
+    for (i = 1; i <= count; i++) {
+      p = points[i]
+      line = row(sprintf("%.1f dB", p), p); print line; print line > text
+      for (m = 0; m < 4; m++) {
+        line = row(sprintf("  %s", name[m]), p SUBSEP m); print line > text
+      }
+    }
+    print "Timestamps within one and two samples are shares of the received beacons, rms in units of 1/16 DAC sample." > text
+
+    print ".. list-table::" > rst
+    print "   :header-rows: 1" > rst
+    print "" > rst
+    print "   * - Eb/N0 (dB)\n     - Beacons\n     - Frame-error rate\n     - Timestamps within one sample\n     - Timestamps within two samples\n     - Timestamp error rms (units)" > rst
+    for (i = 1; i <= count; i++) {
+      p = points[i]
+      rms = r[p] > 0 ? sprintf("%.1f", sqrt(sq[p] / r[p])) : "-"
+      printf("   * - %g\n     - %d\n     - %.3f (%d)\n     - %s\n     - %s\n     - %s\n", p, n[p], \
+        rate(e[p], n[p]), e[p], share(one[p], r[p], "%.3f"), share(two[p], r[p], "%.3f"), rms) > rst
+    }
+    printf "tables written to %s and %s\n", text, rst
+    printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
+      elapsed, all_sec, all_cyc, rate(all_cyc, all_sec)
+
+    # Shards count as the tests of this run
+    failed = missing
+    passed = shards - missing
+    if (bench_fail > 0) printf "%d bench failures\n", bench_fail
     printf "%d passed, %d failed\n", passed, failed
     exit failed > 0
   }'

@@ -375,6 +375,7 @@ std::vector<Case> directed_cases() {
   add("gated_adc", gated_adc, "");
   add_status_cases(list);
   add_host_cases(list);
+  add_cover_cases(list);
   return list;
 }
 

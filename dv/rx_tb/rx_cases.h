@@ -24,6 +24,7 @@ struct Case {
 std::vector<Case> directed_cases();
 void add_status_cases(std::vector<Case>& list);
 void add_host_cases(std::vector<Case>& list);
+void add_cover_cases(std::vector<Case>& list);
 
 // Link figures over many beacons in noise, outside CI
 struct LinkOptions {
@@ -38,6 +39,8 @@ struct LinkOptions {
   double ebn0_db = 8.0;              // Eb/N0 of the AWGN beacons and the noise-only windows
   double ppm = 0.0;                  // fixed carrier and clock offset, used where ppm_fixed is set
   bool ppm_fixed = false;
+  int edge = 0;                      // 512-chip 124.8 MHz beacons at +40 ppm, and as many at -40 ppm
+  std::vector<double> curve;         // Eb/N0 points of a curve run, each with the beacon count
 };
 int run_link(Bench& b, const LinkOptions& options);
 

@@ -21,6 +21,16 @@ uint64_t first_at_or_past(const Bench& b, uint64_t c, int64_t t) {
   return c + ceil_div(need, kUnitsPerCycle);
 }
 
+// Cycle of the ADC word that holds tap 0 of the source's last chip on its earliest path
+uint64_t last_chip_word(const Bench& b, const ChannelSource& s) {
+  const al_channel::Config& c = s.config();
+  double earliest = c.paths[0].delay;
+  for (const auto& p : c.paths) earliest = std::min(earliest, p.delay);
+  double tap0 = static_cast<double>(s.t_first()) + al_channel::kChipUnits * static_cast<double>(s.chip_count() - 1);
+  double last_chip = s.to_bench(tap0 + c.tau + earliest);
+  return b.cycle_at(static_cast<double>(b.word_grid(static_cast<int64_t>(std::floor(last_chip)))));
+}
+
 }  // namespace
 
 const char* status_name(int status) {
@@ -502,6 +512,16 @@ void Host::finish(Window& w, const Expect& given, Record* out) {
     if (bit != held_[static_cast<size_t>(buffer)])
       b_.fail("STATUS shows buffer %d %sheld, expected %sheld", buffer, bit ? "" : "not ", bit ? "not " : "");
   }
+
+  // A window that ran to the decoders ends within the record bound of the last chip's word
+  bool decoded = w.saw(kPhaseDecode) || (own && (r.status == AL_RX_OK || r.status == AL_RX_CRC_ERROR));
+  if (e.beacon && w.ended && decoded) {
+    int64_t record_gap = static_cast<int64_t>(w.c_e) - static_cast<int64_t>(last_chip_word(b_, *e.beacon));
+    figures_.record_gap_max = std::max(figures_.record_gap_max, record_gap);
+    if (record_gap > kRecordLatencyMax)
+      b_.fail("window ended %" PRId64 " cycles after the ADC word of the last chip, more than %d", record_gap,
+              kRecordLatencyMax);
+  }
   if (!own) return;
   if (e.beacon) figures_.beacons++;
 
@@ -533,8 +553,8 @@ void Host::finish(Window& w, const Expect& given, Record* out) {
         b_.fail("record PSDU length %d, expected %d", r.length, expect_length);
       break;
     case AL_RX_PHR_ERROR:
-      if (r.length != 0 && r.length != e.announced_length)
-        b_.fail("PHR_ERROR record PSDU length %d, expected 0 or %d", r.length, e.announced_length);
+      // A refused PHR is not a good one, so its record reads 0 whatever it announced
+      if (r.length != 0) b_.fail("PHR_ERROR record PSDU length %d, expected 0", r.length);
       break;
     case AL_RX_TIMEOUT:
     case AL_RX_SFD_TIMEOUT:
@@ -623,14 +643,8 @@ void Host::check_beacon(Window& w, const Record& r, const Expect& e) {
     b_.fail("lock %.1f symbols after the first preamble symbol in the window, more than %d", acquire,
             kAcquireSymbolsMax);
 
-  // Record and o_rx_en against the ADC word that holds the last chip
-  double last_chip = s.to_bench_rx(truth.last_chip_rx);
-  uint64_t c_word = b_.cycle_at(static_cast<double>(b_.word_grid(static_cast<int64_t>(std::floor(last_chip)))));
-  int64_t record_gap = static_cast<int64_t>(w.c_e) - static_cast<int64_t>(c_word);
-  figures_.record_gap_max = std::max(figures_.record_gap_max, record_gap);
-  if (record_gap > kRecordLatencyMax)
-    b_.fail("window ended %" PRId64 " cycles after the ADC word of the last chip, more than %d", record_gap,
-            kRecordLatencyMax);
+  // o_rx_en against the ADC word that holds the last chip
+  uint64_t c_word = last_chip_word(b_, s);
   if (w.fell) {
     int64_t fall_gap = static_cast<int64_t>(w.fall) - static_cast<int64_t>(c_word);
     figures_.fall_gap_min = std::min(figures_.fall_gap_min, fall_gap);

@@ -51,6 +51,17 @@ int main(int argc, char** argv) {
     else if (arg == "--beacons") options.beacons = std::atoi(value().c_str());
     else if (arg == "--two-path") options.two_path = std::atoi(value().c_str());
     else if (arg == "--noise") options.noise_windows = std::atoi(value().c_str());
+    else if (arg == "--edge") options.edge = std::atoi(value().c_str());
+    else if (arg == "--curve") {
+      // Eb/N0 points, separated by commas
+      std::string points = value();
+      for (size_t at = 0; at < points.size();) {
+        size_t end = points.find(',', at);
+        if (end == std::string::npos) end = points.size();
+        if (end > at) options.curve.push_back(std::atof(points.substr(at, end - at).c_str()));
+        at = end + 1;
+      }
+    }
     else if (arg == "--shard") options.shard = std::atoi(value().c_str());
     else if (arg == "--shards") options.shards = std::max(1, std::atoi(value().c_str()));
     else if (arg == "--acq") options.acq = static_cast<uint32_t>(std::strtoul(value().c_str(), nullptr, 0));
@@ -80,6 +91,7 @@ int main(int argc, char** argv) {
     int failures = 1;
     try {
       rxtb::Bench bench(context.get(), name_seed(name), name, int64_t{0x3A5} << 30);
+      bench.set_watchdog(watchdog);
       failures = rxtb::run_link(bench, options);
     } catch (const std::exception& error) {
       std::printf("  stopped: %s\n", error.what());
