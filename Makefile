@@ -13,10 +13,12 @@ include tools/tools.mk
 # Test, proof and mutant targets, added by each area's module.mk
 TESTS :=
 FORMAL :=
+include $(sort $(wildcard dv/formal/*/module.mk))
 include $(sort $(wildcard dv/*/module.mk))
 include dv/mutants/equiv/module.mk
 
 .PHONY: all ci lint lint-verilator lint-slang test elab formal mutants coverage synth pnr clean
+.PHONY: pnr-tx pnr-block pnr-gate pnr-layout pnr-equiv
 all: lint elab test
 
 # Everything CI runs
@@ -52,11 +54,34 @@ mutants:
 synth:
 	$(SYNTH_RUN)
 
-# Layout, equivalence and the gate-level reset check, outside CI
-pnr: synth $(MODEL_LIB)
+# Sign-off of both blocks, outside CI
+pnr: pnr-tx pnr-rx
+
+# Transmitter's layout configuration and gate-level tests
+LAYOUT_CONFIG := syn/config.mk
+GATE_RESET_TB := dv/gate/tb_gate_reset.sv
+GATE_TOP_SRC = $(TB_SRC)
+GATE_TOP_INCLUDES := dv/model dv/tb
+GATE_TOP_ARGS = --coef $(COEF_TABLE) --build $(GATE_DIR)/top --test immediate
+
+pnr-tx: pnr-block
+
+# Synthesis, gate-level checks, layout and equivalence of the block named by TOP
+pnr-block: synth $(MODEL_LIB)
 	$(GATE_RESET_RUN)
 	$(GATE_TOP_RUN)
 	$(LAYOUT_RUN)
+	$(EQUIV_RUN)
+
+# Single steps on the block's existing netlist
+pnr-gate: $(MODEL_LIB)
+	$(GATE_RESET_RUN)
+	$(GATE_TOP_RUN)
+
+pnr-layout:
+	$(LAYOUT_RUN)
+
+pnr-equiv:
 	$(EQUIV_RUN)
 
 clean:

@@ -1,10 +1,10 @@
-# Receiver top: lint, design read and synthesis
+# Receiver top: lint, design read, synthesis and sign-off
 
 RX_TOP_NAME := al_uwb_rx
 RX_RTL_F := rtl/al_uwb_rx.f
 RX_SYNTH_DIR := $(BUILD)/syn_rx
 
-.PHONY: lint-rx elab-rx synth-rx
+.PHONY: lint-rx elab-rx synth-rx pnr-rx
 
 # Lint the receiver with both tools
 lint-rx:
@@ -23,3 +23,19 @@ synth-rx:
 	@echo "synth: $(RX_TOP_NAME) into $(RX_SYNTH_DIR)"
 	$(MAKE) --no-print-directory synth TOP=$(RX_TOP_NAME) RTL_F=$(RX_RTL_F) SYNTH_DIR=$(RX_SYNTH_DIR)
 	@test -s $(RX_SYNTH_DIR)/$(RX_TOP_NAME).v || { echo "synth: no netlist in $(RX_SYNTH_DIR)"; exit 1; }
+
+# Receiver's layout configuration and gate-level tests: the reset check, and the
+# shortest clean-channel beacon of the top-level cases on the netlist
+RX_PNR_VARS = TOP=$(RX_TOP_NAME) RTL_F=$(RX_RTL_F) SYNTH_DIR=$(RX_SYNTH_DIR) \
+	LAYOUT_CONFIG=syn/config_rx.mk GATE_RESET_TB=dv/gate/tb_gate_reset_rx.sv \
+	GATE_TOP_SRC="$(RX_TOP_SRC)" GATE_TOP_INCLUDES="dv/model dv/rx_channel dv/rx_tb sw" \
+	GATE_TOP_ARGS="--test psdu_shortest"
+
+# Sign-off of the receiver, in the same steps as the transmitter's
+pnr-rx: $(MODEL_LIB)
+	@echo "pnr: $(RX_TOP_NAME) in $(RX_SYNTH_DIR)"
+	$(MAKE) --no-print-directory pnr-block $(RX_PNR_VARS)
+
+# Single steps of it on the existing netlist: pnr-rx-gate, pnr-rx-layout, pnr-rx-equiv
+pnr-rx-%: $(MODEL_LIB)
+	$(MAKE) --no-print-directory pnr-$* $(RX_PNR_VARS)
