@@ -1,0 +1,40 @@
+#!/bin/bash
+# Run one task of the receiver host proof and print a summary line
+set -u
+
+task=${1:?usage: run.sh TASK BUILD_DIR}
+task=${task//-/_}
+work=${2:?usage: run.sh TASK BUILD_DIR}
+here=$(cd "$(dirname "$0")" && pwd)
+mkdir -p "$work"
+work=$(cd "$work" && pwd)
+log="$work/$task.log"
+
+# Run from the source folder, so that the file list resolves
+echo "rx host formal: task $task, log in $log"
+start=$(date +%s)
+(cd "$here" && TMPDIR=/tmp timeout 600 sby -f -d "$work/$task" rx_host.sby "$task") > "$log" 2>&1
+code=$?
+elapsed=$(($(date +%s) - start))
+
+# Name what was proved, reached or failed
+status=$(ls "$work/$task"/PASS "$work/$task"/FAIL "$work/$task"/UNKNOWN "$work/$task"/ERROR 2>/dev/null | head -1)
+if [ -n "$status" ]; then
+  grep -E "returned|assertion|cover statement" "$status" \
+    | sed -E 's/^ +//; s/ at [^ ]+\.sv:[^ ]+//; s/al_rx_host_formal\.\\u_check\.//'
+fi
+if [ -f "$work/$task/model/design_aiger.ywa" ]; then
+  python3 -c 'import json, sys; print("assertions in the model:", " ".join(a[-1].split(".")[-1] for a in json.load(open(sys.argv[1]))["asserts"]))' \
+    "$work/$task/model/design_aiger.ywa"
+fi
+
+# Only a finished run that reports PASS counts
+if [ "$code" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
+  echo "rx host $task: passed in $elapsed s"
+  echo "rx host $task: 1 passed, 0 failed"
+  exit 0
+fi
+echo "rx host $task: failed with exit code $code after $elapsed s"
+tail -8 "$log"
+echo "rx host $task: 0 passed, 1 failed"
+exit 1
