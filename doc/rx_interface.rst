@@ -494,7 +494,10 @@ Records
      - tap of the first path in the correlator window, once the SFD is found, else 0
    * - peak magnitude
      - 16
-     - magnitude of the first path's peak tap in the channel estimate, once the SFD is found, else 0
+     - magnitude of the channel estimate at the first path's peak tap, once the SFD is found, else 0:
+       unsigned, ``max(L, L - floor(L / 8) + floor(S / 2))`` of the larger and smaller part
+       (``L``, ``S``) of that tap's estimate, whose parts are 16-bit sums over the ``E``
+       estimate symbols of the derotated bank result divided by 16
    * - carrier-offset estimate
      - 12
      - signed phase turn per preamble symbol in units of 2^-12 cycle, once the SFD is found, else 0
@@ -509,7 +512,9 @@ in cycle ``c_e + RX_END_LATENCY`` with ``IRQ_STATUS.DONE`` when ``DONE`` is
 enabled. The
 record FIFO holds ``RX_RECORD_DEPTH`` records and ``REC_COUNT`` gives how many
 it holds. The head record is read from ``REC_STATUS`` to ``REC_CFO`` and
-removed by ``REC_POP``. A record that finds the FIFO full is dropped, sets
+removed by ``REC_POP``. A record written in the cycle of a pop is stored
+even when the FIFO was full, because the pop frees its place. A record that
+finds the FIFO full otherwise is dropped, sets
 ``ERROR.RECORD_OVF`` and releases its buffer, and ``IRQ_STATUS.DONE`` is not
 set for it.
 

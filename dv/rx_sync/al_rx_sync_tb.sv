@@ -67,6 +67,7 @@ module al_rx_sync_tb
     output logic [    BANK_TAP_W-1:0] o_window,
     output logic [              15:0] o_peak,
     output logic [    BANK_TAP_W-1:0] o_peak_tap,
+    output logic [              15:0] o_fp_peak,
     output logic [              15:0] o_gain,
     output logic                      o_cir_valid,
     output logic [        RAKE_W-1:0] o_cir_tap,
@@ -136,6 +137,7 @@ module al_rx_sync_tb
   logic                [         RAKE_W-1:0]   fp_rake;
   logic signed         [                5:0]   fp_frac;
   logic                [               15:0]   peak;
+  logic                [               15:0]   fp_peak;
   logic                [      RAKE_TAPS-1:0][H_W-1:0] rake_h_re;
   logic                [      RAKE_TAPS-1:0][H_W-1:0] rake_h_im;
   logic                [      RAKE_TAPS-1:0][D_W-1:0] rake_d_re;
@@ -266,6 +268,7 @@ module al_rx_sync_tb
       .o_window      (o_window),
       .o_peak        (peak),
       .o_peak_tap    (o_peak_tap),
+      .o_fp_peak     (fp_peak),
       .o_rake_h_re   (rake_h_re),
       .o_rake_h_im   (rake_h_im),
       .o_rake_d_re   (rake_d_re),
@@ -293,7 +296,7 @@ module al_rx_sync_tb
       .i_fp_tap      (fp_tap),
       .i_fp_rake     (fp_rake),
       .i_fp_frac     (fp_frac),
-      .i_peak        (peak),
+      .i_fp_peak     (fp_peak),
       .i_rake_h_re   (rake_h_re),
       .i_rake_h_im   (rake_h_im),
       .i_rake_d_re   (rake_d_re),
@@ -339,6 +342,7 @@ module al_rx_sync_tb
   assign o_fp_rake = fp_rake;
   assign o_fp_frac = fp_frac;
   assign o_peak = peak;
+  assign o_fp_peak = fp_peak;
   assign o_gain = gain;
   assign o_step_valid = step_valid;
   assign o_step_late = step_late;

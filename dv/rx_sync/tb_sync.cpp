@@ -153,7 +153,8 @@ class Bench {
 
   std::mt19937& rng() { return rng_; }
   int64_t cycles() const { return cycles_; }
-  bool watchdog_expired() const { return cycles_ > kWatchdogCycles; }
+  bool watchdog_expired() const { return cycles_ > watchdog_; }
+  void extend_watchdog(int64_t cycles) { watchdog_ += cycles; }
 
   void reset() {
     dut_->i_rst_n = 0;
@@ -357,6 +358,7 @@ class Bench {
   std::unique_ptr<Val_rx_sync_tb> dut_;
   std::mt19937 rng_;
   int64_t cycles_ = 0;
+  int64_t watchdog_ = kWatchdogCycles;
   std::deque<std::pair<uint32_t, int64_t>> pending_candidates_;
 };
 
@@ -423,6 +425,8 @@ struct Outcome {
   bool ok = false;
   bool sfd = false;
   double arrival_error = 0.0;
+  bool eligible = false;   // locked on the path with room for the SFD search before the SFD
+  double noise_ratio = 0.0;  // largest rake tap 4 or more taps after the first path, against the first path's
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -509,6 +513,19 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       if (obs.sfd_fp_index != obs.fp_tap || obs.sfd_fp_rake != obs.fp_rake)
         fail("first-path fields differ between estimate and SFD");
 
+      // Peak field against the strongest tap, from the paths' gains. Sampling keeps 0.87 to 1 of a
+      // pulse's peak and the magnitude is within 3 percent, hence the margins.
+      double first_gain = std::abs(k.paths.front().gain);
+      double strongest_gain = 0.0;
+      for (const al_channel::Path& path : k.paths) strongest_gain = std::max(strongest_gain, std::abs(path.gain));
+      const double expected_ratio = first_gain / strongest_gain;
+      const double ratio = obs.peak > 0 ? static_cast<double>(obs.sfd_peak) / obs.peak : 0.0;
+      const bool single = k.paths.size() == 1;
+      if (single ? obs.sfd_peak != obs.peak
+                 : (ratio < 0.8 * expected_ratio || ratio > std::min(1.0, 1.2 * expected_ratio)))
+        fail("peak field " + std::to_string(obs.sfd_peak) + " against the strongest " + std::to_string(obs.peak) +
+             ", paths' ratio " + std::to_string(expected_ratio));
+
       // Carrier offset and phase handed on, the phase against the first estimate symbol's
       sfd_cfo_error = turn_difference(obs.sfd_cfo / 4096.0, cfo_true);
       if (std::fabs(sfd_cfo_error) > kCfoLimit) fail("SFD CFO off by " + std::to_string(sfd_cfo_error) + " turns");
@@ -551,9 +568,17 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       const int64_t expected = (static_cast<int64_t>(std::llround(truth.arrival_rx)) + k.time_offset) & kTimeMask;
       outcome.arrival_error = static_cast<double>(time_difference(obs.arrival, expected));
     }
-    printf("%s | lock %.1f symbols, CFO %+.4f, fp tap %d peak tap %d window %d, %s, RMARKER %+.1f units\n",
+    outcome.eligible = obs.estimated && std::fabs(cfo_error) < 1.0 / 128 && rake_symbols + 10.0 <= k.preamble;
+    if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
+      const double first = std::abs(obs.cir[obs.fp_rake]);
+      for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
+        if (first > 0) outcome.noise_ratio = std::max(outcome.noise_ratio, std::abs(obs.cir[j]) / first);
+    }
+    printf("%s | lock %.1f symbols, CFO %+.4f, fp tap %d peak tap %d window %d, %s, RMARKER %+.1f units, "
+           "%s, noise tap %.3f\n",
            name.c_str(), lock_symbols, cfo_error, obs.fp_tap, obs.peak_tap, obs.window,
-           outcome.sfd ? "SFD" : (obs.lost_count ? "lost" : "no SFD"), outcome.arrival_error);
+           outcome.sfd ? "SFD" : (obs.lost_count ? "lost" : "no SFD"), outcome.arrival_error,
+           outcome.eligible ? "eligible" : "not eligible", outcome.noise_ratio);
     outcome.ok = outcome.sfd;
     if (!outcome.sfd || std::fabs(outcome.arrival_error) > 64.0) print_trace(obs);
     return outcome;
@@ -589,6 +614,7 @@ int main(int argc, char** argv) {
   int noisy_windows = 0;
   double noise_ebn0 = 8.0;
   int noise_fp = 0x60;
+  int noise_preamble = 128;
   for (int a = 1; a < argc; a++) {
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
@@ -596,6 +622,7 @@ int main(int argc, char** argv) {
       noise_ebn0 = std::atof(argv[a + 2]);
     }
     if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
+    if (std::strcmp(argv[a], "--preamble") == 0 && a + 1 < argc) noise_preamble = std::atoi(argv[a + 1]);
   }
   Tally tally;
   Summary summary;
@@ -689,6 +716,22 @@ int main(int argc, char** argv) {
     run_and_check(bench, k, tally, summary);
   }
 
+  // The first path 25 samples before a stronger one, near the far end of the first-path span
+  {
+    Case k;
+    k.name = "two paths, first at 0.7 and 25 samples early";
+    k.code = 6;
+    k.sfd = 0x01;
+    k.shape = 1;
+    k.tau = 2211.0;
+    k.carrier_ppm = -12.0;
+    k.clock_ppm = 25.0;
+    k.carrier_phase = phase(bench.rng());
+    k.fp_threshold = 0x80;
+    k.paths = {al_channel::Path{0.0, {0.7, 0.0}}, al_channel::Path{800.0, {0.0, 1.0}}};
+    run_and_check(bench, k, tally, summary);
+  }
+
   // Abort and reset in the estimate, each followed by a clean window
   for (Case::Stop stop : {Case::Stop::kAbortInEstimate, Case::Stop::kResetInEstimate}) {
     Case k;
@@ -725,11 +768,16 @@ int main(int argc, char** argv) {
     }
   }
 
-  // Noisy windows at a given Eb/N0 outside CI, measured only
+  // Noisy windows at a given Eb/N0 outside CI, measured only, each with its own share of the watchdog
   if (noisy_windows > 0) {
+    bench.extend_watchdog(int64_t{noisy_windows} * (noise_preamble + 140) * 450);
     std::uniform_real_distribution<double> ppm(-40.0, 40.0);
     int found = 0;
     int within_two = 0;
+    int eligible = 0;
+    int eligible_found = 0;
+    int eligible_misplaced = 0;
+    int eligible_within_two = 0;
     for (int i = 0; i < noisy_windows; i++) {
       Case k;
       k.name = "noise " + std::to_string(i);
@@ -743,10 +791,21 @@ int main(int argc, char** argv) {
       k.open_symbols = -4.0;
       k.ebn0_db = noise_ebn0;
       k.fp_threshold = noise_fp;
+      k.preamble = noise_preamble;
       Outcome outcome = run_and_check(bench, k, tally, summary);
       if (outcome.sfd) found++;
       if (outcome.sfd && std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+      if (outcome.eligible) {
+        eligible++;
+        if (outcome.sfd && std::fabs(outcome.arrival_error) < kSymbolUnits / 2) eligible_found++;
+        if (outcome.sfd && std::fabs(outcome.arrival_error) >= kSymbolUnits / 2) eligible_misplaced++;
+        if (outcome.sfd && std::fabs(outcome.arrival_error) <= 64.0) eligible_within_two++;
+      }
     }
+    printf("noise at Eb/N0 %.1f dB, %d windows locked with room for the SFD: SFD at its symbol in %d, "
+           "at another symbol in %d, missed in %d, RMARKER within two samples in %d\n",
+           noise_ebn0, eligible, eligible_found, eligible_misplaced, eligible - eligible_found - eligible_misplaced,
+           eligible_within_two);
     printf("noise at Eb/N0 %.1f dB: SFD found in %d of %d windows, RMARKER within two samples in %d\n", noise_ebn0,
            found, noisy_windows, within_two);
   }

@@ -42,7 +42,7 @@ rx-top-build:
 
 # Directed cases, one process each, JOBS at a time. The cases that fail and
 # stand in the known-issues list run under test-rx-top-known.
-RX_TOP_KNOWN := two_path_clean
+RX_TOP_KNOWN :=
 
 test-rx-top: rx-top-build
 	SKIP="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
@@ -62,4 +62,4 @@ test-rx-curves: rx-top-build
 	sh dv/rx_tb/run_link.sh curves $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
 		$(CURVE_BEACONS) $(CURVE_EBN0)
 
-TESTS += test-rx-top test-rx-top-known
+TESTS += test-rx-top

@@ -61,6 +61,7 @@ module al_rx_chest
     output logic        [    BANK_TAP_W-1:0]         o_window,
     output logic        [        PEAK_W-1:0]         o_peak,
     output logic        [    BANK_TAP_W-1:0]         o_peak_tap,
+    output logic        [        PEAK_W-1:0]         o_fp_peak,
     output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_re,
     output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_im,
     output logic        [     RAKE_TAPS-1:0][D_W-1:0] o_rake_d_re,
@@ -74,10 +75,11 @@ module al_rx_chest
     output logic signed [ CIR_STREAM_W-1:0]  o_cir_im
 );
 
-  // Acquired chip at tap 32, rake window from 4 taps before the first path
+  // Acquired chip at tap 32, rake window from 4 taps before the first path. The first path may lie
+  // up to 27 taps before the strongest, which then still ends the window.
   localparam int ACQ_TAP = 32;
   localparam int RAKE_LEAD = 4;
-  localparam int FP_SPAN = RAKE_TAPS - 2 * RAKE_LEAD;
+  localparam int FP_SPAN = RAKE_TAPS - RAKE_LEAD - 1;
 
   // Carrier-offset products over a span around the acquired chip
   localparam int CFO_PAIRS = 8;
@@ -634,6 +636,7 @@ module al_rx_chest
       .o_done        (taps_done),
       .o_fp_tap      (o_fp_tap),
       .o_fp_frac     (o_fp_frac),
+      .o_fp_mag      (o_fp_peak),
       .o_window      (taps_window),
       .o_fp_rake     (o_fp_rake),
       .o_rake_h_re   (o_rake_h_re),

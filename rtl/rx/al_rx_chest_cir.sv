@@ -100,13 +100,20 @@ module al_rx_chest_cir
     join_measure = (MEASURE_W'(parts.high) <<< OLD_LOW_W) + MEASURE_W'(parts.low);
   endfunction
 
-  // Cheap magnitude, larger part plus half the smaller
+  // Magnitude within 3 percent, the larger of L and 7/8 L + S/2. The first-path threshold compares
+  // paths of different phase, so the estimate must not favour one phase.
   function automatic logic [MAG_W-1:0] magnitude(cir_t re, cir_t im);
     logic [CIR_W-1:0] a;
     logic [CIR_W-1:0] b;
+    logic [CIR_W-1:0] larger;
+    logic [CIR_W-1:0] smaller;
+    logic [  MAG_W:0] blend;
     a = re[CIR_W-1] ? CIR_W'(-re) : CIR_W'(re);
     b = im[CIR_W-1] ? CIR_W'(-im) : CIR_W'(im);
-    magnitude = (a > b) ? MAG_W'(a + (b >> 1)) : MAG_W'(b + (a >> 1));
+    larger = (a > b) ? a : b;
+    smaller = (a > b) ? b : a;
+    blend = (MAG_W + 1)'(larger) - (MAG_W + 1)'(larger >> 3) + (MAG_W + 1)'(smaller >> 1);
+    magnitude = (blend > (MAG_W + 1)'(larger)) ? MAG_W'(blend) : MAG_W'(larger);
   endfunction
 
   // Stage a, the beat and its memory read

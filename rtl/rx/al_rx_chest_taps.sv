@@ -35,6 +35,7 @@ module al_rx_chest_taps
     output logic                                       o_done,
     output logic        [ BANK_TAP_W-1:0]              o_fp_tap,
     output logic signed [     FRAC_W-1:0]              o_fp_frac,
+    output logic        [      MAG_W-1:0]              o_fp_mag,
     output logic        [ BANK_TAP_W-1:0]              o_window,
     output logic        [     RAKE_W-1:0]              o_fp_rake,
     output logic        [  RAKE_TAPS-1:0][  H_W-1:0]   o_rake_h_re,
@@ -85,9 +86,15 @@ module al_rx_chest_taps
 
   typedef logic signed [CIR_W-1:0] cir_t;
 
-  // Cheap magnitude of two absolute parts, larger part plus half the smaller
+  // Magnitude of two absolute parts, the larger of L and 7/8 L + S/2 as in the accumulation
   function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] a, logic [CIR_W-1:0] b);
-    magnitude = (a > b) ? MAG_W'(a + (b >> 1)) : MAG_W'(b + (a >> 1));
+    logic [CIR_W-1:0] larger;
+    logic [CIR_W-1:0] smaller;
+    logic [  MAG_W:0] blend;
+    larger = (a > b) ? a : b;
+    smaller = (a > b) ? b : a;
+    blend = (MAG_W + 1)'(larger) - (MAG_W + 1)'(larger >> 3) + (MAG_W + 1)'(smaller >> 1);
+    magnitude = (blend > (MAG_W + 1)'(larger)) ? MAG_W'(blend) : MAG_W'(larger);
   endfunction
 
   function automatic logic [CIR_W-1:0] absolute(cir_t value);
@@ -540,6 +547,7 @@ module al_rx_chest_taps
   assign o_done = done_r;
   assign o_fp_tap = fp_tap_r;
   assign o_fp_frac = fp_frac_r;
+  assign o_fp_mag = fp_b_r;
   assign o_window = window_r;
   assign o_fp_rake = RAKE_W'(fp_tap_r - window_r);
   assign o_gain = gain_r;

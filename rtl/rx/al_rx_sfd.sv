@@ -32,7 +32,7 @@ module al_rx_sfd
     input logic        [      BANK_TAP_W-1:0]         i_fp_tap,
     input logic        [          RAKE_W-1:0]         i_fp_rake,
     input logic signed [          FRAC_W-1:0]         i_fp_frac,
-    input logic        [          PEAK_W-1:0]         i_peak,
+    input logic        [          PEAK_W-1:0]         i_fp_peak,
     input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_re,
     input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_im,
     input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_re,
@@ -103,9 +103,22 @@ module al_rx_sfd
   localparam int TOTAL_LOW_W = LOST_SUM_W / 2;
   localparam int TOTAL_HIGH_W = LOST_SUM_W - TOTAL_LOW_W;
 
-  // Decisions kept for the pattern, one more for the preamble symbol before it
+  // Soft values kept for the pattern, one more for the preamble symbol before it. Each alignment of
+  // the pattern that ends later, the bare preamble and the preamble negated by a slipped loop are the
+  // alternatives.
   localparam int HISTORY = SFD_SYMBOLS + 1;
   localparam int SEEN_W = $clog2(HISTORY + 1);
+  localparam int ALTERNATIVES = HISTORY + 1;
+  localparam int SLIPPED = HISTORY;
+  localparam int MARGIN_SHIFT = 2;
+  localparam int MEAN_SHIFT = 4;
+  localparam int ENERGY_SHIFT = 4;
+  localparam int INDEX_W = $clog2(HISTORY + 1);
+  localparam int SYMBOL_SOFT_W = 24;
+  localparam int SYMBOL_SOFT_SUM_W = SYMBOL_SOFT_W + $clog2(HISTORY) + 1;
+  localparam int NORM_W = $clog2(Y_W);
+  localparam int SHIFT_SPAN_W = CORDIC_OUT_W + Y_W;
+  localparam int SOFT_LIMIT = (1 << (SYMBOL_SOFT_W - 1)) - 1;
 
   localparam logic signed [Y_W-1:0] Y_LIMIT = Y_W'(1 << (XY_W - 3));
   localparam logic signed [Y_W-1:0] XY_MAX = Y_W'((1 << (XY_W - 1)) - 1);
@@ -120,23 +133,25 @@ module al_rx_sfd
   localparam logic signed [PHASE_ACC_W-1:0] CFO_HALF = PHASE_ACC_W'(1 << (CFO_DROP - 1));
 
   typedef enum logic [4:0] {
-    SQ_IDLE   = 5'd0,
-    SQ_WAIT   = 5'd1,
-    SQ_NORM   = 5'd2,
-    SQ_VECTOR = 5'd3,
-    SQ_ROTATE = 5'd4,
-    SQ_DIVIDE = 5'd5,
-    SQ_SCALE  = 5'd6,
-    SQ_DETECT = 5'd7,
-    SQ_ERROR  = 5'd8,
-    SQ_LOOPS  = 5'd9,
-    SQ_TARGET = 5'd10,
-    SQ_DECIDE = 5'd11,
-    SQ_TIME   = 5'd12,
-    SQ_UNITS  = 5'd13,
-    SQ_LOW    = 5'd14,
-    SQ_REPORT = 5'd15,
-    SQ_DONE   = 5'd16
+    SQ_IDLE      = 5'd0,
+    SQ_WAIT      = 5'd1,
+    SQ_NORM      = 5'd2,
+    SQ_VECTOR    = 5'd3,
+    SQ_ROTATE    = 5'd4,
+    SQ_DIVIDE    = 5'd5,
+    SQ_PROJECT   = 5'd6,
+    SQ_SCALE     = 5'd7,
+    SQ_DETECT    = 5'd8,
+    SQ_ERROR     = 5'd9,
+    SQ_LOOPS     = 5'd10,
+    SQ_TARGET    = 5'd11,
+    SQ_CORRELATE = 5'd12,
+    SQ_DECIDE    = 5'd13,
+    SQ_TIME      = 5'd14,
+    SQ_UNITS     = 5'd15,
+    SQ_LOW       = 5'd16,
+    SQ_REPORT    = 5'd17,
+    SQ_DONE      = 5'd18
   } seq_e;
 
   seq_e                                      seq_r;
@@ -225,10 +240,36 @@ module al_rx_sfd
   logic                                      cand_valid_r;
   logic        [   SAMPLE_INDEX_W-1:0]       cand_start_r;
 
+  // Soft values on the predicted phase, scaled to the first rake symbol's normalisation
+  logic        [           NORM_W-1:0]       norm_count_r;
+  logic        [           NORM_W-1:0]       norm_ref_r;
+  logic                                      norm_ref_valid_r;
+  logic signed [     CORDIC_OUT_W-1:0]       projection_r;
+  logic signed [    SYMBOL_SOFT_W-1:0]       soft_value;
+  logic signed [    SYMBOL_SOFT_W-1:0]       soft_value_r;
+  logic signed [    SYMBOL_SOFT_W-1:0]       soft_r         [HISTORY];
+  logic        [    SYMBOL_SOFT_W-1:0]       size_value;
+  logic        [    SYMBOL_SOFT_W-1:0]       size_value_r;
+  logic        [    SYMBOL_SOFT_W-1:0]       size_r         [HISTORY];
+  logic        [    SYMBOL_SOFT_W-1:0]       soft_mean_r;
+  logic        [    SYMBOL_SOFT_W-1:0]       soft_abs;
+  logic signed [      SYMBOL_SOFT_W:0]       mean_step;
+
   // SFD pattern and lost preamble
-  logic        [          HISTORY-1:0]       history_r;
   logic        [           SEEN_W-1:0]       seen_r;
-  logic        [      SFD_SYMBOLS-1:0]       pattern;
+  logic        [          HISTORY-1:0]       template_r;
+  logic        [          HISTORY-1:0]       alt_mask_r     [ALTERNATIVES];
+  logic        [          INDEX_W-1:0]       corr_index_r;
+  logic                                      corr_term_valid_r;
+  logic signed [    SYMBOL_SOFT_W-1:0]       corr_term_r;
+  logic        [     ALTERNATIVES-1:0]       corr_select_r;
+  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_sum_r     [ALTERNATIVES];
+  logic        [    SYMBOL_SOFT_W-1:0]       corr_size_r;
+  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_total_r;
+  logic        [SYMBOL_SOFT_SUM_W-1:0]       corr_energy_r;
+  logic        [SYMBOL_SOFT_SUM_W-1:0]       energy_limit;
+  logic                                      corr_last;
+  logic                                      corr_done_r;
   logic                                      match;
   logic        [     LOST_COUNT_W-1:0]       block_count_r;
   logic        [       LOST_SUM_W-1:0]       block_sum_r;
@@ -311,23 +352,25 @@ module al_rx_sfd
   always_comb begin
     seq_nxt = seq_r;
     case (seq_r)
-      SQ_IDLE:   if (i_est_done) seq_nxt = SQ_WAIT;
-      SQ_WAIT:   if (rake_valid) seq_nxt = SQ_NORM;
-      SQ_NORM:   if (norm_fits) seq_nxt = SQ_VECTOR;
-      SQ_VECTOR: if (cordic_done) seq_nxt = SQ_ROTATE;
-      SQ_ROTATE: if (cordic_done) seq_nxt = SQ_DIVIDE;
-      SQ_DIVIDE: if (div_done) seq_nxt = SQ_SCALE;
-      SQ_SCALE:  seq_nxt = SQ_DETECT;
-      SQ_DETECT: seq_nxt = SQ_ERROR;
-      SQ_ERROR:  seq_nxt = SQ_LOOPS;
-      SQ_LOOPS:  seq_nxt = SQ_TARGET;
-      SQ_TARGET: seq_nxt = SQ_DECIDE;
-      SQ_DECIDE: seq_nxt = lost_now ? SQ_DONE : (match ? SQ_TIME : SQ_WAIT);
-      SQ_TIME:   seq_nxt = SQ_UNITS;
-      SQ_UNITS:  seq_nxt = SQ_LOW;
-      SQ_LOW:    seq_nxt = SQ_REPORT;
-      SQ_REPORT: seq_nxt = SQ_DONE;
-      default:   ;
+      SQ_IDLE:      if (i_est_done) seq_nxt = SQ_WAIT;
+      SQ_WAIT:      if (rake_valid) seq_nxt = SQ_NORM;
+      SQ_NORM:      if (norm_fits) seq_nxt = SQ_VECTOR;
+      SQ_VECTOR:    if (cordic_done) seq_nxt = SQ_ROTATE;
+      SQ_ROTATE:    if (cordic_done) seq_nxt = SQ_DIVIDE;
+      SQ_DIVIDE:    if (div_done) seq_nxt = SQ_PROJECT;
+      SQ_PROJECT:   if (cordic_done) seq_nxt = SQ_SCALE;
+      SQ_SCALE:     seq_nxt = SQ_DETECT;
+      SQ_DETECT:    seq_nxt = SQ_ERROR;
+      SQ_ERROR:     seq_nxt = SQ_LOOPS;
+      SQ_LOOPS:     seq_nxt = SQ_TARGET;
+      SQ_TARGET:    seq_nxt = SQ_CORRELATE;
+      SQ_CORRELATE: if (corr_done_r) seq_nxt = SQ_DECIDE;
+      SQ_DECIDE:    seq_nxt = lost_now ? SQ_DONE : (match ? SQ_TIME : SQ_WAIT);
+      SQ_TIME:      seq_nxt = SQ_UNITS;
+      SQ_UNITS:     seq_nxt = SQ_LOW;
+      SQ_LOW:       seq_nxt = SQ_REPORT;
+      SQ_REPORT:    seq_nxt = SQ_DONE;
+      default:      ;
     endcase
   end
 
@@ -360,6 +403,14 @@ module al_rx_sfd
   end
 
   always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_WAIT && rake_valid) begin
+      norm_count_r <= '0;
+    end else if (seq_r == SQ_NORM && !norm_fits) begin
+      norm_count_r <= norm_count_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     y_mag_r  <= magnitude(y_abs_re_r, y_abs_im_r);
     origin_r <= i_origin_time;
   end
@@ -379,6 +430,10 @@ module al_rx_sfd
       cordic_x      = clamp(yd_re_r);
       cordic_y      = clamp(yd_im_r);
       cordic_angle  = -cordic_angle_out;
+    end else if (seq_r == SQ_ROTATE && cordic_done) begin
+      cordic_start  = 1'b1;
+      cordic_vector = 1'b0;
+      cordic_angle  = -ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
     end
   end
 
@@ -407,6 +462,29 @@ module al_rx_sfd
     end
     if (seq_r == SQ_ROTATE && cordic_done) begin
       projection_negative_r <= cordic_x_out[CORDIC_OUT_W-1];
+    end
+    if (seq_r == SQ_PROJECT && cordic_done) begin
+      projection_r <= cordic_x_out;
+    end
+  end
+
+  // Undo this symbol's halving against the first rake symbol's, saturating to the soft width
+  always_comb begin
+    logic signed [SHIFT_SPAN_W-1:0] wide;
+    logic        [      NORM_W-1:0] reference;
+    reference = norm_ref_valid_r ? norm_ref_r : norm_count_r;
+    wide = SHIFT_SPAN_W'(projection_r);
+    if (norm_count_r >= reference) begin
+      wide = wide <<< (norm_count_r - reference);
+    end else begin
+      wide = wide >>> (reference - norm_count_r);
+    end
+    if (wide > SHIFT_SPAN_W'(SOFT_LIMIT)) begin
+      soft_value = SYMBOL_SOFT_W'(SOFT_LIMIT);
+    end else if (wide < -SHIFT_SPAN_W'(SOFT_LIMIT)) begin
+      soft_value = -SYMBOL_SOFT_W'(SOFT_LIMIT);
+    end else begin
+      soft_value = SYMBOL_SOFT_W'(wide);
     end
   end
 
@@ -560,7 +638,7 @@ module al_rx_sfd
       fp_tap_r      <= i_fp_tap;
       fp_rake_r     <= i_fp_rake;
       fp_frac_r     <= i_fp_frac;
-      peak_r        <= i_peak;
+      peak_r        <= i_fp_peak;
       rake_symbol_r <= i_rake_symbol;
       expect_r      <= i_rake_symbol;
       grid_ref_r    <= i_rake_base;
@@ -572,23 +650,151 @@ module al_rx_sfd
     end
   end
 
-  // Keep the polarity history, newest decision in bit 0. SFD symbol i is negated where bit i is set.
-  always_comb begin
-    for (int i = 0; i < SFD_SYMBOLS; i++) begin
-      pattern[SFD_SYMBOLS-1-i] = i_sfd_pol[i];
+  // Template of the last nine symbols, newest in bit 0 and set where the symbol is -1. SFD symbol i
+  // is negated where bit i of the polarity byte is set, and the symbol before the SFD is +1.
+  // Alternative 0 is the preamble, alternative a for 1 to 8 the pattern ending a symbols later and
+  // the last one the negated preamble. Each mask marks where an alternative differs from the template.
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE) begin
+      for (int j = 0; j < HISTORY; j++) begin
+        template_r[j] <= j < SFD_SYMBOLS ? i_sfd_pol[SFD_SYMBOLS-1-j] : 1'b0;
+      end
     end
-    match = seen_r == ALL_SEEN && history_r[SFD_SYMBOLS-1:0] == pattern && !history_r[SFD_SYMBOLS]
-        && seq_r == SQ_DECIDE;
+    for (int a = 0; a < ALTERNATIVES; a++) begin
+      for (int j = 0; j < HISTORY; j++) begin
+        if (a == SLIPPED) begin
+          alt_mask_r[a][j] <= !template_r[j];
+        end else begin
+          alt_mask_r[a][j] <= template_r[j] ^ (a != 0 && j + a < HISTORY && template_r[(j+a)%HISTORY]);
+        end
+      end
+    end
+  end
+
+  // Keep the soft values, newest in entry 0
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE) begin
+      norm_ref_valid_r <= 1'b0;
+    end else if (seq_r == SQ_SCALE && !norm_ref_valid_r) begin
+      norm_ref_valid_r <= 1'b1;
+      norm_ref_r <= norm_count_r;
+    end
+  end
+
+  // Magnitude of y on the soft values' scale, without the CORDIC gain
+  always_comb begin
+    logic [MAG_W-1:0] shifted;
+    shifted = y_mag_r >> (norm_ref_valid_r ? norm_ref_r : norm_count_r);
+    size_value = (shifted > MAG_W'(SOFT_LIMIT)) ? SYMBOL_SOFT_W'(SOFT_LIMIT) : SYMBOL_SOFT_W'(shifted);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_DETECT) begin
+      soft_value_r <= soft_value;
+      size_value_r <= size_value;
+    end
+  end
+
+  // Mean size of the soft values, from the first rake symbol's on
+  assign soft_abs = soft_value_r[SYMBOL_SOFT_W-1] ? SYMBOL_SOFT_W'(-soft_value_r)
+      : SYMBOL_SOFT_W'(soft_value_r);
+
+  assign mean_step = $signed({1'b0, soft_abs}) - $signed({1'b0, soft_mean_r});
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_ERROR) begin
+      if (seen_r == '0) begin
+        soft_mean_r <= soft_abs;
+      end else begin
+        soft_mean_r <= SYMBOL_SOFT_W'($signed({1'b0, soft_mean_r}) + (mean_step >>> MEAN_SHIFT));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_ERROR) begin
+      soft_r[0] <= soft_value_r;
+      size_r[0] <= size_value_r;
+      for (int j = 1; j < HISTORY; j++) begin
+        soft_r[j] <= soft_r[j-1];
+        size_r[j] <= size_r[j-1];
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (seq_r == SQ_IDLE) begin
-      history_r <= '0;
-      seen_r    <= '0;
-    end else if (seq_r == SQ_ERROR) begin
-      history_r <= {history_r[HISTORY-2:0], !positive};
-      if (seen_r != ALL_SEEN) begin
-        seen_r <= seen_r + 1'b1;
+      seen_r <= '0;
+    end else if (seq_r == SQ_ERROR && seen_r != ALL_SEEN) begin
+      seen_r <= seen_r + 1'b1;
+    end
+  end
+
+  // Correlate against every alternative, one symbol a cycle: the term is the soft value signed by
+  // the template, and it adds to the alternatives that differ there. The sums settle a cycle after
+  // the last term.
+  assign corr_last = corr_index_r == INDEX_W'(HISTORY - 1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      corr_term_valid_r <= 1'b0;
+      corr_done_r <= 1'b0;
+    end else begin
+      corr_term_valid_r <= seq_r == SQ_CORRELATE && !corr_term_valid_r && !corr_done_r
+          || corr_term_valid_r && !corr_last;
+      corr_done_r <= corr_term_valid_r && corr_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r != SQ_CORRELATE) begin
+      corr_index_r <= '0;
+    end else if (corr_term_valid_r) begin
+      corr_index_r <= corr_index_r + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    logic [INDEX_W-1:0] j;
+    j = corr_term_valid_r ? corr_index_r + 1'b1 : '0;
+    if (j < INDEX_W'(HISTORY)) begin
+      corr_term_r <= template_r[j] ? -soft_r[j] : soft_r[j];
+      corr_size_r <= size_r[j];
+      for (int a = 0; a < ALTERNATIVES; a++) begin
+        corr_select_r[a] <= alt_mask_r[a][j];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int a = 0; a < ALTERNATIVES; a++) begin
+      if (seq_r != SQ_CORRELATE) begin
+        corr_sum_r[a] <= '0;
+      end else if (corr_term_valid_r && corr_select_r[a]) begin
+        corr_sum_r[a] <= corr_sum_r[a] + SYMBOL_SOFT_SUM_W'(corr_term_r)
+            - SYMBOL_SOFT_SUM_W'(soft_mean_r >> MARGIN_SHIFT);
+      end
+    end
+    if (seq_r != SQ_CORRELATE) begin
+      corr_total_r  <= '0;
+      corr_energy_r <= '0;
+    end else if (corr_term_valid_r) begin
+      corr_total_r  <= corr_total_r + SYMBOL_SOFT_SUM_W'(corr_term_r);
+      corr_energy_r <= corr_energy_r + SYMBOL_SOFT_SUM_W'(corr_size_r);
+    end
+  end
+
+  // The whole template must also hold most of the nine symbols' energy, which a rake output of
+  // noise alone rarely does. The CORDIC gain of the soft values is folded into the limit.
+  assign energy_limit = corr_energy_r + (corr_energy_r >> ENERGY_SHIFT);
+
+  // The SFD ends at this symbol when the template beats every alternative by its margin
+  always_comb begin
+    match = seen_r == ALL_SEEN && seq_r == SQ_DECIDE && !corr_total_r[SYMBOL_SOFT_SUM_W-1]
+        && SYMBOL_SOFT_SUM_W'(corr_total_r) >= energy_limit;
+    for (int a = 0; a < ALTERNATIVES; a++) begin
+      if (alt_mask_r[a] != '0 && corr_sum_r[a] <= 0) begin
+        match = 1'b0;
       end
     end
   end
@@ -726,6 +932,15 @@ module al_rx_sfd
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cordic_start |-> !cordic_busy);
   a_divider_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_start |-> !div_busy);
+
+  // The projection outlasts the division, so its result is taken in its own step
+  a_projection_after_division :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) seq_r == SQ_DIVIDE |-> !cordic_done);
+
+  // Every correlation takes the nine soft values in order
+  a_correlation_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   corr_done_r |-> seq_r == SQ_CORRELATE && corr_index_r == INDEX_W'(HISTORY));
 `endif
 
 endmodule

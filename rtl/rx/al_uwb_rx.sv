@@ -116,7 +116,7 @@ module al_uwb_rx
   logic         [          BANK_TAP_W-1:0]               fp_tap;
   logic         [           CIR_TAP_W-1:0]               fp_rake;
   logic signed  [              FRAC_W-1:0]               fp_frac;
-  logic         [              PEAK_W-1:0]               cir_peak;
+  logic         [              PEAK_W-1:0]               fp_peak;
   logic         [           RAKE_TAPS-1:0][RAKE_H_W-1:0] rake_h_re;
   logic         [           RAKE_TAPS-1:0][RAKE_H_W-1:0] rake_h_im;
   logic         [           RAKE_TAPS-1:0][RAKE_D_W-1:0] rake_d_re;
@@ -177,6 +177,7 @@ module al_uwb_rx
   logic         [       BANK_SYMBOL_W-1:0]               phase_symbol;
   logic         [          BANK_TAP_W-1:0]               rake_window;
   logic         [          BANK_TAP_W-1:0]               peak_tap;
+  logic         [              PEAK_W-1:0]               cir_peak;
   logic signed  [            TIMING_W-1:0]               sfd_timing;
   logic         [   PHR_CORRECTIONS_W-1:0]               phr_corrections;
   logic         [          PSDU_LEN_W-1:0]               done_bytes;
@@ -389,6 +390,7 @@ module al_uwb_rx
       .o_window      (rake_window),
       .o_peak        (cir_peak),
       .o_peak_tap    (peak_tap),
+      .o_fp_peak     (fp_peak),
       .o_rake_h_re   (rake_h_re),
       .o_rake_h_im   (rake_h_im),
       .o_rake_d_re   (rake_d_re),
@@ -417,7 +419,7 @@ module al_uwb_rx
       .i_fp_tap      (fp_tap),
       .i_fp_rake     (fp_rake),
       .i_fp_frac     (fp_frac),
-      .i_peak        (cir_peak),
+      .i_fp_peak     (fp_peak),
       .i_rake_h_re   (rake_h_re),
       .i_rake_h_im   (rake_h_im),
       .i_rake_d_re   (rake_d_re),
