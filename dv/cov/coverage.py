@@ -146,9 +146,10 @@ def line_counts(points):
 INSERT = re.compile(r'vlCoverInsert\([^,]+,[^,]+,[^,]+, "([^"]*)", (\d+), (\d+), "[^"]*", "([^"]*)", "([^"]*)", "([^"]*)"')
 
 
-def declared_points(folder):
+def declared_points(folders):
     points = {}
-    for path in glob.glob(os.path.join(folder, "**", "*.cpp"), recursive=True):
+    paths = [p for folder in folders for p in glob.glob(os.path.join(folder, "**", "*.cpp"), recursive=True)]
+    for path in paths:
         with open(path, errors="replace") as handle:
             text = handle.read()
         for match in INSERT.finditer(text):
@@ -161,14 +162,28 @@ def declared_points(folder):
 
 
 # Sources that any coverage build read, from Verilator's dependency files
-def built_sources(folder):
+def built_sources(folders):
     sources = set()
-    for path in glob.glob(os.path.join(folder, "**", "*__ver.d"), recursive=True):
+    paths = [p for folder in folders for p in glob.glob(os.path.join(folder, "**", "*__ver.d"), recursive=True)]
+    for path in paths:
         with open(path, errors="replace") as handle:
             for token in handle.read().replace("\\\n", " ").split():
                 if token.endswith((".sv", ".v")):
                     sources.add(os.path.relpath(os.path.abspath(token)))
     return sources
+
+
+# Verdict of each target in the test runner's log
+def test_verdicts(path):
+    verdicts = {}
+    if not path or not os.path.exists(path):
+        return verdicts
+    with open(path, errors="replace") as handle:
+        for text in handle:
+            match = re.match(r"^(PASS|KNOWN-FAIL|FAIL)\s+(\S+)", text)
+            if match:
+                verdicts[match.group(2)] = match.group(1)
+    return verdicts
 
 
 def ranges(numbers):
@@ -197,7 +212,14 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--benches", default="")
     parser.add_argument("--tests-status", type=int, default=0)
+    parser.add_argument("--tests", default="")
+    parser.add_argument("--tests-log", default="")
+    parser.add_argument("--builds", default="")
+    parser.add_argument("--prefix", default="rtl/")
+    parser.add_argument("--title", default="")
     args = parser.parse_args()
+    builds = args.builds.split() or [args.out]
+    os.makedirs(args.out, exist_ok=True)
 
     checks = []
     errors = []
@@ -206,13 +228,27 @@ def main():
         checks.append(ok)
         print(f"{'PASS' if ok else 'FAIL'} {name}{': ' + detail if detail else ''}", flush=True)
 
-    check("coverage tests", args.tests_status == 0, "" if args.tests_status == 0 else "a test target failed")
+    if args.title:
+        print(f"coverage of {args.title}", flush=True)
 
-    # Find the data of every bench
+    # Judge the tests by target where the runner's log is given, else by the run's status
+    if args.tests:
+        verdicts = test_verdicts(args.tests_log)
+        for target in args.tests.split():
+            verdict = verdicts.get(target, "no result")
+            check(f"coverage test {target}", verdict in ("PASS", "KNOWN-FAIL"), verdict)
+    else:
+        check("coverage tests", args.tests_status == 0, "" if args.tests_status == 0 else "a test target failed")
+
+    # Find the data of every bench, and take no other bench's
     files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
-    for bench in args.benches.split():
-        found = [f for f in files if os.path.basename(f).startswith(bench + "-")]
-        check(f"data from bench {bench}", bool(found), f"{len(found)} files")
+    if args.benches.split():
+        mine = []
+        for bench in args.benches.split():
+            found = [f for f in files if os.path.basename(f).startswith(bench + "-")]
+            check(f"data from bench {bench}", bool(found), f"{len(found)} files")
+            mine += found
+        files = sorted(set(mine))
     if not files:
         check("coverage data", False, f"nothing in {args.data}")
         print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
@@ -232,13 +268,13 @@ def main():
                    capture_output=True, text=True)
 
     points = read_points(merged, errors)
-    declared = declared_points(args.out)
+    declared = declared_points(builds)
     print(f"{len(points)} points in the data, {len(declared)} declared by the builds", flush=True)
     for key, point in declared.items():
         points.setdefault(key, point)
     exclusions = read_exclusions(args.exclusions, errors)
     with open(args.filelist) as handle:
-        rtl_files = [line.strip() for line in handle if line.strip().startswith("rtl/")]
+        rtl_files = [line.strip() for line in handle if line.strip().startswith(args.prefix)]
 
     # Drop the excluded points of every RTL file
     by_file = {path: [] for path in rtl_files}
@@ -265,35 +301,41 @@ def main():
 
     # Count lines and branch arms
     print()
-    print(f"{'file':28s} {'lines':>16s} {'branches':>16s} {'excluded':>9s}")
+    print(f"{'file':36s} {'lines':>16s} {'branches':>16s} {'excluded':>9s}")
     total = [0, 0, 0, 0]
     uncovered = {}
     missing = []
-    built = built_sources(args.out)
+    built = built_sources(builds)
     for path in rtl_files:
         kept = by_file[path]
         if not kept:
             if excluded[path]:
-                print(f"{path:28s} {'all excluded':>16s} {'':16s} {excluded[path]:9d}")
+                print(f"{path:36s} {'all excluded':>16s} {'':16s} {excluded[path]:9d}")
             elif path in built:
-                print(f"{path:28s} {'no statements':>16s}")
+                print(f"{path:36s} {'no statements':>16s}")
             else:
                 missing.append(path)
-                print(f"{path:28s} {'not built':>16s}")
+                print(f"{path:36s} {'not built':>16s}")
             continue
         counts = line_counts(kept)
         line_hit = sum(1 for c in counts.values() if c > 0)
         arms = [p for p in kept if is_arm(p)]
         arm_hit = sum(1 for p in arms if p.count > 0)
         total = [total[0] + line_hit, total[1] + len(counts), total[2] + arm_hit, total[3] + len(arms)]
-        print(f"{path:28s} {figure(line_hit, len(counts)):>16s} {figure(arm_hit, len(arms)):>16s} {excluded[path]:9d}")
+        print(f"{path:36s} {figure(line_hit, len(counts)):>16s} {figure(arm_hit, len(arms)):>16s} {excluded[path]:9d}")
         cold = {n for n, c in counts.items() if c == 0}
         cold_arms = [p for p in arms if p.count == 0]
         if cold or cold_arms:
             uncovered[path] = (cold, cold_arms)
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
-    print(f"{'total':28s} {figure(total[0], total[1]):>16s} {figure(total[2], total[3]):>16s} {sum(excluded.values()):9d}")
+    print(f"{'total':36s} {figure(total[0], total[1]):>16s} {figure(total[2], total[3]):>16s} {sum(excluded.values()):9d}")
+
+    # List the exclusions with the points each one takes
+    print()
+    print(f"exclusions from {args.exclusions}")
+    for exclusion in exclusions:
+        print(f"  line {exclusion.number}: {exclusion.pattern} {exclusion.where}, {exclusion.points} points")
 
     # List what no test reached
     report = os.path.join(args.out, "uncovered.txt")

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../cov/coverage_dump.h"
 #include "Val_rx_rs_dec.h"
 #include "rs_ref.h"
 #include "verilated.h"
@@ -435,5 +436,6 @@ int main(int argc, char** argv) {
     b.drain();
   }
 
+  al_coverage_dump(b.ctx.get(), "rx_rs");
   b.finish();
 }
