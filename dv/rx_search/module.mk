@@ -29,3 +29,15 @@ test-rx-search-py:
 	PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/rx_search/check_transform.py
 
 TESTS += test-rx-search-py
+
+# Acquisition figures of the float model on the channel's samples; minutes at the default counts, so not in CI
+RX_ACQ_MODEL := $(RX_SEARCH_DIR)/acq_model
+ACQ_MODEL_ARGS ?= beacons=200 noise=200
+
+$(RX_ACQ_MODEL): dv/rx_search/acq_model.cpp dv/rx_channel/channel.h $(RX_CHANNEL_LIB) $(MODEL_LIB) $(MODEL_HDR)
+	@mkdir -p $(RX_SEARCH_DIR)
+	$(CXX) $(RX_CHANNEL_CXXFLAGS) $< $(RX_CHANNEL_LIB) $(MODEL_LIB) -o $@
+
+.PHONY: rx-acq-figures
+rx-acq-figures: $(RX_ACQ_MODEL)
+	$(RX_ACQ_MODEL) $(ACQ_MODEL_ARGS)

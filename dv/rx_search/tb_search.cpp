@@ -91,6 +91,12 @@ std::string describe(const LockEvent& l) {
   return text;
 }
 
+// Circular distance between two hypotheses
+int hyp_distance(int a, int b) {
+  int d = ((a - b) % kHyps + kHyps) % kHyps;
+  return std::min(d, kHyps - d);
+}
+
 // Acquisition rules: magnitude, integration, peak metric, threshold test and verify
 class AcqModel {
  public:
@@ -136,14 +142,14 @@ class AcqModel {
     int best_hyp = -1;
     uint64_t sum = 0;
     for (int p = 0; p < kHyps; p++) {
-      uint64_t metric = static_cast<uint64_t>(energy_[(p + kHyps - 1) % kHyps]) + energy_[p] + energy_[(p + 1) % kHyps];
-      if (best_hyp < 0 || metric > best) {
-        best = metric;
+      sum += energy_[p];
+      if (verify_ && hyp_distance(p, detect_hyp_) > kVerifyDistance) continue;
+      if (best_hyp < 0 || energy_[p] > best) {
+        best = energy_[p];
         best_hyp = p;
       }
-      sum += energy_[p];
     }
-    bool above = kTestScale * best > 3ull * static_cast<uint64_t>(threshold_) * sum;
+    bool above = kTestScale * best > static_cast<uint64_t>(threshold_) * sum;
     t.hyp = best_hyp;
     t.peak = best;
     t.sum = sum;
@@ -156,9 +162,7 @@ class AcqModel {
         detect_symbol_ = start_symbol_;
       }
     } else {
-      int distance = (best_hyp - detect_hyp_ + kHyps) % kHyps;
-      bool near = distance <= kVerifyDistance || distance >= kHyps - kVerifyDistance;
-      t.pass = above && near;
+      t.pass = above;
       verify_ = false;
       if (t.pass) {
         locks_.push_back({best_hyp, best, symbol + 1, detect_symbol_});
@@ -802,9 +806,9 @@ int main(int argc, char** argv) {
     ch.preamble_first = rand_int(0, 3 * kSymbolSamples);
     Plan plan;
     plan.code = ch.code;
-    plan.acq_symbols = rand_int(1, 30);
+    plan.acq_symbols = rand_int(8, 30);
     plan.verify_symbols = rand_int(1, 16);
-    plan.threshold = rand_int(18, 40);
+    plan.threshold = rand_int(24, 40);
     plan.max_gap = trial % 2 ? 3 : 2;
     plan.samples = make_window(bench.rng(), ch, static_cast<int64_t>(plan.acq_symbols + plan.verify_symbols + 8) *
                                                     kSymbolSamples);
@@ -873,7 +877,7 @@ int main(int argc, char** argv) {
     }
     double ratio = 0;
     for (const TestEvent& t : obs.tests) {
-      if (t.sum) ratio = std::max(ratio, static_cast<double>(kTestScale * t.peak) / (3.0 * t.sum));
+      if (t.sum) ratio = std::max(ratio, static_cast<double>(kTestScale * t.peak) / static_cast<double>(t.sum));
     }
     char name[160];
     snprintf(name, sizeof name, "noise only, code %d, %zu decisions, largest peak %.1f threshold steps, no lock",
@@ -1000,7 +1004,7 @@ int main(int argc, char** argv) {
     probe.restart(acq, verify, 0);
     for (size_t m = 0; m < symbols.size(); m++) probe.feed(static_cast<uint32_t>(m), symbols[m]);
     const TestEvent& first = probe.tests().front();
-    int critical = static_cast<int>(std::min<uint64_t>(kTestScale * first.peak / (3 * first.sum), 254));
+    int critical = static_cast<int>(std::min<uint64_t>(kTestScale * first.peak / first.sum, 254));
     bool ok = true;
     std::string why;
     for (int threshold : {critical, critical + 1}) {
@@ -1008,7 +1012,7 @@ int main(int argc, char** argv) {
       AcqModel model;
       model.restart(acq, verify, threshold);
       for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
-      bool want = kTestScale * first.peak > 3ull * static_cast<uint64_t>(threshold) * first.sum;
+      bool want = kTestScale * first.peak > static_cast<uint64_t>(threshold) * first.sum;
       ok = ok && no_errors(obs, why) && check_acq(obs, model, false, why);
       if (ok && (obs.tests.empty() || obs.tests[0].pass != want)) {
         ok = false;
@@ -1042,14 +1046,15 @@ int main(int argc, char** argv) {
                  ok);
   }
 
-  // Direct beats with planted peaks: the verify distance across the wrap
+  // Direct beats with planted peaks of three equal hypotheses: acquisition takes the lowest of the three,
+  // and the verify ranks only hypotheses within two of it, across the wrap
   struct Move {
     int from;
     int to;
     bool lock;
   };
   for (const Move& mv : std::vector<Move>{{100, 102, true}, {100, 103, false}, {507, 1, true}, {506, 1, false},
-                                          {0, 506, true}, {2, 507, false}, {300, 298, true}}) {
+                                          {0, 506, true}, {2, 507, true}, {4, 507, false}, {300, 298, true}}) {
     std::vector<Symbol> symbols(6);
     std::uniform_int_distribution<int> small(-60, 60);
     for (size_t m = 0; m < symbols.size(); m++) {

@@ -39,15 +39,13 @@ module al_rx_acq
   localparam int MAG_W = CORR_W;
   localparam int TEST_SCALE = HYP_COUNT << THRESHOLD_FRAC;
   localparam int SCALED_W = PEAK_W + $clog2(TEST_SCALE);
-  localparam int TRIPLE_W = SUM_W + 2;
-  localparam int BOUND_W = TRIPLE_W + THRESHOLD_W;
+  localparam int BOUND_W = SUM_W + THRESHOLD_W;
   localparam int LOW_W = BOUND_W / 2;
   localparam int HIGH_W = BOUND_W - LOW_W;
   localparam int STEP_W = $clog2(2 * THRESHOLD_W + 2);
   localparam int VERIFY_DISTANCE = 2;
   localparam int CANDIDATES = PULSE_CHIPS;
 
-  localparam logic [SHIFT_W-1:0] WRAP_SHIFT = SHIFT_W'(CODE_LEN);
   localparam logic signed [HYP_W:0] NEAR_LIMIT = (HYP_W + 1)'(VERIFY_DISTANCE);
   localparam logic signed [HYP_W:0] FAR_LIMIT = (HYP_W + 1)'(HYP_COUNT - VERIFY_DISTANCE);
   localparam logic [ENERGY_W-1:0] ENERGY_MAX = '1;
@@ -80,9 +78,12 @@ module al_rx_acq
     better = take_a ? a : b;
   endfunction
 
-  // Sum of three energies
-  function automatic logic [PEAK_W-1:0] triple(energy_t a, energy_t b, energy_t c);
-    triple = PEAK_W'(a) + PEAK_W'(b) + PEAK_W'(c);
+  // Test the verify distance across the wrap
+  function automatic logic near_to(logic [HYP_W-1:0] hyp, logic [HYP_W-1:0] centre);
+    logic signed [HYP_W:0] distance;
+    distance = $signed({1'b0, hyp}) - $signed({1'b0, centre});
+    near_to = ((distance <= NEAR_LIMIT) && (distance >= -NEAR_LIMIT)) || (distance >= FAR_LIMIT) ||
+              (distance <= -FAR_LIMIT);
   endfunction
 
   logic        [ACQ_SYMBOLS_W-1:0] acq_symbols_r;
@@ -115,22 +116,19 @@ module al_rx_acq
   logic        [      SHIFT_W-1:0] mag_shift_r;
   magnitude_t                      mag_r            [PULSE_CHIPS];
   logic                            metric_valid_r;
-  logic                            metric_wrap_r;
   logic                            metric_last_r;
   logic        [      SHIFT_W-1:0] metric_shift_r;
   energy_t                         metric_energy_r  [PULSE_CHIPS];
-  energy_t                         prev_energy_r    [PULSE_CHIPS];
-  energy_t                         first_energy_r   [          2];
   candidate_t                      cand_r           [ CANDIDATES];
-  logic                            cand_wrap_r;
+  logic                            cand_last_r;
   logic                            sum_pair_valid_r;
   logic        [       ENERGY_W:0] sum_pair_r       [          2];
   candidate_t                      pair_best_r      [          2];
-  logic                            pair_wrap_r;
+  logic                            pair_last_r;
   logic                            beat_sum_valid_r;
   logic        [     ENERGY_W+1:0] beat_sum_r;
   candidate_t                      beat_best_r;
-  logic                            beat_wrap_r;
+  logic                            beat_last_r;
   candidate_t                      best_r;
   logic        [        SUM_W-1:0] sum_r;
   logic        [       STEP_W-1:0] step_r;
@@ -138,14 +136,13 @@ module al_rx_acq
   logic                            decide_r;
   logic        [  THRESHOLD_W-1:0] digits_r;
   logic        [     SCALED_W-1:0] scaled_r;
-  logic        [     TRIPLE_W-1:0] triple_r;
+  logic        [        SUM_W-1:0] total_r;
   logic        [      BOUND_W-1:0] bound_r;
   logic        [        LOW_W-1:0] low_r;
   logic                            low_carry_r;
   logic                            above_high_r;
   logic                            equal_high_r;
   logic                            above_low_r;
-  logic                            near_r;
 
   logic                            test_valid_r;
   logic                            test_verify_r;
@@ -163,13 +160,10 @@ module al_rx_acq
   logic                            symbol_first;
   logic                            symbol_final;
   logic        [ACQ_SYMBOLS_W-1:0] target;
-  logic                            wrap_load;
   logic                            test_load;
   logic        [      BOUND_W-1:0] addend;
   logic                            decide;
   logic                            pass;
-  logic                            near;
-  logic signed [          HYP_W:0] distance;
   energy_t                         rdata            [PULSE_CHIPS] [PARITIES];
   energy_t                         energy_new       [PULSE_CHIPS];
   candidate_t                      cand             [ CANDIDATES];
@@ -263,51 +257,22 @@ module al_rx_acq
     end
   end
 
-  // Final energies of the last symbol, then one wrap step for hypotheses 507 and 0
-  always_comb begin
-    wrap_load = metric_valid_r && !metric_wrap_r && metric_last_r;
-  end
-
+  // Final energies of the last symbol
   always_ff @(posedge i_clk) begin
     if (mag_valid_r && mag_final_r) begin
-      metric_wrap_r   <= 1'b0;
       metric_last_r   <= mag_last_r;
       metric_shift_r  <= mag_shift_r;
       metric_energy_r <= energy_new;
-    end else if (wrap_load) begin
-      metric_wrap_r      <= 1'b1;
-      metric_last_r      <= 1'b0;
-      metric_shift_r     <= WRAP_SHIFT;
-      metric_energy_r[0] <= first_energy_r[0];
-      metric_energy_r[1] <= first_energy_r[1];
-    end
-    if (metric_valid_r && !metric_wrap_r) begin
-      prev_energy_r <= metric_energy_r;
-    end
-    if (metric_valid_r && !metric_wrap_r && (metric_shift_r == '0)) begin
-      first_energy_r[0] <= metric_energy_r[0];
-      first_energy_r[1] <= metric_energy_r[1];
     end
   end
 
-  // Peak metrics of the hypotheses that this beat completes
+  // Rank every hypothesis in acquisition, and only the detected one's neighbours in a verify
   always_comb begin
-    logic [HYP_W-1:0] base;
-
-    base          = {metric_shift_r, OFFSET_W'(0)};
-    cand[0].peak  = triple(prev_energy_r[2], prev_energy_r[3], metric_energy_r[0]);
-    cand[0].hyp   = base - 1'b1;
-    cand[1].peak  = triple(prev_energy_r[3], metric_energy_r[0], metric_energy_r[1]);
-    cand[1].hyp   = metric_wrap_r ? '0 : base;
-    cand[2].peak  = triple(metric_energy_r[0], metric_energy_r[1], metric_energy_r[2]);
-    cand[2].hyp   = base + HYP_W'(1);
-    cand[3].peak  = triple(metric_energy_r[1], metric_energy_r[2], metric_energy_r[3]);
-    cand[3].hyp   = base + HYP_W'(2);
-
-    cand[0].valid = metric_valid_r && (metric_shift_r != '0);
-    cand[1].valid = metric_valid_r && (metric_shift_r != '0);
-    cand[2].valid = metric_valid_r && !metric_wrap_r;
-    cand[3].valid = metric_valid_r && !metric_wrap_r;
+    for (int o = 0; o < CANDIDATES; o++) begin
+      cand[o].peak  = PEAK_W'(metric_energy_r[o]);
+      cand[o].hyp   = {metric_shift_r, OFFSET_W'(o)};
+      cand[o].valid = metric_valid_r && (!verify_r || near_to(cand[o].hyp, detect_hyp_r));
+    end
   end
 
   // Candidate and total pipelines
@@ -324,9 +289,9 @@ module al_rx_acq
       pair_best_r <= '{default: '0};
       beat_best_r <= '0;
       best_r      <= '0;
-      cand_wrap_r <= 1'b0;
-      pair_wrap_r <= 1'b0;
-      beat_wrap_r <= 1'b0;
+      cand_last_r <= 1'b0;
+      pair_last_r <= 1'b0;
+      beat_last_r <= 1'b0;
     end else begin
       for (int i = 0; i < CANDIDATES; i++) begin
         cand_r[i]       <= cand[i];
@@ -338,9 +303,9 @@ module al_rx_acq
       pair_best_r[1].valid <= (cand_r[2].valid || cand_r[3].valid) && !clear;
       beat_best_r          <= better(pair_best_r[0], pair_best_r[1]);
       beat_best_r.valid    <= (pair_best_r[0].valid || pair_best_r[1].valid) && !clear;
-      cand_wrap_r          <= metric_valid_r && metric_wrap_r && !clear;
-      pair_wrap_r          <= cand_wrap_r && !clear;
-      beat_wrap_r          <= pair_wrap_r && !clear;
+      cand_last_r          <= metric_valid_r && metric_last_r && !clear;
+      pair_last_r          <= cand_last_r && !clear;
+      beat_last_r          <= pair_last_r && !clear;
       if (clear || decide) begin
         best_r.valid <= 1'b0;
       end else if (beat_best_r.valid) begin
@@ -349,16 +314,16 @@ module al_rx_acq
     end
   end
 
-  // Test 16 * 508 * P > 3 * threshold * sum. The product is formed by shift and add from the threshold's
+  // Test 16 * 508 * P > threshold * sum. The product is formed by shift and add from the threshold's
   // top bit, and every wide addition and comparison is split in halves to keep the carry chains short.
   always_comb begin
-    addend = digits_r[THRESHOLD_W-1] ? BOUND_W'(triple_r) : '0;
+    addend = digits_r[THRESHOLD_W-1] ? BOUND_W'(total_r) : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (step_r == LOAD_STEP) begin
       scaled_r <= SCALED_W'(best_r.peak) * SCALED_W'(TEST_SCALE);
-      triple_r <= TRIPLE_W'(sum_r) + {sum_r, 1'b0};
+      total_r  <= sum_r;
       bound_r  <= '0;
       digits_r <= threshold_r;
     end else if (step_r[0]) begin
@@ -372,19 +337,15 @@ module al_rx_acq
     if (compare_r) begin
       above_high_r <= (BOUND_W'(scaled_r) >> LOW_W) > (bound_r >> LOW_W);
       equal_high_r <= (BOUND_W'(scaled_r) >> LOW_W) == (bound_r >> LOW_W);
-      above_low_r <= scaled_r[LOW_W-1:0] > bound_r[LOW_W-1:0];
-      near_r       <= ((distance <= NEAR_LIMIT) && (distance >= -NEAR_LIMIT)) ||
-                      (distance >= FAR_LIMIT) || (distance <= -FAR_LIMIT);
+      above_low_r  <= scaled_r[LOW_W-1:0] > bound_r[LOW_W-1:0];
     end
   end
 
   // Decision rules
   always_comb begin
-    test_load = beat_best_r.valid && beat_wrap_r;
+    test_load = beat_last_r;
     decide    = decide_r;
     pass      = above_high_r || (equal_high_r && above_low_r);
-    near      = near_r;
-    distance  = $signed({1'b0, best_r.hyp}) - $signed({1'b0, detect_hyp_r});
   end
 
   // Integration and decision control
@@ -412,7 +373,7 @@ module al_rx_acq
         verify_nxt = pass;
       end else begin
         verify_nxt = 1'b0;
-        if (pass && near) begin
+        if (pass) begin
           state_nxt = ST_IDLE;
         end
       end
@@ -456,8 +417,8 @@ module al_rx_acq
       in_symbol_r      <= in_symbol_nxt;
       abs_valid_r      <= take;
       mag_valid_r      <= abs_valid_r && !clear;
-      metric_valid_r   <= ((mag_valid_r && mag_final_r) || wrap_load) && !clear;
-      sum_pair_valid_r <= metric_valid_r && !metric_wrap_r && !clear;
+      metric_valid_r   <= mag_valid_r && mag_final_r && !clear;
+      sum_pair_valid_r <= metric_valid_r && !clear;
       beat_sum_valid_r <= sum_pair_valid_r && !clear;
       compare_r        <= (step_r == STEP_W'(1)) && !clear;
       decide_r         <= compare_r && !clear;
@@ -469,7 +430,7 @@ module al_rx_acq
         step_r <= step_r - 1'b1;
       end
       test_valid_r <= decide && !clear;
-      lock_r       <= decide && verify_r && pass && near && !clear;
+      lock_r       <= decide && verify_r && pass && !clear;
     end
   end
 
@@ -500,12 +461,12 @@ module al_rx_acq
   always_ff @(posedge i_clk) begin
     if (decide) begin
       test_verify_r <= verify_r;
-      test_pass_r   <= pass && (near || !verify_r);
+      test_pass_r   <= pass;
       test_hyp_r    <= best_r.hyp;
       test_peak_r   <= best_r.peak;
       test_sum_r    <= sum_r;
     end
-    if (decide && verify_r && pass && near) begin
+    if (decide && verify_r && pass) begin
       lock_hyp_r    <= best_r.hyp;
       lock_peak_r   <= best_r.peak;
       lock_symbol_r <= end_symbol_r + 1'b1;
@@ -567,10 +528,14 @@ module al_rx_acq
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_restart |=> acq_symbols_r != '0 && verify_symbols_r != '0);
 
-  // The wrap step never meets a beat of the last symbol
-  a_wrap_free :
+  // A verify's peak lies near the detected hypothesis
+  a_verify_near :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wrap_load |-> !(mag_valid_r && mag_final_r));
+    decide && verify_r && best_r.valid |-> near_to(best_r.hyp, detect_hyp_r));
+
+  // Every decision has a peak
+  a_verify_peak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) decide |-> best_r.valid);
 
   // A lock is a single pulse after a verify
   a_lock_pulse :
