@@ -106,10 +106,18 @@ the channel estimate sets.
 
 Right shifts of signed values (``>>>`` or ``>>``) are arithmetic and round
 towards minus infinity unless a rounding term is shown. Angles are in turns.
-Acquisition, the channel estimate and the SFD unit use the same approximate
-magnitude of a complex value ``x``,
+Acquisition and the SFD unit use the same approximate magnitude of a complex
+value ``x``,
 
 ``mag(x) = max(|Re x|, |Im x|) + floor(min(|Re x|, |Im x|) / 2)``.
+
+The channel estimate compares taps of different phase against each other, so it
+uses a closer estimate. With ``L`` and ``S`` the larger and the smaller of
+``|Re x|`` and ``|Im x|``,
+
+``cmag(x) = max(L, L - floor(L / 8) + floor(S / 2))``,
+
+which lies within 3% of ``|x|`` at every phase.
 
 .. list-table::
    :header-rows: 1
@@ -198,9 +206,17 @@ reads for the whole window.
      - ``L``, the ``o_rx_en`` lead in cycles
 
 The first-path fraction must lie above the pulse's sidelobes and the CIR
-noise. Pulse shape 0 as the ADC samples it has sidelobes of up to 0.124 of its
-peak, and the noise taps of an estimate with ``E`` = 16 at Eb/N0 8 dB reach
-about 0.4 of the peak. The reset ``FP`` of 0x80 (one half) lies above both.
+noise, and below the weakest first path you want found. Pulse shape 0 as the
+ADC samples it has sidelobes of up to 0.124 of its peak. Because a tap can sit
+half a sample from a pulse's peak, where it keeps 0.87 of it, the reset ``FP``
+of 0x80 (one half) finds a first path at every arrival phase when its
+amplitude is at least 0.6 of the strongest path's, and only at favourable
+phases down to 0.5 of it. The CIR noise leaves little room below that. With
+``E`` = 16 at Eb/N0 8 dB in the 512-chip, 124.8 MHz mode, the largest of the
+24 or so noise taps after a path reaches 0.34 of the path's magnitude in half
+of the windows and 0.51 in one of ten. A noise tap in the 27 taps before the
+path then passes a fraction of one half, and is taken for the first path, in
+about 7% of windows.
 
 .. list-table::
    :header-rows: 1
@@ -213,9 +229,10 @@ about 0.4 of the peak. The reset ``FP`` of 0x80 (one half) lies above both.
      - tap ``f`` of the 128-tap CIR, one ADC sample a tap, where tap 32 holds
        the chip that acquisition locked on
    * - peak magnitude
-     - ``o_peak`` of the channel estimate
-     - ``M``, the largest ``mag`` over the taps of the accumulated CIR
-       (section Channel estimate)
+     - ``o_fp_peak`` of the channel estimate
+     - ``cmag(a_{E-1}[f])``, the magnitude of the accumulated CIR at the first
+       path's tap ``f`` (section Channel estimate), 16 bits unsigned in the
+       CIR's units of 1/16 of a bank result summed over ``E`` symbols
    * - carrier-offset estimate
      - ``o_sfd_cfo`` of the SFD unit
      - the phase loop's step rounded half up to turns x 2^-12 per preamble
@@ -392,14 +409,13 @@ Acquisition (``al_rx_acq``)
 
 Acquisition sums the magnitude of every search result non-coherently over
 ``N`` symbols in an energy memory of 508 entries, one per hypothesis. While
-the last symbol of the integration is added, it forms the peak metric of each
-hypothesis from the energies leaving the memory and keeps the best one and the
-total of all entries, so no pass over the memory is needed. A short sequence
-after the last beat tests the peak against the programmed multiple of the
-mean. A pass starts a verify integration of ``N_v`` symbols, which must pass
-the same test with its peak near the first one. Lock is then reported with the
-verified hypothesis and the symbol indices that the channel estimate and the
-SFD limit need.
+the last symbol of the integration is added, it keeps the largest energy and
+the total of all entries, so no pass over the memory is needed. A short
+sequence after the last beat tests the peak against the programmed multiple
+of the mean. A pass starts a verify integration of ``N_v`` symbols, in which
+only the detected hypothesis and its neighbours compete, and which must pass
+the same test. Lock is then reported with the verified hypothesis and the
+symbol indices that the channel estimate and the SFD limit need.
 
 .. list-table::
    :header-rows: 1
@@ -416,7 +432,7 @@ SFD limit need.
      - the search's output stream
    * - ``o_test_valid``, ``o_test_verify``, ``o_test_pass``
      - pulse at the end of every integration, whether it was a verify, and
-       its outcome (for a verify, the threshold and distance rules together)
+       its outcome
    * - ``o_test_hyp[8:0]``, ``o_test_peak[25:0]``, ``o_test_sum[32:0]``
      - the integration's ``p*``, ``P(p*)`` and ``S``, valid with
        ``o_test_valid`` and held until the next integration ends
@@ -438,18 +454,29 @@ magnitude of a result is ``m = mag(y)`` with ``|-8192| = 8192``, which lies
 in 0 to 12,288. On the first symbol of an integration the energy is
 ``e[p] = m``, and on every later symbol ``e[p] = min(e[p] + m, 2^24 - 1)``.
 With ``N`` at most 63 an energy stays below 2^20, and the saturation is not
-reached. At the end of the integration, with all indices modulo 508,
-
-``P(p) = e[p - 1] + e[p] + e[p + 1]`` and ``S = sum over p of e[p]``.
+reached. At the end of the integration the peak metric is the energy itself,
+``P(p) = e[p]``, and ``S = sum over p of e[p]``.
 
 ``p*`` is the hypothesis with the largest ``P``, the lowest one on equal
 metrics. The integration passes if
 
-``16 * 508 * P(p*) > 3 * T * S``,
+``16 * 508 * P(p*) > T * S``,
 
-that is, if the mean of the three energies at the peak exceeds ``T / 16``
-times the mean of all 508. Because the comparison is strict, an input of
-zeros does not pass. Every quantity is exact and no division is needed.
+that is, if the energy at the peak exceeds ``T / 16`` times the mean of all
+508. Because the comparison is strict, an input of zeros does not pass. Every
+quantity is exact and no division is needed.
+
+The chip sums are taken at chip rate, and the pulse is close to a Nyquist
+pulse at that rate, so a path puts nearly all of its energy on one
+hypothesis, and on two only when it falls between chips. Adding the two
+neighbours of the peak therefore adds the noise of two hypotheses for little
+signal. In the float model of acquisition on the channel's samples (512
+chips, 124.8 MHz, Eb/N0 8 dB, 40 ppm, 24 symbols, 300 beacons), the
+neighbour sum lowered the median peak-to-mean ratio of the true hypothesis
+from 1.90 to 1.37 and the median of the largest noise ratio from 1.34 to
+1.19. Measured in steps of the noise ratio's spread (its 90% point less its
+median), the true peak stood 7.7 steps above the noise with one hypothesis
+and 5.3 with three.
 
 Verify and lock
 ~~~~~~~~~~~~~~~
@@ -457,19 +484,21 @@ Verify and lock
 An acquisition integration that fails is followed at once by a new one from
 the next symbol. One that passes keeps ``p*`` and is followed by a verify
 integration of ``N_v`` symbols from the next symbol, with its energies started
-afresh. The verify passes if its own peak ``p_v`` passes the same test and
-``(p_v - p*) mod 508`` is 0, 1, 2, 506 or 507. On a pass ``o_lock`` rises and
-the unit stays idle until the next restart. On a failure a new acquisition
-integration starts from the next symbol.
+afresh. In the verify only the five hypotheses ``p`` with ``(p - p*) mod 508``
+equal to 0, 1, 2, 506 or 507 are ranked, and ``p_v`` is the one of them with
+the largest energy, the lowest on equal energies. ``S`` still sums all 508
+entries. The verify passes if ``p_v`` passes the same test. On a pass
+``o_lock`` rises and the unit stays idle until the next restart. On a failure
+a new acquisition integration starts from the next symbol.
 
-The distance of 2 covers the clock offset and the metric's own spread. At
-40 ppm the path moves by 0.02 chips a symbol, 0.33 chips between the centres
-of integrations of 24 and 8 symbols and 1.3 chips at 63 and 63. Because ``P``
-adds neighbours, a path that lies on one hypothesis gives three nearly equal
-metrics, and the two peaks can differ by 2 without any drift. In a model of
-independent noise at 10 dB a symbol with the reset settings, the two peaks
-were at most 1 apart in 85% of 300 acquisitions and at most 2 apart in
-99.7%, and a larger distance gained nothing.
+The verify asks only whether the detected path is still there. It does not
+ask whether that path is also the largest of all 508 hypotheses over
+``N_v`` symbols, which at the operating point above failed 78 of 373
+verifies in the model, against 42 of 341 with the local rule. A false
+detection in noise must pass the test again on one of five hypotheses, which
+bounds its chance of a false lock. The distance of 2 covers the clock offset. At 40 ppm the path
+moves by 0.02 chips a symbol, 0.33 chips between the centres of integrations
+of 24 and 8 symbols and 1.3 chips at 63 and 63.
 
 Timing
 ~~~~~~
@@ -490,11 +519,11 @@ compared in two halves, which keeps every carry chain within 22 bits.
      - Value
    * - last beat of an integration in cycle ``c`` to ``o_test_valid`` and
        ``o_lock``
-     - cycle ``c + 27``
+     - cycle ``c + 26``
    * - decision to the first beat of the next symbol
      - at least 253 cycles
    * - word that completes the verify integration's last symbol to ``o_lock``
-     - 356 cycles
+     - 355 cycles
 
 ``i_abort`` clears every pipeline stage and the decision sequence, and no test
 or lock is reported after it. ``i_restart`` clears the same state and starts
@@ -503,8 +532,9 @@ Assertions check that the lanes of a beat hold one code shift, that the beats
 of a symbol are consecutive and ascending, that no energy bank is read and
 written in one cycle, that no beat arrives while a decision is pending, that
 the symbols of an integration are consecutive, that the settings are not
-zero, that the wrap-around step of the peak search never meets a beat, and
-that a lock is a single pulse after a passing verify.
+zero, that a verify's peak lies within the verify distance, that every
+decision has a peak, and that a lock is a single pulse after a passing
+verify.
 
 Correlator bank (``al_rx_corr_bank``)
 -------------------------------------
@@ -806,6 +836,8 @@ comes 35 cycles after ``i_start``.
        fraction (signed, 1/32 sample, later positive)
    * - ``o_window[6:0]``, ``o_peak[15:0]``, ``o_peak_tap[6:0]``
      - rake window start in the CIR, ``M`` and its tap
+   * - ``o_fp_peak[15:0]``
+     - ``cmag`` of the first path's tap
    * - ``o_rake_h_re``, ``o_rake_h_im`` (32 x 12 bits)
      - rake taps ``h[0..31]``
    * - ``o_rake_d_re``, ``o_rake_d_im`` (32 x 13 bits)
@@ -881,15 +913,24 @@ First path
 ~~~~~~~~~~
 
 While the last symbol is added, the unit keeps ``M``, the largest
-``mag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The threshold
+``cmag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The threshold
 is ``floor(M fp_threshold / 256)``. The CIR is then read once in tap order from
-``max(0, p_max - 24) - 1`` to ``p_max + 1``, with taps outside 0 to 127
+``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to 127
 reading as zero. The first path ``f`` is the first tap ``t`` of that span with
 ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the threshold,
-where ``m`` is ``mag``, and ``p_max`` when no tap qualifies. The span keeps the
-strongest path inside the rake window. With ``a``, ``b`` and ``c`` the
-magnitudes at ``f - 1``, ``f`` and ``f + 1`` and ``D2 = 2 b - a - c``, the
-fraction is
+where ``m`` is ``cmag``, and ``p_max`` when no tap qualifies. ``o_fp_peak`` is
+``m[f]``.
+
+A first path can lie up to 27 taps (27 ADC samples, 864 units) before the
+strongest path. The rake window starts 4 taps before the first path and is 32
+taps long, so 27 is the largest distance that keeps the strongest path in the
+window. The grid places the acquired chip at tap 32. Acquisition locks on the
+strongest path to within a chip, and the path drifts by at most a sample at
+40 ppm between lock and the end of the estimate, so the strongest path lies at
+tap 29 or later and the whole span stays inside the CIR.
+
+With ``a``, ``b`` and ``c`` the magnitudes at ``f - 1``, ``f`` and ``f + 1``
+and ``D2 = 2 b - a - c``, the fraction is
 
 ``o_fp_frac = sign(c - a) floor((32 |c - a| + D2) / (2 D2))``,
 
@@ -947,11 +988,23 @@ their use. These steps keep every carry chain within the 2.5 ns clock at the
 slow corner, and because the sums are exact the figures
 above are unchanged.
 
+Each ``cmag`` takes two stages. The first orders the parts' sizes into ``L``
+and ``S``, and the second forms the blend. The blend exceeds ``L`` exactly when
+``floor(S / 2) > floor(L / 8)``, so that test runs beside the sum. In the
+accumulation the two stages follow the sum, so ``M`` and ``p_max`` are
+complete four cycles after the last tap's sum is written, and the read-out
+starts then. In the read-out a tap's magnitude enters the scan four cycles
+after its read is issued. Together these add two cycles to the estimate,
+which still ends within the next symbol. The bank that holds a tap's stored
+value is picked by a one-hot copy of the tap number, registered beside it,
+because the products of ``W`` follow the pick in the same stage.
+
 Assertions check that lock comes to an idle unit with ``E`` above 0, that the
 estimate symbols follow one another, that every group starts where the grid
 says, that no group arrives while the angle, the refinement or a phasor is
 formed, that held starts leave their room, that the CIR never wraps and its
-banks never collide, that the fraction stays within half a sample and the
+banks never collide, that the one-hot bank pick follows the tap, that the
+fraction stays within half a sample and the
 first path in the window, and that the divider and the CORDIC are free when
 started.
 
@@ -961,8 +1014,8 @@ SFD and timing (``al_rx_sfd``)
 From the first rake symbol on, the SFD unit combines every preamble symbol's
 32 rake taps into one rake output, tracks the carrier phase and the path's
 timing from it, and looks for the SFD's polarity pattern in the symbols'
-signs. When it finds the pattern it computes the RMARKER arrival and hands the
-window control its event and the demodulator the tracking state. It steers
+soft values. When it finds the pattern it computes the RMARKER arrival and
+hands the window control its event and the demodulator the tracking state. It steers
 the bank's grid by one sample whenever the path has moved, so a preamble of
 1,024 symbols at 40 ppm keeps the path in the window, and it reports a lost
 preamble when the rake output fades. ``al_rx_sfd_rake`` forms the sums.
@@ -985,8 +1038,8 @@ preamble when the rake output fades. ``al_rx_sfd_rake`` forms the sums.
    * - ``o_sfd``, ``o_sfd_arrival[39:0]``, ``o_sfd_fp_index[6:0]``,
        ``o_sfd_peak[15:0]``, ``o_sfd_cfo[11:0]``
      - SFD found, with the RMARKER arrival before the antenna delay, the
-       first path's CIR tap, ``M``, and the carrier offset per preamble
-       symbol (signed, turns x 2^-12)
+       first path's CIR tap, its ``cmag`` (``i_fp_peak``), and the carrier
+       offset per preamble symbol (signed, turns x 2^-12)
    * - ``o_lost``
      - the preamble faded before the SFD
    * - ``o_cand_valid``, ``o_cand_start[31:0]``
@@ -1059,13 +1112,93 @@ symbol, and none on the symbol that finds the SFD or loses the preamble.
 SFD rule and candidates
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The unit keeps the decisions of the last nine symbols. The SFD is found at
-symbol ``m`` when at least nine symbols have been decided, the decisions of
-``m - 7 + i`` for ``i = 0..7`` are -1 exactly where bit ``i`` of the polarity
-byte is 1, and symbol ``m - 8`` was +1. Symbol ``m`` is then the SFD's last.
-The +1 symbol before the pattern keeps a loop that slipped by half a turn from
-finding an all-negated pattern. A polarity byte of 0 cannot be told from the
-preamble and is refused at the start.
+Each rake symbol also gives a soft value, the part of ``y`` along the phase
+predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
+``x`` is the real part of the result, which carries the CORDIC gain ``K``
+(1.647). With ``n`` the number of halvings of this symbol and ``n_0`` that of
+the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
+arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
+symbol of a window thus has the same scale, and a preamble symbol of amplitude
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The size
+``s = sat24(floor(mag(y) / 2^n_0))`` is kept beside it, and the mean
+``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)`` from ``V = |v|`` at
+the first rake symbol, each symbol's own value included.
+
+The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
+where ``j`` counts back from the newest symbol. For ``j <= 7``, ``t[j]`` is -1
+where bit ``7 - j`` of the polarity byte is 1 and +1 otherwise, and
+``t[8] = +1`` is the preamble symbol before the SFD. The alternatives ``u_a``
+(``a = 0..9``) are what the same nine symbols hold if the SFD does not end
+here:
+
+* ``u_0[j] = +1``, the preamble;
+* for ``a = 1..8``, ``u_a[j] = t[j + a]`` where ``j + a <= 8`` and +1
+  elsewhere, the SFD ending ``a`` symbols later;
+* ``u_9[j] = -1``, the preamble seen through a loop that slipped by half a
+  turn.
+
+For each alternative, with ``v[j]`` and ``s[j]`` of symbol ``m - j``,
+
+``S_a = sum over j with t[j] != u_a[j] of (t[j] v[j] - floor(V / 4))``,
+
+and over the whole template ``C = sum over j of t[j] v[j]`` and
+``P = sum over j of s[j]``, all exact in 29 bits. The SFD is found at symbol
+``m`` when at least nine symbols have been decided, ``S_a > 0`` for every
+``a``, and ``C >= P + floor(P / 16)``. Symbol ``m`` is then the SFD's last.
+
+Each ``S_a`` compares the template with one alternative on the symbols where
+the two differ, with a margin of a quarter of the mean soft value a symbol,
+so no alignment that could explain the same nine symbols is nearer. The last
+condition asks the template to hold at least 0.65 of the nine symbols'
+magnitude (the factor 1.0625 over ``K``), which a rake output of noise alone
+seldom does. In a clean channel the SFD's last symbol gives
+``S_a = 3/4 d_a K A > 0`` for the ``d_a`` symbols where ``u_a`` differs and
+``C`` near ``9 K A``, and every earlier symbol leaves one ``S_a`` below 0, so
+the position is exact, a single negated symbol is found and the preamble
+never matches. A polarity byte of 0 cannot be told from the preamble and is
+refused at the start.
+
+At Eb/N0 8 dB in the 512-chip, 124.8 MHz mode a preamble symbol's rake output
+is near 4 dB. A model of independent symbols with an ideal loop phase and
+random polarity bytes gives the rates below, against those of the rule that
+asked the signs of the nine symbols to match.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rake output a symbol
+     - Rule
+     - SFD missed
+     - SFD found early
+     - Noise only, fired within 60 symbols
+   * - 4 dB
+     - soft values
+     - 1.8%
+     - 0.3%
+     - 7.8%
+   * - 4 dB
+     - signs
+     - 10.9%
+     - 1.4%
+     - 9.8%
+   * - 5 dB
+     - soft values
+     - 0.8%
+     - 0.1%
+     - 7.8%
+   * - 5 dB
+     - signs
+     - 5.4%
+     - 0.8%
+     - 9.8%
+
+Most of the remaining errors come from polarity bytes whose nearest
+alternative differs in a single symbol, which at this SNR cannot be decided
+more reliably. The loop's own phase errors add many more. In the preamble
+testbench at Eb/N0 8 dB in that mode, with 256-symbol preambles and ``FP`` of
+0x80, 240 of 600 windows locked with room for the search. The rule missed the
+SFD in 20 of them and found it at another symbol in 7, against 34 and 11 with
+the sign rule on the same windows.
 
 After a decision that does not end the search, the unit gives a candidate,
 ``o_cand_start = B_r + 1016 (m + 2 - m_r) + P``, the base of the symbol after
@@ -1128,20 +1261,31 @@ add into 34-bit sums in two halves, the high half a cycle after the low half
 with its carry. The rake's copy of each result loads only with its valid, so
 that synthesis does not merge it with the channel estimate's register of the
 same result, which drives that unit's own products. The rest of a symbol is
-serial: up to 16 normalising shifts, two CORDIC passes of 35 cycles, the
-28-cycle division and 10 steps of detectors, loops and time arithmetic.
-``o_sfd`` comes at most 124 cycles after the last beat of the SFD's last
-symbol (measured), well within the 406 cycles of a symbol. The 39-bit sum of a
-block of magnitudes is added in two halves with the carry registered between
-them, as is the arrival. The product ``rho G`` is formed from the quotient's
+serial: up to 16 normalising shifts, three CORDIC passes of 35 cycles (the
+third, for the soft value, runs beside the 28-cycle division), 10 cycles of
+correlation, one symbol a cycle into the ten sums ``S_a``, ``C`` and ``P`` at
+once, and 10 steps of
+detectors, loops and time arithmetic. ``o_sfd`` comes at most 142 cycles
+after the last beat of the SFD's last symbol (measured), well within the 406
+cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
+halves with the carry registered between them, as is the arrival. The product ``rho G`` is formed from the quotient's
 two halves in the cycle after the division, and the residual ``res`` every
-cycle from its steady inputs. These steps keep every carry chain within the
-2.5 ns clock at the slow corner, and the arithmetic above is unchanged.
+cycle from its steady inputs. The soft value's shift is set up while the
+projection is formed and applied in the scale step, so the detect step only
+saturates. In the correlation each term takes its sign from the template,
+loses ``floor(V / 4)`` a cycle later and adds to its sums ``S_a`` a cycle after
+that. The terms start in the step before the correlation, when the history and
+``V`` are final, so the correlation takes no longer. These steps keep every
+carry chain within the 2.5 ns clock at the slow corner, and the arithmetic
+above is unchanged.
 
 Assertions check that rake sums arrive only while the unit waits and in
 symbol order, that a rake group is taps 0 to 31 on consecutive cycles, that
 the estimate is taken once, that steps are single pulses, that one event ends
-the search, and that the CORDIC and the divider are free when started.
+the search, that the CORDIC and the divider are free when started, that the
+soft value's CORDIC pass ends after the division, that the detect step
+saturates the shift of its own projection, and that every correlation takes
+nine soft values, from its first cycle on, with a steady margin.
 
 Demodulator (``al_rx_demod``)
 -----------------------------
