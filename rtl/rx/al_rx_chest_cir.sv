@@ -100,20 +100,18 @@ module al_rx_chest_cir
     join_measure = (MEASURE_W'(parts.high) <<< OLD_LOW_W) + MEASURE_W'(parts.low);
   endfunction
 
-  // Magnitude within 3 percent, the larger of L and 7/8 L + S/2. The first-path threshold compares
-  // paths of different phase, so the estimate must not favour one phase.
-  function automatic logic [MAG_W-1:0] magnitude(cir_t re, cir_t im);
-    logic [CIR_W-1:0] a;
-    logic [CIR_W-1:0] b;
-    logic [CIR_W-1:0] larger;
-    logic [CIR_W-1:0] smaller;
-    logic [  MAG_W:0] blend;
-    a = re[CIR_W-1] ? CIR_W'(-re) : CIR_W'(re);
-    b = im[CIR_W-1] ? CIR_W'(-im) : CIR_W'(im);
-    larger = (a > b) ? a : b;
-    smaller = (a > b) ? b : a;
-    blend = (MAG_W + 1)'(larger) - (MAG_W + 1)'(larger >> 3) + (MAG_W + 1)'(smaller >> 1);
-    magnitude = (blend > (MAG_W + 1)'(larger)) ? MAG_W'(blend) : MAG_W'(larger);
+  function automatic logic [CIR_W-1:0] absolute(cir_t value);
+    absolute = value[CIR_W-1] ? CIR_W'(-value) : CIR_W'(value);
+  endfunction
+
+  // Magnitude within 3 percent from the larger and smaller part sizes, the larger of L and
+  // 7/8 L + S/2. The first-path threshold compares paths of different phase, so the estimate must
+  // not favour one phase. The blend exceeds L exactly when S/2 exceeds L/8, so that test needs no
+  // sum.
+  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] larger, logic [CIR_W-1:0] smaller);
+    logic [MAG_W-1:0] blend;
+    blend = MAG_W'(larger) - MAG_W'(larger >> 3) + MAG_W'(smaller >> 1);
+    magnitude = ((smaller >> 1) > (larger >> 3)) ? blend : MAG_W'(larger);
   endfunction
 
   // Stage a, the beat and its memory read
@@ -158,7 +156,7 @@ module al_rx_chest_cir
   cir_t                                         c_sum_re;
   cir_t                                         c_sum_im;
 
-  // Stage d, the new value, and stage e, its magnitude
+  // Stage d, the new value, stage e, its larger and smaller part sizes, and stage f, its magnitude
   logic                                         d_valid_r;
   logic                 [    BANK_TAP_W-1:0]    d_tap_r;
   cir_t                                         d_sum_re_r;
@@ -166,8 +164,15 @@ module al_rx_chest_cir
   logic                                         d_first_tap_r;
   logic                                         e_valid_r;
   logic                 [    BANK_TAP_W-1:0]    e_tap_r;
-  logic                 [         MAG_W-1:0]    e_mag_r;
+  logic                 [         CIR_W-1:0]    d_abs_re;
+  logic                 [         CIR_W-1:0]    d_abs_im;
+  logic                 [         CIR_W-1:0]    e_larger_r;
+  logic                 [         CIR_W-1:0]    e_smaller_r;
   logic                                         e_first_tap_r;
+  logic                                         f_valid_r;
+  logic                 [    BANK_TAP_W-1:0]    f_tap_r;
+  logic                 [         MAG_W-1:0]    f_mag_r;
+  logic                                         f_first_tap_r;
 
   logic                 [         MAG_W-1:0]    max_r;
 
@@ -198,7 +203,7 @@ module al_rx_chest_cir
   logic                 [        ADDR_W-1:0]    ram_addr           [BANKS];
   logic                 [        WORD_W-1:0]    ram_wdata;
   logic                 [        WORD_W-1:0]    ram_rdata          [BANKS];
-  logic                 [    BANK_SEL_W-1:0]    old_bank;
+  logic                 [         BANKS-1:0]    old_select_r;
   cir_t                                         old_re;
   cir_t                                         old_im;
   logic                                         rd_valid_r;
@@ -215,6 +220,7 @@ module al_rx_chest_cir
       c_valid_r <= 1'b0;
       d_valid_r <= 1'b0;
       e_valid_r <= 1'b0;
+      f_valid_r <= 1'b0;
     end else begin
       a_valid_r <= i_valid;
       b_valid_r <= a_valid_r;
@@ -222,6 +228,7 @@ module al_rx_chest_cir
       c_valid_r <= p_valid_r;
       d_valid_r <= c_valid_r;
       e_valid_r <= d_valid_r;
+      f_valid_r <= e_valid_r;
     end
   end
 
@@ -263,6 +270,9 @@ module al_rx_chest_cir
 
   always_ff @(posedge i_clk) begin
     c_tap_r     <= p_tap_r;
+    for (int b = 0; b < BANKS; b++) begin
+      old_select_r[b] <= p_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b);
+    end
     c_first_r   <= p_first_r;
     c_last_r    <= p_last_r;
     c_measure_r <= p_measure_r;
@@ -270,10 +280,18 @@ module al_rx_chest_cir
     c_term_im_r <= TERM_W'(sum_im >>> DROP);
   end
 
-  // Add the stored value read in stage a, three cycles before, or start afresh on the first symbol
-  assign old_bank = c_tap_r[BANK_SEL_W-1:0];
-  assign old_re = ram_rdata[old_bank][WORD_W-1:CIR_W];
-  assign old_im = ram_rdata[old_bank][CIR_W-1:0];
+  // Add the stored value read in stage a, three cycles before, or start afresh on the first symbol.
+  // The bank is picked by its own one-hot copy of the tap, because the measure's products follow
+  // the pick in the same stage.
+  always_comb begin
+    old_re = '0;
+    old_im = '0;
+    for (int b = 0; b < BANKS; b++) begin
+      old_re = old_re | (ram_rdata[b][WORD_W-1:CIR_W] & {CIR_W{old_select_r[b]}});
+      old_im = old_im | (ram_rdata[b][CIR_W-1:0] & {CIR_W{old_select_r[b]}});
+    end
+  end
+
   assign c_sum_re = (c_first_r ? '0 : old_re) + CIR_W'(c_term_re_r);
   assign c_sum_im = (c_first_r ? '0 : old_im) + CIR_W'(c_term_im_r);
   assign ram_wdata = {c_sum_re, c_sum_im};
@@ -311,24 +329,32 @@ module al_rx_chest_cir
     );
   end
 
-  // Track the strongest tap of the last symbol, the earliest on equal magnitudes
+  // Order the new value's part sizes, then form its magnitude
+  assign d_abs_re = absolute(d_sum_re_r);
+  assign d_abs_im = absolute(d_sum_im_r);
+
   always_ff @(posedge i_clk) begin
     d_tap_r       <= c_tap_r;
     d_sum_re_r    <= c_sum_re;
     d_sum_im_r    <= c_sum_im;
     d_first_tap_r <= c_last_r && c_tap_r == '0;
     e_tap_r       <= d_tap_r;
-    e_mag_r       <= magnitude(d_sum_re_r, d_sum_im_r);
+    e_larger_r    <= (d_abs_re > d_abs_im) ? d_abs_re : d_abs_im;
+    e_smaller_r   <= (d_abs_re > d_abs_im) ? d_abs_im : d_abs_re;
     e_first_tap_r <= d_first_tap_r;
+    f_tap_r       <= e_tap_r;
+    f_mag_r       <= magnitude(e_larger_r, e_smaller_r);
+    f_first_tap_r <= e_first_tap_r;
   end
 
+  // Track the strongest tap of the last symbol, the earliest on equal magnitudes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       max_r     <= '0;
       max_tap_r <= '0;
-    end else if (e_valid_r && (e_first_tap_r || e_mag_r > max_r)) begin
-      max_r     <= e_mag_r;
-      max_tap_r <= e_tap_r;
+    end else if (f_valid_r && (f_first_tap_r || f_mag_r > max_r)) begin
+      max_r     <= f_mag_r;
+      max_tap_r <= f_tap_r;
     end
   end
 
@@ -395,7 +421,7 @@ module al_rx_chest_cir
   assign o_max = max_r;
   assign o_max_tap = max_tap_r;
   assign o_idle = !a_valid_r && !b_valid_r && !p_valid_r && !c_valid_r && !d_valid_r && !e_valid_r
-      && !dw_valid_r && !pw_valid_r && !ew_valid_r;
+      && !f_valid_r && !dw_valid_r && !pw_valid_r && !ew_valid_r;
 
 `ifndef SYNTHESIS
   // Beats of a symbol come on consecutive cycles in tap order
@@ -422,7 +448,13 @@ module al_rx_chest_cir
 
   a_read_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   c_valid_r && !c_first_r |-> !ram_en_d1_r[old_bank] && !ram_en_d2_r[old_bank]);
+                   c_valid_r && !c_first_r |-> !ram_en_d1_r[c_tap_r[BANK_SEL_W-1:0]]
+                   && !ram_en_d2_r[c_tap_r[BANK_SEL_W-1:0]]);
+
+  // The one-hot copy picks the bank of the tap in stage c
+  a_old_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   c_valid_r |-> old_select_r == BANKS'(1) << c_tap_r[BANK_SEL_W-1:0]);
 
   // A symbol's flags hold over its beats
   a_flags_stable :

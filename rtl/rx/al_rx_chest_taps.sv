@@ -86,15 +86,12 @@ module al_rx_chest_taps
 
   typedef logic signed [CIR_W-1:0] cir_t;
 
-  // Magnitude of two absolute parts, the larger of L and 7/8 L + S/2 as in the accumulation
-  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] a, logic [CIR_W-1:0] b);
-    logic [CIR_W-1:0] larger;
-    logic [CIR_W-1:0] smaller;
-    logic [  MAG_W:0] blend;
-    larger = (a > b) ? a : b;
-    smaller = (a > b) ? b : a;
-    blend = (MAG_W + 1)'(larger) - (MAG_W + 1)'(larger >> 3) + (MAG_W + 1)'(smaller >> 1);
-    magnitude = (blend > (MAG_W + 1)'(larger)) ? MAG_W'(blend) : MAG_W'(larger);
+  // Magnitude from the larger and smaller part sizes, the larger of L and 7/8 L + S/2 as in the
+  // accumulation. The blend exceeds L exactly when S/2 exceeds L/8, so that test needs no sum.
+  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] larger, logic [CIR_W-1:0] smaller);
+    logic [MAG_W-1:0] blend;
+    blend = MAG_W'(larger) - MAG_W'(larger >> 3) + MAG_W'(smaller >> 1);
+    magnitude = ((smaller >> 1) > (larger >> 3)) ? blend : MAG_W'(larger);
   endfunction
 
   function automatic logic [CIR_W-1:0] absolute(cir_t value);
@@ -143,6 +140,13 @@ module al_rx_chest_taps
   logic signed        [      CIR_W-1:0] data_im_r;
   logic               [      CIR_W-1:0] data_abs_re_r;
   logic               [      CIR_W-1:0] data_abs_im_r;
+
+  // Scan data a stage later, ordered by part size
+  logic                                 size_valid_r;
+  logic                                 size_zero_r;
+  logic signed        [      POS_W-1:0] size_pos_r;
+  logic               [      CIR_W-1:0] size_larger_r;
+  logic               [      CIR_W-1:0] size_smaller_r;
   logic                                 scan_data;
   logic                                 load_data;
 
@@ -297,8 +301,10 @@ module al_rx_chest_taps
       issue_r <= 1'b0;
       token_r <= 1'b0;
       data_valid_r <= 1'b0;
+      size_valid_r <= 1'b0;
     end else begin
       data_valid_r <= token_valid;
+      size_valid_r <= data_valid_r && !data_load_r;
       issue_r <= issue_nxt;
       token_r <= issue_r && (state_r == ST_SCAN || state_r == ST_LOAD);
     end
@@ -324,16 +330,20 @@ module al_rx_chest_taps
     data_im_r    <= i_rd_im;
     data_abs_re_r <= absolute(i_rd_re);
     data_abs_im_r <= absolute(i_rd_im);
+    size_zero_r    <= data_zero_r;
+    size_pos_r     <= data_pos_r;
+    size_larger_r  <= (data_abs_re_r > data_abs_im_r) ? data_abs_re_r : data_abs_im_r;
+    size_smaller_r <= (data_abs_re_r > data_abs_im_r) ? data_abs_im_r : data_abs_re_r;
   end
 
   assign o_rd_valid = issue_r && issue_inside && (state_r == ST_SCAN || state_r == ST_LOAD);
   assign o_rd_tap = BANK_TAP_W'(issue_pos_r);
   assign token_valid = token_r && (token_zero_r || i_rd_valid);
-  assign scan_data = data_valid_r && !data_load_r && state_r == ST_SCAN;
+  assign scan_data = size_valid_r && state_r == ST_SCAN;
   assign load_data = data_valid_r && data_load_r && state_r == ST_LOAD;
 
   // Slide the magnitudes through the window and test its centre
-  assign mag_new = data_zero_r ? '0 : magnitude(data_abs_re_r, data_abs_im_r);
+  assign mag_new = size_zero_r ? '0 : magnitude(size_larger_r, size_smaller_r);
   assign scan_test = state_r == ST_SCAN && seen_r[2];
   assign scan_hit = scan_test && ((centre_r > older_r && centre_r >= newer_r && centre_r >= threshold_r)
                                   || centre_pos_r == $signed({2'b00, max_tap_r}));
@@ -346,7 +356,7 @@ module al_rx_chest_taps
       older_r  <= centre_r;
       centre_r <= newer_r;
       newer_r  <= mag_new;
-      centre_pos_r <= data_pos_r - 1'b1;
+      centre_pos_r <= size_pos_r - 1'b1;
     end
   end
 

@@ -245,6 +245,11 @@ module al_rx_sfd
   logic        [           NORM_W-1:0]       norm_ref_r;
   logic                                      norm_ref_valid_r;
   logic signed [     CORDIC_OUT_W-1:0]       projection_r;
+  logic signed [     SHIFT_SPAN_W-1:0]       projection_wide;
+  logic        [           NORM_W-1:0]       norm_reference;
+  logic                                      shift_up_r;
+  logic        [           NORM_W-1:0]       shift_size_r;
+  logic signed [     SHIFT_SPAN_W-1:0]       soft_wide_r;
   logic signed [    SYMBOL_SOFT_W-1:0]       soft_value;
   logic signed [    SYMBOL_SOFT_W-1:0]       soft_value_r;
   logic signed [    SYMBOL_SOFT_W-1:0]       soft_r         [HISTORY];
@@ -263,6 +268,9 @@ module al_rx_sfd
   logic                                      corr_term_valid_r;
   logic signed [    SYMBOL_SOFT_W-1:0]       corr_term_r;
   logic        [     ALTERNATIVES-1:0]       corr_select_r;
+  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_delta_r;
+  logic        [     ALTERNATIVES-1:0]       corr_add_r;
+  logic                                      corr_flush_r;
   logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_sum_r     [ALTERNATIVES];
   logic        [    SYMBOL_SOFT_W-1:0]       corr_size_r;
   logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_total_r;
@@ -468,23 +476,27 @@ module al_rx_sfd
     end
   end
 
-  // Undo this symbol's halving against the first rake symbol's, saturating to the soft width
+  // Undo this symbol's halving against the first rake symbol's, saturating to the soft width. The
+  // shift is set up while the projection is formed and the value is shifted in the scale step, so
+  // the detect step only saturates. The reference can change at the scale step, but only to the
+  // count it stood for.
+  assign norm_reference = norm_ref_valid_r ? norm_ref_r : norm_count_r;
+  assign projection_wide = SHIFT_SPAN_W'(projection_r);
+
+  always_ff @(posedge i_clk) begin
+    shift_up_r   <= norm_count_r >= norm_reference;
+    shift_size_r <= (norm_count_r >= norm_reference) ? norm_count_r - norm_reference
+        : norm_reference - norm_count_r;
+    soft_wide_r  <= shift_up_r ? projection_wide <<< shift_size_r : projection_wide >>> shift_size_r;
+  end
+
   always_comb begin
-    logic signed [SHIFT_SPAN_W-1:0] wide;
-    logic        [      NORM_W-1:0] reference;
-    reference = norm_ref_valid_r ? norm_ref_r : norm_count_r;
-    wide = SHIFT_SPAN_W'(projection_r);
-    if (norm_count_r >= reference) begin
-      wide = wide <<< (norm_count_r - reference);
-    end else begin
-      wide = wide >>> (reference - norm_count_r);
-    end
-    if (wide > SHIFT_SPAN_W'(SOFT_LIMIT)) begin
+    if (soft_wide_r > SHIFT_SPAN_W'(SOFT_LIMIT)) begin
       soft_value = SYMBOL_SOFT_W'(SOFT_LIMIT);
-    end else if (wide < -SHIFT_SPAN_W'(SOFT_LIMIT)) begin
+    end else if (soft_wide_r < -SHIFT_SPAN_W'(SOFT_LIMIT)) begin
       soft_value = -SYMBOL_SOFT_W'(SOFT_LIMIT);
     end else begin
-      soft_value = SYMBOL_SOFT_W'(wide);
+      soft_value = SYMBOL_SOFT_W'(soft_wide_r);
     end
   end
 
@@ -731,18 +743,22 @@ module al_rx_sfd
   end
 
   // Correlate against every alternative, one symbol a cycle: the term is the soft value signed by
-  // the template, and it adds to the alternatives that differ there. The sums settle a cycle after
-  // the last term.
+  // the template, a cycle later it loses the margin, and then it adds to the alternatives that
+  // differ there. The terms start in the target step, when the history and the mean are already
+  // steady, and the sums settle a cycle after the last term.
   assign corr_last = corr_index_r == INDEX_W'(HISTORY - 1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       corr_term_valid_r <= 1'b0;
+      corr_add_r <= '0;
+      corr_flush_r <= 1'b0;
       corr_done_r <= 1'b0;
     end else begin
-      corr_term_valid_r <= seq_r == SQ_CORRELATE && !corr_term_valid_r && !corr_done_r
-          || corr_term_valid_r && !corr_last;
-      corr_done_r <= corr_term_valid_r && corr_last;
+      corr_term_valid_r <= seq_r == SQ_TARGET || corr_term_valid_r && !corr_last;
+      corr_add_r <= corr_term_valid_r ? corr_select_r : '0;
+      corr_flush_r <= corr_term_valid_r && corr_last;
+      corr_done_r <= corr_flush_r;
     end
   end
 
@@ -767,12 +783,15 @@ module al_rx_sfd
   end
 
   always_ff @(posedge i_clk) begin
+    corr_delta_r <= SYMBOL_SOFT_SUM_W'(corr_term_r) - SYMBOL_SOFT_SUM_W'(soft_mean_r >> MARGIN_SHIFT);
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int a = 0; a < ALTERNATIVES; a++) begin
       if (seq_r != SQ_CORRELATE) begin
         corr_sum_r[a] <= '0;
-      end else if (corr_term_valid_r && corr_select_r[a]) begin
-        corr_sum_r[a] <= corr_sum_r[a] + SYMBOL_SOFT_SUM_W'(corr_term_r)
-            - SYMBOL_SOFT_SUM_W'(soft_mean_r >> MARGIN_SHIFT);
+      end else if (corr_add_r[a]) begin
+        corr_sum_r[a] <= corr_sum_r[a] + corr_delta_r;
       end
     end
     if (seq_r != SQ_CORRELATE) begin
@@ -941,6 +960,32 @@ module al_rx_sfd
   a_correlation_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    corr_done_r |-> seq_r == SQ_CORRELATE && corr_index_r == INDEX_W'(HISTORY));
+
+  // Terms start only as the correlation step begins
+  a_correlation_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   corr_term_valid_r && corr_index_r == '0 |-> seq_r == SQ_CORRELATE);
+
+  // The margin is taken from the mean of this symbol
+  a_margin_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   corr_add_r != '0 |-> $stable(soft_mean_r));
+
+  // The detect step saturates the value it would have shifted itself
+  function automatic logic signed [SHIFT_SPAN_W-1:0] rescaled(
+      logic signed [CORDIC_OUT_W-1:0] projection, logic [NORM_W-1:0] count, logic [NORM_W-1:0] reference);
+    rescaled = SHIFT_SPAN_W'(projection);
+    if (count >= reference) begin
+      rescaled = rescaled <<< (count - reference);
+    end else begin
+      rescaled = rescaled >>> (reference - count);
+    end
+  endfunction
+
+  a_soft_shift :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   seq_r == SQ_DETECT
+                   |-> soft_wide_r == rescaled(projection_r, norm_count_r, norm_reference));
 `endif
 
 endmodule
