@@ -64,6 +64,15 @@ UNITS = {
     "rx/al_rx_demod_mac.sv": ("rx-demod", "test-rx-demod"),
     "rx/al_rx_demod_post.sv": ("rx-demod", "test-rx-demod"),
     "rx/al_rx_demod_rake.sv": ("rx-demod", "test-rx-demod"),
+    "rx/al_rx_chest.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_cfo.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_cir.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_cordic.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_divider.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_grid.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_taps.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_rake.sv": ("rx-sync", "test-rx-sync"),
 }
 
 # Fault operators, tried in this order of preference per line
