@@ -161,8 +161,8 @@ registers are ignored.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00000001
-     - 15:0 minor, 31:16 major (0.1, not yet released)
+     - 0x00010001
+     - 15:0 minor, 31:16 major
    * - 0x008
      - ``CTRL``
      - WO
