@@ -196,10 +196,10 @@ colon.
        units and the RX antenna delay.
      - ``test-rx-top``: clean_512_62, clean_512_124, clean_128_62,
        clean_128_124, arrival_sweep_0 to arrival_sweep_7 (every ADC sample
-       phase and 1/16 fraction), first_path_shape0;
-       ``test-rx-top-known``: two_path_clean (a later path 1.8 times as
-       strong), which fails and stands in the known-issues list;
-       ``test-rx-sync`` (every fraction and sample phase, two paths);
+       phase and 1/16 fraction), first_path_shape0, two_path_clean (a
+       later path 1.8 times as strong);
+       ``test-rx-sync`` (every fraction and sample phase, two paths, a first
+       path 25 samples ahead of a stronger one);
        ``test-sys``: slot_from_beacon, slot_across_wrap (the slot frame
        exact at the transmitter's lane bus)
    * - A 1,024-symbol preamble, the window opened before the frame and lock by

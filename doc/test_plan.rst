@@ -476,20 +476,45 @@ Receiver test targets
      - the bench's own model of the specification's window, record and buffer
        rules, and ADC samples tagged with their absolute time
    * - ``test-rx-top``
-     - the directed top-level cases below, one process each, except those
-       that stand in the known-issues list
+     - the directed top-level cases below, one process each. A case that
+       fails and stands in the known-issues list runs under
+       ``test-rx-top-known`` instead, which ``dv/known_failures.txt`` names
+       (none at present)
      - the channel model, the reference model's frames and the receiver's
        interface specification
-   * - ``test-rx-top-known``
-     - the top-level cases that fail and stand in the known-issues list
-       (two_path_clean), named in ``dv/known_failures.txt``
-     - as ``test-rx-top``
    * - ``test-sys``
      - both blocks on one bus and one system time: a beacon's slot
        assignment programs the slot timer, and the tag's slot frame is exact
        at the lane bus (section System test below)
      - the reference model, the channel model's truth, and the two interface
        specifications
+   * - ``formal-rx-host``
+     - unbounded (abc pdr) on the host port and the window control together,
+       at the shipped sizes (two RX buffers, four records, 40-bit time), with
+       the bus, the system time, ``i_tx_en`` and every event of the signal
+       units free: a start is taken only with no window open and a buffer
+       free, and gets buffer 0 when it is free; the owned and held bits equal
+       the specification's in every cycle and at ``STATUS``; no host RAM
+       request reaches an owned buffer, and an access to one gets ERROR and
+       reads 0; every window ends in at most one record, which names its
+       buffer and is held exactly for OK and CRC_ERROR; a stop ends an open
+       window within a cycle of being applied; ``DONE`` and ``RECORD_OVF``
+       follow stored and dropped records; ``REC_COUNT`` and ``VALID`` follow
+       the FIFO, and a freely picked record is read back whole at the head
+       after exactly the records stored before it. Tasks
+       ``formal-rx-buffers``, ``formal-rx-records``,
+       ``formal-rx-order-status``, ``formal-rx-order-time``,
+       ``formal-rx-order-path`` and ``formal-rx-cover`` (15 cover points,
+       depth 30). The same checks are bound into ``al_rx_host`` in
+       ``test-rx-host`` and ``test-rx-top``.
+     - a model of the windows, buffers and record FIFO written from the
+       specification
+   * - ``coverage``
+     - both blocks' tests on coverage builds, then one report a block: 90% of
+       the lines and of the branch arms of each block's RTL, every exclusion
+       with a reason and still matching, every bench's counts present, every
+       test passed (section Coverage of the receiver below)
+     - the simulator's line and branch counters
 
 The targets below run outside ``make ci``.
 
@@ -511,15 +536,57 @@ The targets below run outside ``make ci``.
        half of the frames with a PSDU at Eb/N0 8 dB
      - as ``test-rx-demod``
    * - ``test-rx-link``
-     - the link targets of the receiver plan: 1,000 beacons of 20 bytes at
-       Eb/N0 8 dB over both rates and burst modes with carrier and clock
-       offsets across +-40 ppm (frame-error rate at most 1%, 99% of
-       timestamps within two samples), 1,000 two-path beacons at 10 dB with
-       the second path 40 to 800 units late (frame-error rate at most 1%),
-       and 1,000 noise-only windows of 100 us (no record but TIMEOUT). It runs
-       in shards, several hours at these counts. ``LINK_BEACONS``,
-       ``LINK_TWO_PATH`` and ``LINK_NOISE`` set smaller counts.
+     - ``LINK_BEACONS`` beacons (1,000) at Eb/N0 8 dB with offsets drawn across
+       +-40 ppm: frame-error rate at most 1% and at least 99% of the received
+       timestamps within two samples (64 units), also given per mode.
+       ``LINK_EDGE`` beacons (100) in the 512-chip 124.8 MHz mode at exactly
+       +40 ppm and as many at -40 ppm, reported apart: frame errors, beacons
+       lost before the SFD (TIMEOUT and SFD_TIMEOUT) and after it (PHR_ERROR,
+       CRC_ERROR or a wrong PSDU), and lock after the first preamble symbol
+       inside the window (mean and maximum, from the cycle before
+       ``STATUS.PHASE`` reads ``SFD``). ``LINK_TWO_PATH`` two-path beacons
+       (1,000) at 10 dB with a second path 40 to 800 units late at 0.3 to 0.9
+       of the first's amplitude: frame-error rate at most 1%.
+       ``LINK_NOISE`` windows (1,000) of 100 us on noise alone at the
+       8 dB noise level of each mode in turn: no record other than TIMEOUT.
+       Every window that runs to the decoders ends within 2,000 cycles of
+       the ADC word that holds the last chip, and the latest is reported.
+       The run fails when a target is missed, a set has fewer beacons than
+       asked, or a shard does not report.
      - the channel model and the targets of the receiver plan
+   * - ``test-rx-curves``
+     - ``CURVE_BEACONS`` beacons (200) at each Eb/N0 of ``CURVE_EBN0``
+       (4, 6, 8, 10 and 12 dB), offsets across +-40 ppm: frame-error rate,
+       share of the received timestamps within one and within two samples,
+       and their rms error, per point over all modes and per mode. The
+       tables are written as text (``rx_curves.txt``) and as a list-table
+       (``rx_curves.rst``) into the build folder. The run fails only when a
+       shard does not report or a window check fails.
+     - the channel model
+
+The link figures of the receiver plan and the curves over Eb/N0 run on the
+top-level testbench, outside ``make ci``, because they take hours at their
+full counts. Both split their beacons over ``LINK_SHARDS`` processes (``JOBS``
+by default), ``JOBS`` at a time, and sum the shards' figures. Every beacon is
+a 20-byte PSDU with a 128-symbol preamble, a random code index, SFD byte,
+scrambler seed and payload, a delay of 0 to 64 units, a random carrier
+phase, equal carrier and clock offsets, and a window that opens 1 to 8
+symbols before the first chip with ``W_ACQ`` and ``W_CIR`` at their reset
+values (``LINK_ARGS`` can pass ``--acq`` and ``--cir``). The modes take turns
+over the beacons, so every rate and burst mode gets a quarter. A frame error
+is any record other than OK, or an OK record whose PSDU differs from the one
+sent. Timestamp errors are taken against the true arrival, for OK records.
+The window checks of ``test-rx-top`` run on every window, and any failure
+of them fails the shard.
+
+Both targets print each set's figures with its time and simulated cycles,
+the wall time and the simulated cycles a second, and end with
+``N passed, M failed``. At about 10,000 cycles a second a shard, a 20-byte
+beacon takes 18 s at 512 chips (180,000 cycles) and 11 s at 128 chips
+(110,000 cycles), and a noise-only window 4 s, so ``test-rx-link`` needs
+about 10 hours of one core at its full counts and ``test-rx-curves`` about
+50 minutes a point, 4 hours in all, less where beacons are lost before the
+SFD.
 
 The receiver's lint (``lint-rx``), its design read with the latch, loop and
 driver rules (``elab-rx``, and per unit ``elab-rx-bank``, ``elab-rx-sync`` and
@@ -858,6 +925,104 @@ Receiver top-level cases
    * - config_latched
      - ``W_`` writes during a window leave it alone and take effect in the next
        window
+   * - rs_four_corrections
+     - four symbol errors in a full payload codeword (41-byte PSDU, 63
+       coded symbols), in a shortened one (20-byte PSDU, two errors at each
+       end) and in the PHR codeword, each received OK with the PSDU exact
+       and the record counting exactly 4 RS corrections
+   * - rs_five_errors
+     - five symbol errors in the one payload codeword of a 20-byte PSDU at
+       128 chips and of a 41-byte PSDU at 512 chips, each ending CRC_ERROR
+       with the length of the PHR and the words after the PSDU unchanged
+   * - timing_step_early, timing_step_late
+     - a 30-byte PSDU at 128 chips and 124.8 MHz with carrier and clock at
+       +40 ppm, and a 20-byte PSDU at 512 chips and 62.4 MHz at -40 ppm, the
+       window opened 60 symbols into the preamble. The path moves 6 samples
+       early and 12 samples late after the RMARKER and 3 before it.
+   * - offsets_inverse_512, offsets_inverse_128
+     - carrier at -40 ppm with the clock at +40 ppm, for both burst modes of
+       each rate
+   * - tx_en_end_events
+     - ``i_tx_en`` rising in the cycle of a timeout (TIMEOUT in ``c_t - 1``),
+       of an applied stop (ABORTED), of a PHR error (PHR_ERROR in that
+       cycle) and of the decision of a PHR without payload (OK, ``o_rx_en``
+       low from the next cycle)
+   * - tx_en_last_chip
+     - ``i_tx_en`` rising in the cycle in which the window takes the frame's
+       last chip (OK, PSDU exact) and one cycle earlier (BLOCKED in that
+       cycle)
+   * - reset_phases
+     - with a record stored and an error bit set, reset in ``SEARCH``, in
+       ``SFD``, in the payload in ``DATA`` and in ``DECODE``. The first
+       access has its address phase in the first cycle after reset: a
+       ``STATUS`` read (0), an ``IRQ_ENABLE`` write, a read of the buffer the
+       window owned (OKAY) and a start (refused with ``CONFIG_INVALID``
+       alone, because the ``W_`` registers are back at their reset values).
+       IDLE transfers then get zero-wait OKAY, ``o_rx_en`` and ``o_irq``
+       stay low, the records, ``STATUS``, ``IRQ_STATUS``, ``ERROR`` and the
+       ``W_`` registers read their reset values, and both buffers keep their
+       contents outside the PSDU being written. A beacon is then received.
+
+Receiver cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+Each cover point of the receiver is reached by a directed case of
+``test-rx-top`` and checked there against what was sent and against the
+receiver's interface specification. A case that needs a frame the
+transmitter never sends builds it from the reference model's functions
+(PHR bits, RS parity, coded payload symbols and the convolutional encoder),
+with chosen RS symbols inverted before the encoder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Where
+   * - every record status
+     - OK in every received beacon; TIMEOUT in timeout; SFD_TIMEOUT in
+       sfd_timeout_stop and sfd_timeout_limit; PHR_ERROR in phr_error_modes,
+       phr_error_fields and phr_error_rate; CRC_ERROR in crc_error and
+       rs_five_errors; BLOCKED in blocked_before_rise, blocked_phases,
+       tx_en_phr_hold and tx_en_last_chip; ABORTED in aborted_phases and
+       aborted_before_rise; a dropped record in record_overflow
+   * - every payload rate and burst mode
+     - clean_512_62, clean_512_124, clean_128_62, clean_128_124
+   * - carrier and clock offsets at +40 ppm and at -40 ppm
+     - offsets_plus_40_512, offsets_plus_40_128, offsets_minus_40_512,
+       offsets_minus_40_128; the mixed corners in offsets_mixed_512 and
+       offsets_mixed_128 (carrier +40 ppm, clock -40 ppm) and in
+       offsets_inverse_512 and offsets_inverse_128 (carrier -40 ppm, clock
+       +40 ppm)
+   * - a timing step early and a timing step late
+     - timing_step_early, timing_step_late
+   * - an RS codeword with exactly four corrections
+     - rs_four_corrections
+   * - five symbol errors in one RS codeword
+     - rs_five_errors (CRC_ERROR); phr_error_fields (PHR_ERROR)
+   * - a window that meets ``i_tx_en``
+     - blink_pending, blocked_before_rise, blocked_phases,
+       decode_tail_tx_en, tx_en_phr_hold, tx_en_end_events, tx_en_last_chip
+   * - reset in mid-traffic in each phase, an access in the first cycle after
+       reset, every output idle
+     - reset_phases (``SEARCH``, ``SFD``, payload in ``DATA``, ``DECODE``);
+       reset_mid_frame (``SEARCH`` and the PHR in ``DATA``, with a transfer
+       held over the last reset cycle)
+
+For a timing step the case works out, from the channel's placement of every
+pulse, how many samples a grid kept on the ADC sample nearest to the first
+path's peak must move between two chips, and prints it. The case fails
+unless the frame needs at least two steps in the wanted direction after the
+RMARKER. What it checks in the receiver is the PSDU exact and the timestamp
+within one ADC sample, because the number of steps the receiver made is not
+visible at its ports.
+
+Cases that place ``i_tx_en`` in a cycle that only the design fixes (the
+decision of a PHR, or the cycle in which the frame's last chip is taken)
+first receive the frame without it and read that cycle from the first
+``DECODE`` cycle or from the window's end. The same frame is then sent again
+with the ADC words, the window and the cycles in the same phase, so that it
+reaches the receiver sample for sample as before, and ``i_tx_en`` rises in
+that cycle. The case fails if the repeated frame's cycle moved.
 
 System test
 ~~~~~~~~~~~
@@ -940,6 +1105,36 @@ frame goes out. The bench checks:
        falls after the beacon's record and before the slot frame (``S_0``
        wraps), slot frame at 128-chip symbols and 62.4 MHz (16 preamble
        symbols, ``D_SLOT_OFFSET`` = 0x3000)
+
+Coverage of the receiver
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` measures both blocks in one pass. It builds every bench
+again with Verilator's line and branch counters, runs the transmitter's tests
+and the receiver's (the unit benches, the directed cases of ``test-rx-top``
+and ``test-sys``) JOBS at a time, and then writes two reports. Each report
+merges only its own benches' counts, counts only its own RTL (``rtl/*.sv`` of
+``rtl/al_uwb_tx.f`` for the transmitter, ``rtl/rx/*.sv`` of
+``rtl/al_uwb_rx.f`` for the receiver) and reads its own exclusion list
+(``dv/cov/exclusions.txt`` and ``dv/cov/exclusions_rx.txt``). The target fails
+if either block is below 90% of its lines or of its branch arms, if any of
+its tests fails, if a bench wrote no counts, if an RTL file was built by no
+bench, or if an exclusion no longer matches a point. Exclusions are keyed by
+patterns on the source text, so they follow their lines when the RTL moves.
+The receiver's report and the list of what no test reached are written to
+``build/cov/rx``.
+
+The receiver's cover points are checked as the transmitter's are, by the
+cases that reach them, which fail when they do not. The report does not count
+them by name.
+
+Only lines that no run can reach or count are excluded: the assertion and
+checker blocks, constant functions evaluated at elaboration, default items of
+state registers whose values all have items, a code-index fallback that the
+window start check rules out, an energy saturation that 63 symbols cannot
+reach, a free-slot test of the Chien search that a degree-8 locator always
+passes, and points that Verilator declares but never counts (an item of a
+package function, and if arms that end in a return).
 
 Targets of the receiver plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
