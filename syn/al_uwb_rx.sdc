@@ -4,7 +4,13 @@ set clock_period 2504
 set input_max 750
 set output_max 750
 set output_min 50
-set input_min 50
+
+# Every input comes from a register of the system on this clock, whose tree
+# reaches its earliest registers no sooner than this block's own (about 130 ps
+# at the fast corner), so an input holds until 180 ps after the ideal edge.
+# With 50 ps, hold repair put about 500 ps of buffers behind each input, and
+# the system time's sum in the window control then missed setup.
+set input_min 180
 
 # Define the clock
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
