@@ -1487,7 +1487,7 @@ Tracking loops
      - signed, samples x 2^-24 per 256 samples
      - ``(d << 2) + (d >> 5) + (d >> 12)`` from ``d = i_sfd_drift``
      - ``v += E_tau << 5`` for 512-chip symbols, ``<< 7`` for 128-chip
-       symbols
+       symbols, then limited to -2^18..2^18
    * - amplitude ``A``
      - 29 bits
      - ``max(|a_0|, |a_1|)`` of PHR symbol 0
@@ -1501,6 +1501,15 @@ slip is outstanding and ``|tau|`` exceeds ``0.5 + 1/16`` sample after a
 symbol, the stage asks for a slip of the sign of ``tau``. The next descriptor
 carries it, and ``tau`` drops by the slip when that symbol is processed. A new
 slip is asked only after the previous one has been seen.
+
+The drift is limited to 2^-6 sample per 256 samples (61 ppm) after every
+symbol, the first included, so a drift handed over far from the clock offset
+(a noisy preamble or a false SFD can give eight times the offset) is pulled
+in by the loop instead of running ahead of the slips. With that limit and the
+proportional step of at most 1/8 sample, ``tau`` moves by at most 3/16 sample
+a symbol. Because at most four symbols are in flight when a slip is asked,
+``|tau|`` stays below 1.4 samples, and an assertion checks that it stays
+within 2.
 
 Frame length and end
 ~~~~~~~~~~~~~~~~~~~~

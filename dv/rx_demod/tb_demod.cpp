@@ -70,6 +70,10 @@ struct Case {
   int sfd_delay = 300;
   int candidates = 3;
   bool drift_known = true;
+  double drift_given = 0.0;
+  bool drift_forced = false;
+  double grid_limit = kGridLimit;
+  bool pull_in = false;
   int abort_after_pairs = -1;
   bool expect_clean = true;
   bool expect_psdu = true;
@@ -312,6 +316,7 @@ Result Bench::run(const Case& c) {
 
   // Path drift on the sample grid per preamble symbol, as the SFD unit's tracking would give it
   double drift_samples = c.drift_known ? -kPreambleSymbolSamples * eps / (1.0 + eps) : 0.0;
+  if (c.drift_forced) drift_samples = c.drift_given;
   int drift = static_cast<int>(std::lround(drift_samples * (1 << kDriftFrac)));
 
   // Expected end of the last symbol: one chip after the last chip's tap 0, less the half sample the grid rounds off
@@ -686,8 +691,12 @@ Result Bench::run(const Case& c) {
               result.min_soft, static_cast<long long>(result.cycles));
   std::printf("  grid within %.2f samples of the path with %d slips, timing offset within %.3f (rms %.3f) samples\n",
               result.grid_error_max, result.slips, result.timing_error_max, result.timing_error_rms);
-  check(result.grid_error_max <= kGridLimit, c.name + ": symbol grid within 1.5 samples of the path");
-  if (!c.noise) check(result.timing_error_max <= kTimingLimit, c.name + ": timing offset within 0.6 samples of the path");
+  char grid_text[64];
+  std::snprintf(grid_text, sizeof grid_text, ": symbol grid within %.1f samples of the path", c.grid_limit);
+  check(result.grid_error_max <= c.grid_limit, c.name + grid_text);
+  if (!c.noise && !c.pull_in) {
+    check(result.timing_error_max <= kTimingLimit, c.name + ": timing offset within 0.6 samples of the path");
+  }
   std::fflush(stdout);
   return result;
 }
@@ -801,6 +810,20 @@ std::vector<Case> ci_cases() {
     c.carrier_ppm = n % 2 ? 40.0 : -40.0;
     c.clock_ppm = c.carrier_ppm;
     c.expect_clean = false;
+    cases.push_back(c);
+  }
+
+  // Drift handed over at eight times the clock offset and of the wrong sign, as a noisy
+  // preamble can give it. The loop must pull it in without the timing offset running away,
+  // and the grid may lag by up to two samples while it does.
+  for (int n = 0; n < 2; n++) {
+    c = base_case("wrong-drift-" + std::to_string(n), 20, al::kSym512, al::kPrf124, 711 + n);
+    c.carrier_ppm = n ? -40.0 : 40.0;
+    c.clock_ppm = c.carrier_ppm;
+    c.drift_forced = true;
+    c.drift_given = n ? -0.44 : 0.33;
+    c.grid_limit = 2.5;
+    c.pull_in = true;
     cases.push_back(c);
   }
 

@@ -60,6 +60,9 @@ package al_rx_demod_pkg;
   localparam int TAU_KI_SHIFT_SHORT = TAU_FRAC - NORM_FRAC - 9;
   localparam int TAU_KI_SHIFT_LONG = TAU_KI_SHIFT_SHORT - 2;
   localparam int SLIP_MARGIN_SHIFT = 4;
+
+  // Drift limit 2^-6 sample per 256 samples (61 ppm)
+  localparam int DRIFT_LIMIT_SHIFT = TAU_FRAC - 6;
   localparam int DRIFT_IN_W = 24;
   localparam int DRIFT_IN_FRAC = 20;
 

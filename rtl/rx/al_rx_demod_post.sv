@@ -92,6 +92,7 @@ module al_rx_demod_post
   localparam tau_t TAU_BOUND = tau_t'(2) <<< TAU_FRAC;
   localparam tau_t SLIP_LEVEL = (tau_t'(1) <<< (TAU_FRAC - 1))
       + (tau_t'(1) <<< (TAU_FRAC - SLIP_MARGIN_SHIFT));
+  localparam tau_t DRIFT_LIMIT = tau_t'(1) <<< DRIFT_LIMIT_SHIFT;
 
   // Control
   logic busy_r;
@@ -670,6 +671,14 @@ module al_rx_demod_post
           drift_r <= drift_r + drift_gain_r;
           amp_r   <= amp_t'(value_t'(amp_r) + amp_step_r);
         end
+
+        // Limit the drift to what one slip per symbol in flight can follow. A false SFD or a
+        // noisy preamble can hand over a drift many times the clock offset, and tau would
+        // then outrun the slips.
+        STEP_SLIP: begin
+          if (drift_r > DRIFT_LIMIT) drift_r <= DRIFT_LIMIT;
+          else if (drift_r < -DRIFT_LIMIT) drift_r <= -DRIFT_LIMIT;
+        end
         default:   ;
       endcase
     end
@@ -715,6 +724,10 @@ module al_rx_demod_post
   a_tau_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    busy_r && step_r != STEP_PHASE |-> tau_r <= TAU_BOUND && tau_r >= -TAU_BOUND);
+  a_drift_limited :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   busy_r && step_r == STEP_PHASE && !first_r
+                   |-> drift_r <= DRIFT_LIMIT && drift_r >= -DRIFT_LIMIT);
 `endif
 
 endmodule
