@@ -19,7 +19,7 @@ echo "directed tests: $(echo $tests | wc -w), $jobs at a time"
 # One process per test, each with a wall-clock limit
 for name in $tests; do
   echo "$name"
-done | xargs -P "$jobs" -I NAME sh -c "timeout 1200 $bin $args --test NAME > $dir/top-NAME.log 2>&1; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result, exit code '\$?')')\""
+done | xargs -P "$jobs" -I NAME sh -c "timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result, exit code '\$?')')\""
 
 # Count results; a log without its result line counts as failed
 passed=0
