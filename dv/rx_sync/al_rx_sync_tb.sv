@@ -77,6 +77,7 @@ module al_rx_sync_tb
     // SFD
     output logic                       o_step_valid,
     output logic                       o_step_late,
+    output logic                       o_grid_stop,
     output logic                       o_sfd,
     output logic [         TIME_W-1:0] o_sfd_arrival,
     output logic [     BANK_TAP_W-1:0] o_sfd_fp_index,
@@ -346,6 +347,7 @@ module al_rx_sync_tb
   assign o_gain = gain;
   assign o_step_valid = step_valid;
   assign o_step_late = step_late;
+  assign o_grid_stop = grid_stop;
 
   // Trace of every decided symbol, read through the hierarchy
   assign o_trace_valid = u_sfd.seq_r == u_sfd.SQ_LOOPS;

@@ -35,6 +35,7 @@ constexpr int kPeakUnits = 240;
 constexpr double kArrivalLimit = 32.0;      // units, one ADC sample
 constexpr double kStartLimit = 0.25;        // samples, candidate start and first path against the truth
 constexpr double kCfoLimit = 1.0 / 1024;    // turns per preamble symbol
+constexpr double kRefinedCfoLimit = 0.007;  // turns, refined offset at Es/N0 9.7 dB (rms, 16 symbols)
 constexpr double kPhaseLimit = 1.0 / 64;    // turns, phase handed to the demodulator
 constexpr int kCandidateLead = 64;          // cycles before the word that carries the candidate start
 constexpr double kAcqSymbolsLimit = 64.0;   // first preamble symbol in the window to the first rake symbol
@@ -111,6 +112,8 @@ struct Observed {
   int lost_count = 0;
   bool bank_error = false;
   int events_after_stop = 0;
+  int grid_stops = 0;
+  int stray_stops = 0;
   int64_t origin = 0;
   std::vector<TraceRow> trace;
 };
@@ -185,6 +188,8 @@ class Bench {
     dut_->i_sfd_pol = k.sfd;
     dut_->i_open_time = static_cast<uint64_t>((open_time + k.time_offset) & kTimeMask);
     dut_->i_time = static_cast<uint64_t>((config.adc_start - 4 * 80 - 80 + k.time_offset) & kTimeMask);
+    grid_stops_ = 0;
+    stray_stops_ = 0;
     dut_->i_abort = 1;
     step(nullptr);
     dut_->i_abort = 0;
@@ -231,6 +236,8 @@ class Bench {
     }
     dut_->i_arm = 0;
     for (int i = 0; i < 200; i++) step(&obs, stopped);
+    obs.grid_stops = grid_stops_;
+    obs.stray_stops = stray_stops_;
     return obs;
   }
 
@@ -269,6 +276,12 @@ class Bench {
   void step(Observed* obs, bool stopped = false) {
     dut_->i_clk = 1;
     dut_->eval();
+
+    // Count grid stops in every cycle, reset and abort included
+    if (dut_->o_grid_stop) {
+      grid_stops_++;
+      if (!dut_->o_sfd && !dut_->o_lost) stray_stops_++;
+    }
     if (obs) observe(*obs, stopped);
     dut_->i_clk = 0;
     dut_->eval();
@@ -359,6 +372,8 @@ class Bench {
   std::mt19937 rng_;
   int64_t cycles_ = 0;
   int64_t watchdog_ = kWatchdogCycles;
+  int grid_stops_ = 0;
+  int stray_stops_ = 0;
   std::deque<std::pair<uint32_t, int64_t>> pending_candidates_;
 };
 
@@ -427,6 +442,8 @@ struct Outcome {
   double arrival_error = 0.0;
   bool eligible = false;   // locked on the path with room for the SFD search before the SFD
   double noise_ratio = 0.0;  // largest rake tap 4 or more taps after the first path, against the first path's
+  bool estimated = false;
+  double cfo_error = 0.0;
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -467,6 +484,12 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   };
 
   if (obs.bank_error) fail("correlator bank error flag");
+
+  // The grid is stopped once, in the cycle of the SFD or lost event, and never by an abort or reset
+  if (obs.stray_stops) fail(std::to_string(obs.stray_stops) + " grid stops without an SFD or lost event");
+  if (obs.grid_stops != obs.sfd_count + obs.lost_count)
+    fail(std::to_string(obs.grid_stops) + " grid stops for " + std::to_string(obs.sfd_count + obs.lost_count) +
+         " events");
   if (k.stop != Case::Stop::kNone) {
     if (obs.events_after_stop) fail(std::to_string(obs.events_after_stop) + " outputs after the stop");
     if (obs.sfd_count || obs.lost_count) fail("event in a stopped window");
@@ -569,6 +592,8 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       outcome.arrival_error = static_cast<double>(time_difference(obs.arrival, expected));
     }
     outcome.eligible = obs.estimated && std::fabs(cfo_error) < 1.0 / 128 && rake_symbols + 10.0 <= k.preamble;
+    outcome.estimated = obs.estimated;
+    outcome.cfo_error = cfo_error;
     if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
       const double first = std::abs(obs.cir[obs.fp_rake]);
       for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
@@ -747,6 +772,38 @@ int main(int argc, char** argv) {
     after.carrier_ppm = -25.0;
     after.carrier_phase = phase(bench.rng());
     run_and_check(bench, after, tally, summary);
+  }
+
+  // Refined carrier offset in noise. At a preamble Es/N0 of 9.7 dB (Eb/N0 about 10.7 dB) the eight
+  // products alone leave about 0.03 turns rms and the refinement over 16 symbols about 0.007. Over 32
+  // symbols the refinement does better still, so the median error tells an estimate that skipped its
+  // refinement from one that took it.
+  {
+    std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+    std::vector<double> errors;
+    const int windows = 16;
+    for (int i = 0; i < windows; i++) {
+      Case k;
+      k.name = "refined offset " + std::to_string(i);
+      k.code = (7 * i + 2) % 18;
+      k.sfd = static_cast<uint8_t>(1 + bench.rng()() % 255);
+      k.shape = i % 2;
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = ppm(bench.rng());
+      k.carrier_phase = phase(bench.rng());
+      k.ebn0_db = 11.0;
+      k.fp_threshold = 0x60;
+      k.cir_symbols = 32;
+      Outcome outcome = run_and_check(bench, k, tally, summary);
+      if (outcome.estimated) errors.push_back(std::fabs(outcome.cfo_error));
+    }
+    std::sort(errors.begin(), errors.end());
+    const double median = errors.empty() ? 1.0 : 0.5 * (errors[(errors.size() - 1) / 2] + errors[errors.size() / 2]);
+    char text[200];
+    snprintf(text, sizeof text, "refined carrier offset at Eb/N0 11 dB: median error %.4f turns over %zu of %d windows",
+             median, errors.size(), windows);
+    tally.record(text, median <= kRefinedCfoLimit && static_cast<int>(errors.size()) >= windows - 2);
   }
 
   // Longer sweep outside CI: random windows over every setting
