@@ -585,7 +585,7 @@ Where requests meet
 
    * - Requests
      - Outcome
-   * - W_ register write while a window is pending or open
+   * - ``W_`` register write while a window is pending or open
      - taken; affects only later windows
    * - start whose data phase is the cycle ``c_e + 1`` of a window, when its
        record is written
@@ -657,3 +657,30 @@ demodulation and decoding units are specified in the receiver's
 microarchitecture document, together with the exact use of the ``W_ACQ`` and
 ``W_CIR`` fields and the scales of the record's first-path, peak and
 carrier-offset fields.
+
+Signal level and Eb/N0
+~~~~~~~~~~~~~~~~~~~~~~
+
+The receiver's link figures are given at an Eb/N0 per PSDU bit, measured at
+the ADC input on the complex baseband samples (998.4 MS/s) before
+quantisation. The bit energy is the energy of the payload section divided by
+the PSDU's bits:
+
+``Eb = (sum over k of |s_k|^2) / (8 P)``
+
+where ``s_k`` are the noise-free samples of the payload section alone, that
+is every one of its ``6 S + 6`` data symbols with the RS parity and the tail
+included, as far as their pulses reach, and ``P`` is the PSDU length in
+bytes with its FCS. The preamble, SFD and PHR add nothing to ``Eb``.
+``N0`` is the noise power per complex sample, ``E|n_k|^2``, so I and Q each
+carry white Gaussian noise of variance ``N0/2``. A frame without a payload
+has no Eb/N0 of its own, and a window of noise alone is specified by the
+noise level of the frame it stands for.
+
+Eb/N0 counts the parity and tail energy against the PSDU bits, so it
+depends on the payload length and the payload symbol length. At Eb/N0 8 dB
+a 20-byte beacon with 512-chip symbols in the 124.8 MHz mode gives a
+preamble symbol an Es/N0 of 6.66 dB. The figures assume an ADC gain that is
+fixed for the window, as a settled AGC leaves it, with an rms of 6 LSB in
+each of I and Q over the preamble (signal and noise together), which leaves
+a clean frame of any mode unclamped.
