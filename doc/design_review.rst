@@ -172,18 +172,22 @@ colon.
      - Acquisition tests all 508 chip hypotheses in every symbol with a fast
        m-sequence transform (a permutation, a 128-point Walsh-Hadamard
        transform and a second permutation), integrates each over 24 symbols
-       in an energy memory with the neighbouring hypotheses added at the
-       peak, and verifies over 8 more symbols.
+       in an energy memory and verifies over 8 more symbols. The plan adds
+       the neighbouring hypotheses at the peak. Chip-rate sums put a path
+       almost wholly on one hypothesis, so the specification takes the peak
+       on one hypothesis and verifies among the five nearest the detected
+       one.
      - ``test-rx-search`` (noisy preambles with carrier offsets);
        ``test-rx-sync`` (+-40 ppm in every pairing, acquisition time
        printed); ``test-rx-top``: offsets_plus_40_512,
        offsets_minus_40_512, offsets_mixed_512, offsets_plus_40_128,
        offsets_minus_40_128, offsets_mixed_128 (clean channel, lock within
-       64 symbols). The AWGN frame-error target at Eb/N0 8 dB and the
-       noise-only target are not yet covered. ``test-rx-link`` measures
-       them outside CI and was run at reduced counts only, where 7 of 40
-       beacons at 8 dB were lost (all TIMEOUT at 512 chips in the 124.8 MHz
-       mode) and 20 of 20 noise-only windows ended TIMEOUT.
+       64 symbols); ``test-rx-link`` (outside CI): the AWGN frame-error
+       target at Eb/N0 8 dB over every rate and burst mode, the 512-chip,
+       124.8 MHz mode at +40 and -40 ppm with its acquisition time and
+       losses before the SFD, and 1,000 noise-only windows, which all ended
+       TIMEOUT. Acquisition now locks in that mode, but the frame-error
+       target is still missed after lock (known issues).
    * - A clean single-path beacon. The transmitter's ``T_r`` is tap 0 of the
        RMARKER chip and both pulse shapes peak 240 units later, while the
        earliest tap above a fraction of the peak lies 1 to 1.5 samples before

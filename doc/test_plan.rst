@@ -365,8 +365,14 @@ Receiver test targets
        ``h[f_r]`` with ``o_sfd_phase`` within 1/64 turn of the carrier, the net
        grid steps within 1.5 of the path's drift, the 32-beat CIR stream,
        candidates at least 64 cycles ahead, no bank error and no lost event.
-       Stopped windows check that nothing is output after the stop. The
-       acquisition time is printed. Under a cycle watchdog, about 20 s.
+       Stopped windows check that nothing is output after the stop. Every
+       grid stop must come with an SFD or lost event, reset and abort
+       included. Two-path windows also check the first path's peak field
+       against the paths' gains, one with the first path 25 samples ahead of
+       a stronger one. Sixteen noisy windows at Eb/N0 11 dB with 32 estimate
+       symbols must give a median offset error of at most 0.007 turn, the
+       refined estimate's figure. The acquisition time is printed. Under a
+       cycle watchdog, about 30 s.
      - the channel model's truth: the true arrival on the receiver clock, the
        carrier and clock offsets, the carrier phase and the first path's
        delay
@@ -385,7 +391,9 @@ Receiver test targets
        within 1.5 samples and the timing offset within 0.6 sample of the path,
        the end event comes with the word that holds the last symbol's end,
        the PHR end event comes once, with the word that holds the PHR's end,
-       and nothing leaves after an abort. About 50 s.
+       and nothing leaves after an abort. Two more frames get a drift far
+       from the truth from the SFD unit and must decode with the timing
+       offset within its bound. About 60 s.
      - the transmitter's model (coded bits, PSDU), the channel's truth
        (arrival, last chip, offsets), a coherent matched filter on the
        unquantised samples and the statistics of an ideal receiver
@@ -1152,19 +1160,22 @@ Targets of the receiver plan
        ``test-rx-sync``
    * - AWGN at Eb/N0 8 dB over both rates and burst modes, 1,000 beacons:
        at most 1% frame errors and 99% of timestamps within two samples
-     - ``test-rx-link`` (outside CI), run at reduced counts only
+     - ``test-rx-link`` (outside CI), run at reduced counts
    * - two-path channel within the rake window at Eb/N0 10 dB: at most 1%
        frame errors
-     - ``test-rx-link`` (outside CI), run at reduced counts only
+     - ``test-rx-link`` (outside CI), run at reduced counts
    * - noise only, 1,000 windows of 100 us: no record but TIMEOUT
-     - ``test-rx-link`` (outside CI), run at reduced counts only
+     - ``test-rx-link`` (outside CI), run at the full count
    * - record within 2,000 cycles of the frame's last chip
-     - ``test-rx-top``: every received beacon
+     - ``test-rx-top``, ``test-rx-link`` and ``test-rx-curves``: every
+       window with a beacon that runs to the decoders, whatever its status
+   * - frame-error and timestamp curves over Eb/N0 4 to 12 dB
+     - ``test-rx-curves`` (outside CI)
    * - system test: the tag's slot frame, programmed from a beacon's
        timestamp and PSDU, exact at the transmitter's lane bus
      - ``test-sys``: slot_from_beacon, slot_across_wrap
-   * - 399.36 MHz at the slow corner
-     - ``synth-rx`` (outside CI)
+   * - 399.36 MHz at the slow corner, after synthesis and after layout
+     - ``synth-rx``, ``pnr-rx`` (outside CI)
 
 Measured figures of the receiver benches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1235,37 +1246,94 @@ Measured figures of the receiver benches
      - 5 to 7% of the payload's values
    * - ``test-rx-demod-sweep``
      - 200 frames, 78 of them in AWGN at Eb/N0 8 dB
-     - every frame decoded, every check passed
+     - every frame decoded; the PHR end event of 4 PHR-only frames did not
+       come with the word of its point (a known issue)
 
 Sampling at two samples a chip aliases a little of the pulse, which moves its
 sampled matched-filter peak by up to 0.11 units, and a clean channel repeats
 the same quantisation error on every pulse, which moves the peak on ADC words
 by up to 0.8 units. Both are properties of the signal and not of the model.
-In the noise windows of ``test-rx-sync-sweep`` at Eb/N0 8 dB the preamble
-path does not meet the AWGN target. Acquisition locks in time in under half of
-them, and the SFD rule, which takes hard decisions on nine symbols, misses the
-SFD at a rake output near 4 dB a symbol when one sign of nine is wrong.
+In the noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the
+512-chip, 124.8 MHz mode, preambles of 256 symbols), the SFD detector on soft
+values missed or misplaced the SFD in 27 of 240 locked windows, against 45 of
+240 for the earlier rule of hard signs on the same windows.
 
-``test-rx-link`` was run at reduced counts only (40 beacons at 8 dB, 20
-two-path beacons at 10 dB and 20 noise-only windows, in two shards, 8.3
-million cycles in 460 s), with ``W_CIR`` at 0x00006010. The full counts were
-not run.
+The link figures come from ``test-rx-link`` on the release's RTL. The
+noise-only windows ran at their full count (``LINK_BEACONS=0 LINK_EDGE=0
+LINK_TWO_PATH=0 LINK_NOISE=1000``, 40 million cycles, 1,777 s on three
+processes), and the other sets at reduced counts (``LINK_BEACONS=80 LINK_EDGE=20 LINK_TWO_PATH=40 LINK_NOISE=0``).
 
 .. list-table::
    :header-rows: 1
 
    * - Target of the receiver plan
-     - Result at reduced counts
+     - Result
    * - AWGN 8 dB, frame-error rate at most 1%
-     - missed: 7 of 40 lost, all in the 512-chip 124.8 MHz mode (7 of its
-       10, every one TIMEOUT), and 30 of 30 received in the other three modes
+     - missed: 6 of 80 lost (7.5%), all in the 512-chip 124.8 MHz mode (6 of
+       its 20, 1 before the SFD and 5 after), 60 of 60 received in the other
+       three modes
    * - AWGN 8 dB, 99% of timestamps within two samples
-     - 33 of 33 received
+     - missed: 73 of 74 received (98.6%)
+   * - 512-chip 124.8 MHz mode at +40 and -40 ppm
+     - 20 beacons at each limit, every one locked, lock 31.9 and 40.9
+       symbols after the first preamble symbol in the window on average,
+       54.9 and 62.1 at most; 12 and 9 lost, 7 and 5 of them before the SFD
+       (SFD_TIMEOUT), 5 and 4 after it; 6 of 8 and 8 of 11 received
+       timestamps within two samples
    * - two-path 10 dB, frame-error rate at most 1%
-     - missed: 2 of 20 lost, both TIMEOUT in the 512-chip 124.8 MHz mode,
-       and one of the 18 received placed 130 units off
+     - met at 40 beacons: 0 lost, 40 of 40 timestamps within two samples
    * - noise only, no record but TIMEOUT
-     - 20 of 20 windows TIMEOUT
+     - 1,000 of 1,000 windows TIMEOUT
+   * - record within 2,000 cycles of the ADC word of the last chip
+     - 135 windows ran to the decoders, the latest ended 204 cycles after the
+       word (24.9 million cycles in 1,363 s on four processes for the whole
+       run)
+
+``test-rx-curves`` with ``CURVE_BEACONS=20`` (five beacons of each rate and
+burst mode at each point, offsets across +-40 ppm, 14.2 million cycles,
+2,388 s on two processes) gave the curves below. Timestamp shares and the
+rms error are taken over the received beacons, in time units. Five beacons
+a mode at a point give only a coarse curve.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Eb/N0 (dB)
+     - Beacons
+     - Frame-error rate
+     - Timestamps within one sample
+     - Timestamps within two samples
+     - Timestamp error rms (units)
+   * - 4
+     - 20
+     - 0.900 (18)
+     - 1.000
+     - 1.000
+     - 3.1
+   * - 6
+     - 20
+     - 0.350 (7)
+     - 1.000
+     - 1.000
+     - 3.9
+   * - 8
+     - 20
+     - 0.050 (1)
+     - 0.947
+     - 0.947
+     - 177.4
+   * - 10
+     - 20
+     - 0.000 (0)
+     - 1.000
+     - 1.000
+     - 3.1
+   * - 12
+     - 20
+     - 0.000 (0)
+     - 1.000
+     - 1.000
+     - 2.7
 
 The directed cases of ``test-rx-top`` gave the figures below.
 

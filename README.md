@@ -1,6 +1,7 @@
 # Alloa-UWB transmit baseband and beacon receiver
 
-Release 1.0 of the transmitter (`VERSION` reads 0x00010000).
+Release 1.1 of the transmitter and the beacon receiver (`VERSION` reads
+0x00010001 in both).
 
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
@@ -86,9 +87,12 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). It took 48 minutes on 8 cores that were shared with other jobs. Outside CI,
-`make synth` synthesizes at the slow corner and `make pnr` runs layout,
-equivalence and the gate-level checks. The
+`dv/mutants/mutants.tsv`). It took @CITIME@. Outside CI,
+`make synth` and `make synth-rx` synthesize the two blocks at the slow
+corner, and `make pnr` runs synthesis, the gate-level checks, layout and
+equivalence of both (`pnr-tx`, `pnr-rx`). The receiver's link figures run
+under `make test-rx-link` and `make test-rx-curves`, which take hours at
+their full counts. The
 commands of the simulator, synthesis, the router and the equivalence checker
 are in `tools/`. The Python checks need NumPy, SciPy, galois, reedsolo and
 cryptography, which `.ci/run` installs in a virtual environment under
@@ -101,8 +105,9 @@ the host opens, finds an anchor's beacon in the ADC samples (998.4 MS/s,
 five complex 6-bit samples every second clock), decodes its PHR and PSDU
 into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
-`o_time`. It is built end to end and tested, but not released: its open
-items, the missed AWGN target among them, are in `doc/known_issues.rst`.
+`o_time`. It meets its clean-channel, two-path and noise-only targets, but
+it misses the AWGN target: in the 512-chip, 124.8 MHz mode 6 of 20 beacons
+at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 
 ```
               +------------------------------- al_uwb_rx ---------------------------------+
@@ -131,13 +136,24 @@ items, the missed AWGN target among them, are in `doc/known_issues.rst`.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, preambles of 128 and 1,024 symbols, PSDU lengths, every status, meeting requests, resets | 59 of 60 pass, timestamps within 3.1 units in a clean single-path channel; two_path_clean fails with a timestamp 154 units off (a known issue) | within 32 units | `test-rx-top`, `test-rx-top-known` |
-| Record after the ADC word of the frame's last chip | at most 236 cycles | 2,000 cycles | `test-rx-top` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase | 69 of 69 pass, timestamps within 3.5 units in clean channels | within 32 units | `test-rx-top` |
+| Record after the ADC word of the frame's last chip | at most 236 cycles | 2,000 cycles | `test-rx-top`, `test-rx-link` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.5 ps, 323,178 cells, 48,416 um^2 | >= 0 | `synth-rx` |
-| AWGN at Eb/N0 8 dB, reduced counts | 9 of 10 lost in the 512-chip, 124.8 MHz mode, 30 of 30 received in the other modes | at most 1% frame errors | `test-rx-link` (outside CI) |
+| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 80 beacons at reduced count: 6 frame errors (7.5%), all in the 512-chip, 124.8 MHz mode (6 of 20); 73 of 74 received timestamps within two samples (98.6%) | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
+| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 20 beacons at each limit, all locked (31.9 and 40.9 symbols mean, 62.1 at most); 12 and 9 lost, 7 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
+| Two-path channel at Eb/N0 10 dB | 40 beacons at reduced count: 0 frame errors, 40 of 40 timestamps within two samples | at most 1% frame errors | `test-rx-link` (outside CI) |
+| Noise only, 1,000 windows of 100 us at the 8 dB noise level | 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
+| Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches) | | `test-rx-curves` (outside CI) |
+| Line and branch coverage of the receiver's RTL (Verilator, @COVRXEXCL@ points excluded with reasons) | @COVRX@ | 90% each | `coverage` |
+| Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
+| Cells, area (slow corner) | 328,011 cells, 49,070 um^2 | | `synth-rx` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.6 ps | >= 0 | `synth-rx` |
+| Routed nets, router DRC | 366,774 of 366,774, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +185.5 / +617.5 ps setup, +45.8 / +14.4 ps hold | >= 0 | `pnr` |
+| Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
+| Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr` |
 
-## Measured results
+## Measured results of the transmitter
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
@@ -145,12 +161,12 @@ items, the missed AWGN target among them, are in `doc/known_issues.rst`.
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,281), 100% branches (935) | 90% each | `coverage` |
-| Planted faults (73 deliberate test bugs, 50 in the transmitter and 23 in the receiver's units) | 65 killed, 6 proved equivalent by eqy, 2 waived as equivalent | every one killed or proved, at most 2 waived | `mutants` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | @COVTX@ | 90% each | `coverage` |
+| Planted faults (81 deliberate test bugs, 50 in the transmitter and 31 in the receiver's units) | 71 killed, 7 proved equivalent by eqy (one of them, M84, outside CI because its proof takes 25 minutes), 2 waived as equivalent; M83 neither killed nor proved, its proof stopped undecided after 45 minutes (a known issue) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
-| Cells, area (slow corner) | 40,268 cells, 6,429 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +105.0 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 59,602 of 59,602, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +89.5 / +548.1 ps setup, +48.4 / +15.5 ps hold | >= 0 | `pnr` |
+| Cells, area (slow corner) | 40,352 cells, 6,443 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +90.2 ps | >= 0 | `synth` |
+| Routed nets, router DRC | 62,619 of 62,619, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +94.8 / +547.5 ps setup, +74.2 / +15.4 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
 | Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr` |
