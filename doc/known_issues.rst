@@ -67,10 +67,13 @@ Transmitter weaknesses
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
    * - Run time
-     - ``make ci`` took 48 minutes on 8 cores that were shared with other
-       jobs, of which the random schedules (23 minutes), the top-level cases
-       (17 minutes) and the mutants are the largest part. On 2 cores it would
-       take about three times as long.
+     - ``make ci`` now runs both blocks. On an 8-core machine shared with
+       layout and link runs, lint, elab, the tests and ``sqnr`` took 47
+       minutes, of which the random schedules (35 minutes), the receiver's
+       top-level cases (29 minutes) and the transmitter's (31 minutes) ran
+       side by side; formal, coverage and the mutants took 26 minutes more. This
+       is well past the half hour the requirements aim at, and on 2 cores it
+       would take about three times as long.
 
 Beacon receiver
 ---------------
@@ -81,7 +84,7 @@ Beacon receiver
    * - Item
      - Reason and effect
    * - AWGN target missed
-     - Missed. ``test-rx-link`` at reduced counts (80 beacons at Eb/N0 8 dB
+     - ``test-rx-link`` at reduced counts (80 beacons at Eb/N0 8 dB
        with offsets across +/-40 ppm, 20 of each rate and burst mode) lost 6,
        a frame-error rate of 7.5% against at most 1%. All six were in the
        512-chip, 124.8 MHz mode (6 of its 20), and the other three modes
@@ -101,9 +104,9 @@ Beacon receiver
        drift handed to the demodulator is often off by the whole clock
        offset, and the demodulator's timing loop needs about 70 symbols to
        absorb it, so the first third of the PHR carries most sign errors.
-       Some windows lock on a wrong code phase of the preamble and end
-       PHR_ERROR with the timestamp far off.
-   * - Two-path target
+       Among the traced beacons, some windows locked far from the true
+       arrival and ended PHR_ERROR with the timestamp far off.
+   * - Two-path target at a reduced count
      - Met at a reduced count: 40 two-path beacons at Eb/N0 10 dB, 0
        frame errors and 40 of 40 timestamps within two samples. The plan's
        count is not stated, and 40 beacons bound the frame-error rate only
@@ -127,9 +130,11 @@ Beacon receiver
    * - Full counts of the link figures
      - The noise-only figure was run at its full count of 1,000 windows.
        The AWGN, offset-limit and two-path figures were run at reduced
-       counts (80 beacons at 8 dB, 20 at each offset limit in the 512-chip, 124.8 MHz mode and 40 two-path beacons), because the full counts take about 10 hours of one
-       core (``test-rx-link`` at its defaults). The curves over Eb/N0 were
-       run with 20 beacons a point, five of each rate and burst mode beacons a point.
+       counts (80 beacons at 8 dB, 20 at each offset limit in the 512-chip,
+       124.8 MHz mode and 40 two-path beacons), because the full counts take
+       about 10 hours of one core (``test-rx-link`` at its defaults). The
+       curves over Eb/N0 were run with 20 beacons a point, five of each rate
+       and burst mode.
    * - Acquisition rule refines the plan
      - The plan adds the neighbouring hypotheses at the peak and verifies
        over all 508 hypotheses. Chip-rate sums put a path almost wholly on

@@ -1220,7 +1220,7 @@ Measured figures of the receiver benches
    * - ``test-rx-sync``
      - SFD event after the last bank beat of the SFD's last symbol, and
        candidate ahead of the word that carries its start
-     - 124 cycles, and at least 248 cycles
+     - 142 cycles, and at least 248 cycles
    * - ``test-rx-sync-sweep --noise``
      - Eb/N0 11 dB (preamble Es/N0 9.7 dB), 30 windows, ``FP`` 0x60
      - SFD found in 30, RMARKER within two samples in 30, offset error 0.007
@@ -1343,13 +1343,13 @@ The directed cases of ``test-rx-top`` gave the figures below.
    * - Figure
      - Result
    * - beacons received in the directed cases (clean channel)
-     - 92 of 92, PSDU exact
+     - 97 of 97, PSDU exact
    * - timestamp error against the true arrival less ``W_ANTD``
-     - 3.0 units at most
+     - 3.5 units at most (two_path_clean included)
    * - first preamble symbol inside the window to lock
      - 26.9 to 32.9 symbols
    * - window end after the ADC word of the last chip
-     - 214 cycles at most (1,023 bytes at 128 chips)
+     - 236 cycles at most
    * - carrier-offset estimate at +-40 ppm
      - within 0.0001 turn per preamble symbol
    * - ``o_irq`` after the cycle that ends the window
@@ -1357,9 +1357,9 @@ The directed cases of ``test-rx-top`` gave the figures below.
    * - SFD_TIMEOUT of the 1,150-symbol preamble
      - 5 cycles after the ADC word of window sample ``1016 x 1040``
    * - run time of ``test-rx-top``
-     - 651 s on two processes at about 10,000 to 18,000 simulated cycles a
-       second, where psdu_1023_plus_40 (1.05 million cycles) takes 70 to
-       130 s and every other case less than 65 s
+     - 1,718 s for 69 cases on eight processes of a machine shared with
+       layout and link runs; every case under 65 s when run alone except
+       psdu_1023_plus_40 (1.05 million cycles)
 
 With a first-path fraction of 1/16, which lies below the sidelobe of pulse
 shape 0, the first path was placed 3 samples early (timestamp error -90.7

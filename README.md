@@ -87,7 +87,9 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). It took @CITIME@. Outside CI,
+`dv/mutants/mutants.tsv`). On an 8-core machine shared with layout and
+link runs, lint, elab, the tests and `sqnr` took 47 minutes, and formal,
+coverage and the mutants 26 minutes more. Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
 corner, and `make pnr` runs synthesis, the gate-level checks, layout and
 equivalence of both (`pnr-tx`, `pnr-rx`). The receiver's link figures run
@@ -144,7 +146,7 @@ at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 | Two-path channel at Eb/N0 10 dB | 40 beacons at reduced count: 0 frame errors, 40 of 40 timestamps within two samples | at most 1% frame errors | `test-rx-link` (outside CI) |
 | Noise only, 1,000 windows of 100 us at the 8 dB noise level | 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
 | Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches) | | `test-rx-curves` (outside CI) |
-| Line and branch coverage of the receiver's RTL (Verilator, @COVRXEXCL@ points excluded with reasons) | @COVRX@ | 90% each | `coverage` |
+| Line and branch coverage of the receiver's RTL (Verilator, 71 points excluded with reasons) | 99.8% lines (3,966 of 3,975), 99.1% branches (1,369 of 1,381) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
 | Cells, area (slow corner) | 328,011 cells, 49,070 um^2 | | `synth-rx` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +93.6 ps | >= 0 | `synth-rx` |
@@ -161,7 +163,7 @@ at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | @COVTX@ | 90% each | `coverage` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,287), 100% branches (937) | 90% each | `coverage` |
 | Planted faults (81 deliberate test bugs, 50 in the transmitter and 31 in the receiver's units) | 71 killed, 7 proved equivalent by eqy (one of them, M84, outside CI because its proof takes 25 minutes), 2 waived as equivalent; M83 neither killed nor proved, its proof stopped undecided after 45 minutes (a known issue) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 40,352 cells, 6,443 um^2 | | `synth` |
