@@ -21,8 +21,28 @@ include dv/mutants/equiv/module.mk
 .PHONY: pnr-tx pnr-block pnr-gate pnr-layout pnr-equiv
 all: lint elab test
 
-# Everything CI runs
-ci: lint elab test sqnr formal coverage mutants
+# Shared job slots: a runner that sees them starts every target at once, and each
+# case waits for one of JOBS slots, so the stages share the machine. The directed
+# cases that take minutes, on their own and under coverage, start first.
+LONG_CASES := long_payloads sts_modes sts_long_preamble repeat_stop_sweep preamble_lengths lanes_phases \
+	slot_from_beacon slot_across_wrap
+SLOTS := AL_SLOTS=$(CURDIR)/$(BUILD)/slots AL_SLOT_COUNT=$(JOBS) AL_LONG_CASES="$(LONG_CASES)"
+
+# Targets that run their cases in slots of their own, so the runner holds none for them
+FANOUT := coverage mutants test-top test-top-random test-rx-top test-sys
+
+# Everything CI runs, in one run of the test runner, the longest stages first
+CI_TARGETS := coverage test-top-random mutants test-rx-top test-top test-sys $(FORMAL) \
+	$(filter-out test-top test-top-random test-rx-top test-sys,$(TESTS)) ci-lint ci-elab sqnr
+
+ci: model-lib rx-channel
+	$(SLOTS) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
+		--fanout "$(FANOUT)" --after sqnr:test-top $(CI_TARGETS)
+
+# Stages without a summary line of their own, judged by their exit status
+.PHONY: ci-lint ci-elab
+ci-lint ci-elab: ci-%:
+	@if $(MAKE) --no-print-directory $*; then echo "$*: 1 passed, 0 failed"; else echo "$*: 0 passed, 1 failed"; exit 1; fi
 
 # Lint both shipped builds with both tools
 lint: lint-verilator lint-slang lint-rx
@@ -36,8 +56,9 @@ lint-slang:
 	slang --top $(TOP) -f $(RTL_F) -f $(MODELS_F) --error-limit 50
 
 # Run every test target and summarise, known failures listed in dv/known_failures.txt
-test: model-lib
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(TESTS)
+test: model-lib rx-channel
+	$(SLOTS) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
+		--fanout "$(FANOUT)" $(TESTS)
 
 # Read both designs as synthesis does
 elab: elab-rx
@@ -45,10 +66,10 @@ elab: elab-rx
 	$(call ELAB_CHECK,$(TOP),$(RTL_F),syn/macros.v)
 
 formal: model-lib
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt $(FORMAL)
+	$(SLOTS) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs $(FORMAL)
 
 mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv
+	$(SLOTS) $(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv --build $(BUILD)
 
 # Synthesis at the slow corner
 synth:

@@ -7,7 +7,10 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
+
+import slots
 
 SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
 
@@ -26,16 +29,24 @@ def load_known(path):
     return known
 
 
-def run_target(target, log_dir):
+def run_target(target, log_dir, fanout, after, finished):
     log_path = os.path.join(log_dir, target + ".log")
+    for prerequisite in after.get(target, []):
+        finished[prerequisite].wait()
     start = time.time()
-    with open(log_path, "w") as log:
-        proc = subprocess.run(
-            ["make", "--no-print-directory", target],
-            stdout=log,
-            stderr=subprocess.STDOUT,
-            stdin=subprocess.DEVNULL,
-        )
+
+    # A target that runs its cases in slots of their own holds none itself
+    run = subprocess.run if target in fanout else slots.run
+    try:
+        with open(log_path, "w") as log:
+            proc = run(
+                ["make", "--no-print-directory", target],
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+            )
+    finally:
+        finished[target].set()
     elapsed = time.time() - start
     passed = failed = None
     with open(log_path, errors="replace") as log:
@@ -51,6 +62,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--known", default="dv/known_failures.txt")
     parser.add_argument("--log-dir", default="build/logs")
+    parser.add_argument("--fanout", default="", help="targets that run their cases in shared slots themselves")
+    parser.add_argument("--after", action="append", default=[], metavar="TARGET:PREREQUISITE",
+                        help="start TARGET once PREREQUISITE has finished")
     parser.add_argument("targets", nargs="*")
     args = parser.parse_args()
 
@@ -59,13 +73,29 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Run each target as its own make, in parallel
+    # Read the order constraints, and start each dependent target after its prerequisites
+    after = {}
+    for pair in args.after:
+        target, _, prerequisite = pair.partition(":")
+        if target not in args.targets or prerequisite not in args.targets:
+            print(f"cannot order {pair}: both targets must be in the run")
+            print("0 passed, 1 failed")
+            return 1
+        after.setdefault(target, []).append(prerequisite)
+    targets = [t for t in args.targets if t not in after] + [t for t in args.targets if t in after]
+    finished = {t: threading.Event() for t in targets}
+    fanout = set(args.fanout.split())
+
+    # Run each target as its own make, in parallel; with shared slots every target
+    # starts at once and waits for a slot
     os.makedirs(args.log_dir, exist_ok=True)
     known = load_known(args.known)
-    workers = max(1, min(args.jobs, len(args.targets)))
+    workers = len(targets) if slots.enabled() else max(1, min(args.jobs, len(targets)))
+    print(f"running {len(targets)} targets, " +
+          (f"{os.environ.get('AL_SLOT_COUNT')} slots shared" if slots.enabled() else f"{workers} at a time"), flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_target, t, args.log_dir) for t in args.targets]
+        futures = [pool.submit(run_target, t, args.log_dir, fanout, after, finished) for t in targets]
         for future in concurrent.futures.as_completed(futures):
             target, code, passed, failed, elapsed, log_path = future.result()
             ok = code == 0 and passed is not None and passed > 0 and failed == 0

@@ -43,6 +43,7 @@ coverage:
 COV_RUN_TESTS ?= $(COV_TESTS)
 
 .PHONY: coverage-tests
-coverage-tests:
+coverage-tests: model-lib rx-channel
 	@mkdir -p $(GEARBOX_BUILD) $(SHAPER_BUILD) $(dir $(SCHED_BUILD))
-	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs $(COV_RUN_TESTS)
+	$(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
+		--fanout "$(FANOUT)" $(COV_RUN_TESTS)

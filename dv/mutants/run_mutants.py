@@ -13,6 +13,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
+import slots  # noqa: E402
+
 SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
 
 # Signs that the test ran and failed before it could print its summary
@@ -61,14 +64,25 @@ def apply_fault(dest, row):
     return True
 
 
-def run_proof(root, work, row, timeout):
+# Compile through ccache where it is installed, so the copies share the objects that
+# no fault changes. Paths under the work folder are hashed as relative ones.
+def cache_settings(work):
+    env = dict(os.environ)
+    if not shutil.which("ccache"):
+        return [], env
+    env.setdefault("CCACHE_DIR", os.path.join(work, "ccache"))
+    env["CCACHE_BASEDIR"] = work
+    return ["CXX=ccache g++"], env
+
+
+def run_proof(root, build, work, row, timeout):
     # Rerun the equivalence proof that the table names for a survivor
     target = row["waiver"].split("proved by make ", 1)[1].split()[0]
     log_path = os.path.join(work, row["id"] + "-proof.log")
     try:
         with open(log_path, "w") as log:
-            proc = subprocess.run(
-                ["make", "--no-print-directory", "EQUIV_JOBS=2", target],
+            proc = slots.run(
+                ["make", "--no-print-directory", "EQUIV_JOBS=2", f"BUILD={build}", target],
                 cwd=root,
                 stdout=log,
                 stderr=subprocess.STDOUT,
@@ -80,10 +94,10 @@ def run_proof(root, work, row, timeout):
     return ("EQUIVALENT" if proc.returncode == 0 else "PROOF-FAILED"), log_path
 
 
-def run_row(root, work, row, timeout):
+def run_row(root, build, work, row, timeout):
     row, verdict, log_path = run_test_row(root, work, row, timeout)
     if verdict == "SURVIVED" and row["waiver"].startswith("proved by make "):
-        verdict, log_path = run_proof(root, work, row, timeout)
+        verdict, log_path = run_proof(root, build, work, row, timeout)
     return row, verdict, log_path
 
 
@@ -93,11 +107,13 @@ def run_test_row(root, work, row, timeout):
     if not apply_fault(dest, row):
         return row, "LINE-GONE", ""
     log_path = os.path.join(work, row["id"] + ".log")
+    cache_args, env = cache_settings(work)
     try:
         with open(log_path, "w") as log:
-            proc = subprocess.run(
-                ["make", "--no-print-directory", "JOBS=2", row["test"]],
+            proc = slots.run(
+                ["make", "--no-print-directory", "JOBS=2"] + cache_args + [row["test"]],
                 cwd=dest,
+                env=env,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
@@ -133,10 +149,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
     parser.add_argument("--only", default="", help="comma-separated row ids")
+    parser.add_argument("--build", default="build", help="build folder of the tree, for the proofs and the copies")
     args = parser.parse_args()
 
     root = os.getcwd()
-    work = os.path.join(root, "build", "mutants")
+    build = os.path.abspath(args.build)
+    work = os.path.join(build, "mutants")
     os.makedirs(work, exist_ok=True)
     rows = load_table(args.table)
     if args.only:
@@ -149,12 +167,14 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Run the rows side by side, two make jobs each
-    workers = max(1, args.jobs // 2)
-    print(f"running {len(rows)} mutants, {workers} at a time", flush=True)
+    # Run the rows side by side, two make jobs each; with shared slots every row
+    # waits for a slot of its own
+    workers = len(rows) if slots.enabled() else max(1, args.jobs // 2)
+    print(f"running {len(rows)} mutants, " +
+          (f"{os.environ.get('AL_SLOT_COUNT')} slots shared" if slots.enabled() else f"{workers} at a time"), flush=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_row, root, work, row, args.timeout) for row in rows]
+        futures = [pool.submit(run_row, root, build, work, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, log_path = future.result()
             waived = verdict.startswith("SURVIVED") and row["waiver"] and not row["waiver"].startswith("proved by make ")

@@ -9,12 +9,18 @@ args=$5
 shift 5
 
 start=$(date +%s)
+
+# Take a shared slot for each seed where the caller set them up. Seeds are the
+# longest cases, so they ask for a free slot more often than the others.
+slot=
+[ -n "${AL_SLOTS:-}" ] && slot="python3 $(dirname "$0")/../slots.py --poll 0.2 --"
+
 echo "random schedules: seeds $*, $frames frames each, $jobs at a time"
 
 # Run every seed with a wall-clock limit
 for seed in "$@"; do
   echo "$seed"
-done | xargs -P "$jobs" -I SEED sh -c "timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; echo \"seed SEED finished with exit code \$?\""
+done | xargs -P "$jobs" -I SEED sh -c "$slot timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; echo \"seed SEED finished with exit code \$?\""
 
 # Add up the per-seed results; a log without its summary counts as failed
 passed=0

@@ -7,6 +7,13 @@ jobs=$3
 args=$4
 
 start=$(date +%s)
+
+# Take a shared slot for each case where the caller set them up. The cases named
+# in AL_LONG_CASES start first and ask for a free slot more often than the others.
+slot=
+[ -n "${AL_SLOTS:-}" ] && slot="python3 $(dirname "$0")/../slots.py --poll \$poll --"
+long=" ${AL_LONG_CASES:-} "
+
 tests=$($bin $args --list) || { echo "cannot list the tests"; echo "0 passed, 1 failed"; exit 1; }
 
 # Leave out the cases named in SKIP, which run under a target of their own
@@ -16,10 +23,15 @@ if [ -n "${SKIP:-}" ]; then
 fi
 echo "directed tests: $(echo $tests | wc -w), $jobs at a time"
 
-# One process per test, each with a wall-clock limit
-for name in $tests; do
-  echo "$name"
-done | xargs -P "$jobs" -I NAME sh -c "timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result, exit code '\$?')')\""
+# One process per test, each with a wall-clock limit, the long cases first
+{
+  for name in $tests; do
+    case "$long" in *" $name "*) echo "$name" ;; esac
+  done
+  for name in $tests; do
+    case "$long" in *" $name "*) ;; *) echo "$name" ;; esac
+  done
+} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result, exit code '\$?')')\""
 
 # Count results; a log without its result line counts as failed
 passed=0
