@@ -264,6 +264,7 @@ struct Plan {
   int64_t stop_word = -1;
   bool words_after_stop = false;
   int tail = 1500;
+  bool chained = false;  // the next window's restart takes the cycle after the last word
 };
 
 struct Observed {
@@ -331,6 +332,7 @@ class Bench {
       step(&obs);
       dut_->i_word_valid = 0;
       int gap = rand_int(plan.min_gap, plan.max_gap);
+      if (plan.chained && w == words - 1) gap = 1;
       for (int g = 1; g < gap; g++) step(&obs);
     }
     for (int i = 0; i < plan.tail && !watchdog_expired(); i++) step(&obs);
@@ -562,6 +564,47 @@ bool check_symbols(const Observed& obs, const std::map<uint32_t, Symbol>& expect
     return false;
   }
   return true;
+}
+
+// Check every beat that left against its expected value, and that the first symbols left whole
+bool check_partial_symbols(const Observed& obs, const std::map<uint32_t, Symbol>& expected, uint32_t whole,
+                           std::string& why) {
+  for (uint32_t m = 0; m < whole; m++) {
+    auto it = obs.beats.find(m);
+    if (it == obs.beats.end() || it->second != kBeats) {
+      why = "symbol " + std::to_string(m) + " has " + std::to_string(it == obs.beats.end() ? 0 : it->second) +
+            " beats";
+      return false;
+    }
+  }
+  for (const auto& [m, beats] : obs.beats) {
+    auto it = expected.find(m);
+    if (it == expected.end() || beats > kBeats) {
+      why = "unexpected symbol " + std::to_string(m) + " with " + std::to_string(beats) + " beats";
+      return false;
+    }
+    const Symbol& got = obs.symbols.at(m);
+    for (int p = 0; p < kOffsets * beats; p++) {
+      if (got[p].re != it->second[p].re || got[p].im != it->second[p].im) {
+        char text[160];
+        snprintf(text, sizeof text, "symbol %u hyp %d: got (%d,%d) expected (%d,%d)", m, p, got[p].re, got[p].im,
+                 it->second[p].re, it->second[p].im);
+        why = text;
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+// Keep the expected symbols that left whole, for the acquisition model of a cut window
+std::map<uint32_t, Symbol> whole_symbols(const Observed& obs, const std::map<uint32_t, Symbol>& expected) {
+  std::map<uint32_t, Symbol> out;
+  for (const auto& [m, y] : expected) {
+    auto it = obs.beats.find(m);
+    if (it != obs.beats.end() && it->second == kBeats) out[m] = y;
+  }
+  return out;
 }
 
 // Compare decision reports and locks with the model, which may be one decision ahead after a stop
@@ -1120,6 +1163,135 @@ int main(int argc, char** argv) {
     tally.record("words go on after the " + std::string(label) + " at word " + std::to_string(plan.stop_word) +
                      " with no restart: none is taken, then a clean window locks" + (ok ? "" : ": " + why),
                  ok);
+  }
+
+  // Windows back to back at the full word rate over twelve codes. Each restart takes the cycle after the
+  // previous window's last word, which may complete a symbol, fall in its transform or in its readout.
+  std::vector<int> codes(18);
+  for (int c = 0; c < 18; c++) codes[c] = c;
+  std::shuffle(codes.begin(), codes.end(), bench.rng());
+  for (int chain = 0; chain < 3; chain++) {
+    const int windows = 4;
+    bool ok = true;
+    std::string why;
+    std::string summary;
+    for (int w = 0; w < windows; w++) {
+      const bool final_window = w == windows - 1;
+      Plan plan;
+      plan.code = codes[chain * windows + w];
+      plan.min_gap = 2;
+      plan.max_gap = 2;
+      Channel ch;
+      if (final_window) {
+        ch.code = plan.code;
+        ch.delay = rand_int(0, kSymbolSamples - 1);
+        ch.amplitude = 3.0;
+        ch.sigma = 6.0;
+        ch.cycles_per_symbol = rand_int(-30, 30) / 100.0;
+        plan.acq_symbols = rand_int(2, 4);
+        plan.verify_symbols = rand_int(1, 3);
+        plan.threshold = 24;
+        plan.samples = make_window(bench.rng(), ch, (plan.acq_symbols + plan.verify_symbols + 3) * kSymbolSamples);
+      } else {
+        // End on the word that completes symbol K-1, or up to 202 words later
+        const int whole = rand_int(3, 5);
+        const int64_t complete_words = (static_cast<int64_t>(whole) * kSymbolSamples + kLanes - 1) / kLanes;
+        const int extra = w % 3 == 0 ? 0 : w % 3 == 1 ? rand_int(1, 100) : rand_int(101, 202);
+        plan.acq_symbols = rand_int(1, 2);
+        plan.verify_symbols = 1;
+        plan.threshold = 255;
+        plan.samples = uniform_window(bench.rng(), (complete_words + extra) * kLanes);
+        plan.chained = true;
+        plan.tail = 0;
+      }
+      Observed obs = bench.run(plan);
+      auto expected = expected_symbols(plan.samples, plan.code, obs.words);
+      if (final_window) {
+        AcqModel model = model_for(plan, expected);
+        ok = ok && no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+        if (ok && (obs.locks.size() != 1 || sample_distance(obs.locks[0].hyp, ch.delay) > 3)) {
+          ok = false;
+          why = "no lock near delay " + std::to_string(ch.delay) + " in the last window";
+        }
+        summary += " " + std::to_string(plan.code) + " (" + std::to_string(expected.size()) + ", " +
+                   (obs.locks.empty() ? std::string("no lock") : describe(obs.locks[0])) + ")";
+      } else {
+        // Symbols before the last one must have left whole, and whatever left of the last one is exact
+        const uint32_t last = static_cast<uint32_t>(expected.size()) - 1;
+        AcqModel model = model_for(plan, whole_symbols(obs, expected));
+        ok = ok && no_errors(obs, why) && check_partial_symbols(obs, expected, last, why) &&
+             check_acq(obs, model, true, why);
+        summary += " " + std::to_string(plan.code) + " (" + std::to_string(expected.size()) + ", " +
+                   std::to_string(obs.beats.count(last) ? obs.beats[last] : 0) + " beats of the last)";
+      }
+      if (!ok) {
+        why = "window " + std::to_string(w) + " code " + std::to_string(plan.code) + ": " + why;
+        break;
+      }
+    }
+    tally.record("back-to-back windows at the full word rate, codes (symbols)" + summary + (ok ? "" : ": " + why),
+                 ok);
+  }
+
+  // Reset in the middle of a transform or of its readout, with a new window from the first cycle after reset
+  for (int trial = 0; trial < 6; trial++) {
+    const bool readout = trial % 2 == 1;
+    Channel ch;
+    ch.code = rand_int(0, 17);
+    ch.delay = rand_int(0, kSymbolSamples - 1);
+    ch.amplitude = 3.0;
+    ch.sigma = 6.0;
+    Plan plan;
+    plan.code = ch.code;
+    plan.acq_symbols = rand_int(1, 3);
+    plan.verify_symbols = 2;
+    plan.threshold = 24;
+    plan.samples = make_window(bench.rng(), ch, 8 * kSymbolSamples);
+    const int symbol = rand_int(1, 4);
+    const int64_t complete_word = (static_cast<int64_t>(symbol + 1) * kSymbolSamples + kLanes - 1) / kLanes - 1;
+    const int offset = readout ? rand_int(103, 163) : rand_int(2, 98);
+    plan.stop = Stop::kReset;
+    plan.stop_word = complete_word + offset;
+    plan.tail = 0;
+    Observed obs = bench.run(plan);
+    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
+    AcqModel model = model_for(plan, whole_symbols(obs, expected));
+    std::string why;
+    bool ok = no_errors(obs, why) && check_partial_symbols(obs, expected, static_cast<uint32_t>(symbol), why) &&
+              check_acq(obs, model, true, why);
+    const int cut_beats = obs.beats.count(symbol) ? obs.beats[symbol] : 0;
+    if (ok && obs.late_outputs != 0) {
+      ok = false;
+      why = std::to_string(obs.late_outputs) + " outputs during reset";
+    }
+    if (ok && !readout && cut_beats != 0) {
+      ok = false;
+      why = std::to_string(cut_beats) + " beats of the symbol whose transform was reset";
+    }
+    Plan next;
+    ch.code = rand_int(0, 17);
+    ch.delay = rand_int(0, kSymbolSamples - 1);
+    next.code = ch.code;
+    next.acq_symbols = rand_int(2, 4);
+    next.verify_symbols = 2;
+    next.threshold = 24;
+    next.samples = make_window(bench.rng(), ch, (next.acq_symbols + next.verify_symbols + 3) * kSymbolSamples);
+    Observed again = bench.run(next);
+    auto expected_next = expected_symbols(next.samples, next.code, again.words);
+    AcqModel model_next = model_for(next, expected_next);
+    ok = ok && no_errors(again, why) && check_symbols(again, expected_next, true, why) &&
+         check_acq(again, model_next, false, why);
+    if (ok && (again.locks.size() != 1 || sample_distance(again.locks[0].hyp, ch.delay) > 3)) {
+      ok = false;
+      why = "no lock near delay " + std::to_string(ch.delay) + " in the window after reset";
+    }
+    char name[240];
+    snprintf(name, sizeof name,
+             "reset %d cycles after the last word of symbol %d, in its %s (%d beats out), restart in the first "
+             "cycle after reset, code %d window: %zu symbols exact, %s",
+             2 * offset, symbol, readout ? "readout" : "transform", cut_beats, next.code, expected_next.size(),
+             again.locks.empty() ? "no lock" : describe(again.locks[0]).c_str());
+    tally.record(std::string(name) + (ok ? "" : ": " + why), ok);
   }
 
   int assertion_failures = context->errorCount();
