@@ -1,9 +1,10 @@
 // Single-port RAM wrapper
 
 module al_ram_sp #(
-    parameter  int WIDTH  = 32,
-    parameter  int DEPTH  = 256,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int WIDTH       = 32,
+    parameter  int DEPTH       = 256,
+    parameter  int MEMORY_BITS = WIDTH * DEPTH,
+    localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_en,
@@ -13,9 +14,10 @@ module al_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
+  // A bank goes to flops only when its whole memory, every bank of it counted, fits the limit
   localparam int FLOP_LIMIT_BITS = 4096;
 
-  if (WIDTH * DEPTH <= FLOP_LIMIT_BITS) begin : g_flops
+  if (MEMORY_BITS <= FLOP_LIMIT_BITS) begin : g_flops
     logic [WIDTH-1:0] mem_r[DEPTH];
     logic [WIDTH-1:0] rdata_r;
 
@@ -31,6 +33,42 @@ module al_ram_sp #(
 
     assign o_rdata = rdata_r;
 
+  end else if (WIDTH <= 25 && DEPTH == 64) begin : g_macro_64x25
+    localparam int MACRO_W = 25;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MACRO_W-1:0] rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    fakeram7_64x25 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (MACRO_W'(i_wdata)),
+        .rd_out (rdata)
+    );
+
+    assign o_rdata = rdata[WIDTH-1:0];
+
+  end else if (WIDTH <= 28 && DEPTH == 64) begin : g_macro_64x28
+    localparam int MACRO_W = 28;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [MACRO_W-1:0] rdata;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    fakeram7_64x28 u_macro (
+        .clk    (i_clk),
+        .ce_in  (i_en),
+        .we_in  (i_we),
+        .addr_in(i_addr),
+        .wd_in  (MACRO_W'(i_wdata)),
+        .rd_out (rdata)
+    );
+
+    assign o_rdata = rdata[WIDTH-1:0];
+
   end else if (WIDTH == 32 && DEPTH == 256) begin : g_macro_256x32
     fakeram7_256x32 u_macro (
         .clk    (i_clk),
@@ -44,5 +82,16 @@ module al_ram_sp #(
   end else begin : g_no_macro
     $error("al_ram_sp: no ASAP7 macro for %0d x %0d", DEPTH, WIDTH);
   end
+
+`ifndef SYNTHESIS
+  // Keep the access known, because the macro corrupts every word on an unknown enable or address
+  a_access_known :
+  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_check
+    a_addr_range :
+    assert property (@(posedge i_clk) i_en |-> i_addr < ADDR_W'(DEPTH));
+  end
+`endif
 
 endmodule

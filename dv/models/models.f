@@ -1,1 +1,3 @@
 dv/models/fakeram7_256x32.sv
+dv/models/fakeram7_64x25.sv
+dv/models/fakeram7_64x28.sv
