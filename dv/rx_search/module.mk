@@ -2,7 +2,7 @@
 
 RX_SEARCH_DIR := $(BUILD)/rx_search
 RX_SEARCH_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/al_ram_sp.sv rtl/rx/al_rx_search_stage.sv \
-	rtl/rx/al_rx_search_wht.sv rtl/rx/al_rx_search.sv rtl/rx/al_rx_acq.sv
+	rtl/rx/al_rx_search_wht.sv rtl/rx/al_rx_search.sv rtl/rx/al_rx_acq.sv $(shell cat dv/models/models.f)
 RX_SEARCH_BENCH := dv/rx_search/al_rx_search_tb.sv dv/rx_search/tb_search.cpp
 RX_SEARCH_BIN := $(RX_SEARCH_DIR)/Val_rx_search_tb
 RX_SEARCH_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+17

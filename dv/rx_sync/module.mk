@@ -3,7 +3,7 @@
 RX_SYNC_DIR := $(BUILD)/rx_sync
 RX_SYNC_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
 	rtl/rx/al_rx_front.sv rtl/rx/al_rx_search_stage.sv rtl/rx/al_rx_search_wht.sv rtl/rx/al_rx_search.sv \
-	rtl/rx/al_rx_acq.sv \
+	rtl/rx/al_rx_acq.sv $(shell cat dv/models/models.f) \
 	$(filter-out rtl/rx/al_rx_corr_bank_pkg.sv,$(sort $(wildcard rtl/rx/al_rx_corr_bank*.sv))) \
 	$(sort $(wildcard rtl/rx/al_rx_chest*.sv)) $(sort $(wildcard rtl/rx/al_rx_sfd*.sv))
 RX_SYNC_BENCH := dv/rx_sync/al_rx_sync_tb.sv dv/rx_sync/tb_sync.cpp

@@ -37,6 +37,8 @@ module al_rx_search
   localparam int HALVES = 2;
   localparam int CHIP_WORD_W = 2 * CHIPSUM_W;
   localparam int CORR_WORD_W = 2 * CORR_W;
+  localparam int CHIP_MEMORY_BITS = PULSE_CHIPS * WHT_POINTS * CHIP_WORD_W;
+  localparam int RESULT_MEMORY_BITS = PULSE_CHIPS * WHT_POINTS * CORR_WORD_W;
 
   localparam logic [POSITION_W:0] WORD_STEP = (POSITION_W + 1)'(ADC_LANES);
   localparam logic [POSITION_W:0] SYMBOL_STEP = (POSITION_W + 1)'(SYMBOL_SAMPLES);
@@ -82,12 +84,13 @@ module al_rx_search
 
   logic         [    PULSE_CHIPS-1:0] chip_valid_r;
   logic         [    PULSE_CHIPS-1:0] chip_valid_nxt;
-  logic         [    PULSE_CHIPS-1:0] chip_buffer_r;
-  logic         [    PULSE_CHIPS-1:0] chip_buffer_nxt;
-  lfsr_t                              chip_addr_r        [PULSE_CHIPS];
-  lfsr_t                              chip_addr_nxt      [PULSE_CHIPS];
+  logic                               row_buffer_r;
+  lfsr_t                              row_addr_r;
   chipsum_t                           chip_value_r       [PULSE_CHIPS];
   chipsum_t                           chip_value_nxt     [PULSE_CHIPS];
+  logic         [    PULSE_CHIPS-1:0] chip_next_r;
+  logic         [    PULSE_CHIPS-1:0] chip_next_nxt;
+  chipsum_t                           row_r              [PULSE_CHIPS];
   logic                               done_r;
   logic                               done_nxt;
   logic         [       SYMBOL_W-1:0] done_symbol_r;
@@ -126,7 +129,11 @@ module al_rx_search
   logic                               reading;
   logic         [        GROUP_W-1:0] read_group;
   logic         [        HALF_AW-1:0] read_addr;
-  chipsum_t                           in_rdata           [    BUFFERS] [PULSE_CHIPS] [HALVES];
+  logic                               row_write;
+  logic                               row_buffer;
+  lfsr_t                              row_addr;
+  chipsum_t     [    PULSE_CHIPS-1:0] row_wdata;
+  chipsum_t     [          PIPES-1:0] in_rdata           [    BUFFERS] [GROUPS] [HALVES];
   chipsum_t                           pair_upper         [      PIPES];
   chipsum_t                           pair_lower         [      PIPES];
   corr_t                              wht_upper_re       [      PIPES];
@@ -137,10 +144,10 @@ module al_rx_search
   logic         [GROUP_W+HALF_AW-1:0] out_count;
   logic         [        GROUP_W-1:0] out_group;
   logic         [        HALF_AW-1:0] out_addr;
-  logic         [    CORR_WORD_W-1:0] out_wdata          [      PIPES] [     HALVES];
+  logic         [    CORR_WORD_W-1:0] out_wdata          [      PIPES] [HALVES];
   logic         [          PIPES-1:0] negative_limit;
-  logic         [    CORR_WORD_W-1:0] out_rdata          [PULSE_CHIPS] [     HALVES];
-  logic         [    PULSE_CHIPS-1:0] in_conflict        [    BUFFERS] [     HALVES];
+  logic         [    CORR_WORD_W-1:0] out_rdata          [PULSE_CHIPS] [HALVES];
+  logic         [         GROUPS-1:0] in_conflict        [    BUFFERS] [HALVES];
   logic         [    PULSE_CHIPS-1:0] out_conflict       [     HALVES];
 
   // Word position in the symbol grid
@@ -155,17 +162,14 @@ module al_rx_search
   // Sort the chip sums of a word by chip offset
   always_comb begin
     logic [OFFSET_W-1:0] slot;
-    logic [  CHIP_W-1:0] chip;
     logic                next_group;
 
     for (int o = 0; o < PULSE_CHIPS; o++) begin
       slot = OFFSET_W'(o) - first_chip[OFFSET_W-1:0];
-      chip = first_chip + CHIP_W'(slot);
       next_group = ({1'b0, first_chip[OFFSET_W-1:0]} + {1'b0, slot}) >= COUNT_W'(PULSE_CHIPS);
 
       chip_valid_nxt[o] = take_word && (COUNT_W'(slot) < chip_count);
-      chip_buffer_nxt[o] = symbol_r[0] ^ (chip >= SYMBOL_CHIP_COUNT);
-      chip_addr_nxt[o] = next_group ? code_step(group_r, taps_r) : group_r;
+      chip_next_nxt[o] = next_group;
 
       case ({
         position_r[0], slot
@@ -225,13 +229,14 @@ module al_rx_search
   end
 
   always_ff @(posedge i_clk) begin
-    taps_r        <= taps_nxt;
-    position_r    <= position_nxt;
-    symbol_r      <= symbol_nxt;
-    group_r       <= group_nxt;
-    chip_buffer_r <= chip_buffer_nxt;
-    chip_addr_r   <= chip_addr_nxt;
-    chip_value_r  <= chip_value_nxt;
+    taps_r       <= taps_nxt;
+    position_r   <= position_nxt;
+    symbol_r     <= symbol_nxt;
+    group_r      <= group_nxt;
+    row_buffer_r <= symbol_r[0];
+    row_addr_r   <= group_r;
+    chip_value_r <= chip_value_nxt;
+    chip_next_r  <= chip_next_nxt;
     if (take_word) begin
       leftover_r    <= i_word.samples[ADC_LANES-1];
       done_symbol_r <= symbol_r;
@@ -289,33 +294,57 @@ module al_rx_search
     read_zero_r  <= read_addr == '0;
   end
 
-  // Chip memories, two symbols of four offsets in two halves
-  for (genvar b = 0; b < BUFFERS; b++) begin : g_in_buffer
-    for (genvar o = 0; o < PULSE_CHIPS; o++) begin : g_in_offset
-      for (genvar h = 0; h < HALVES; h++) begin : g_in_half
-        logic                   write;
-        logic                   read;
-        logic [    HALF_AW-1:0] addr;
-        logic [CHIP_WORD_W-1:0] rdata;
+  // Complete a group's row with the chips of this word. The chip at offset 3 always closes the
+  // word's first group and never lies past the symbol's end, so the row takes that group's symbol
+  // and code state.
+  always_comb begin
+    row_write  = chip_valid_r[PULSE_CHIPS-1];
+    row_buffer = row_buffer_r;
+    row_addr   = row_addr_r;
+    for (int o = 0; o < PULSE_CHIPS; o++) begin
+      row_wdata[o] = (chip_valid_r[o] && !chip_next_r[o]) ? chip_value_r[o] : row_r[o];
+    end
+  end
 
-        assign write = chip_valid_r[o] && (chip_buffer_r[o] == 1'(b)) && (chip_addr_r[o][HALF_AW] == 1'(h));
-        assign read  = reading && (transform_buffer_r == 1'(b)) && (read_group == GROUP_W'(o / PIPES));
-        assign addr = write ? chip_addr_r[o][HALF_AW-1:0] : read_addr;
+  // Hold the chips of the open group
+  always_ff @(posedge i_clk) begin
+    for (int o = 0; o < PULSE_CHIPS; o++) begin
+      if (chip_valid_r[o]) begin
+        row_r[o] <= chip_value_r[o];
+      end
+    end
+  end
+
+  // Chip memories, two symbols in two halves by index bit 6, each row split by offset pair
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_in_buffer
+    for (genvar h = 0; h < HALVES; h++) begin : g_in_half
+      for (genvar g = 0; g < GROUPS; g++) begin : g_in_group
+        logic                             write;
+        logic                             read;
+        logic     [          HALF_AW-1:0] addr;
+        chipsum_t [            PIPES-1:0] wdata;
+        logic     [PIPES*CHIP_WORD_W-1:0] rdata;
+
+        assign write = row_write && (row_buffer == 1'(b)) && (row_addr[HALF_AW] == 1'(h));
+        assign read  = reading && (transform_buffer_r == 1'(b)) && (read_group == GROUP_W'(g));
+        assign addr  = write ? row_addr[HALF_AW-1:0] : read_addr;
+        assign wdata = row_wdata[g*PIPES+:PIPES];
 
         al_ram_sp #(
-            .WIDTH(CHIP_WORD_W),
-            .DEPTH(HALF_DEPTH)
+            .WIDTH      (PIPES * CHIP_WORD_W),
+            .DEPTH      (HALF_DEPTH),
+            .MEMORY_BITS(CHIP_MEMORY_BITS)
         ) u_bank (
             .i_clk  (i_clk),
             .i_en   (write || read),
             .i_we   (write),
             .i_addr (addr),
-            .i_wdata(chip_value_r[o]),
+            .i_wdata(wdata),
             .o_rdata(rdata)
         );
 
-        assign in_rdata[b][o][h]    = rdata;
-        assign in_conflict[b][h][o] = write && read;
+        assign in_rdata[b][g][h]    = rdata;
+        assign in_conflict[b][h][g] = write && read;
       end
     end
   end
@@ -323,8 +352,8 @@ module al_rx_search
   // One transform pipeline per offset of a group, where index zero holds no chip and reads as zero
   for (genvar l = 0; l < PIPES; l++) begin : g_pipe
     always_comb begin
-      pair_upper[l] = in_rdata[transform_buffer_r][{read_group_r, 1'(l)}][0];
-      pair_lower[l] = in_rdata[transform_buffer_r][{read_group_r, 1'(l)}][1];
+      pair_upper[l] = in_rdata[transform_buffer_r][read_group_r][0][l];
+      pair_lower[l] = in_rdata[transform_buffer_r][read_group_r][1][l];
       if (read_zero_r) begin
         pair_upper[l] = '0;
       end
@@ -374,8 +403,9 @@ module al_rx_search
       assign addr  = write ? out_addr : readout_index_r[DEGREE-1:1];
 
       al_ram_sp #(
-          .WIDTH(CORR_WORD_W),
-          .DEPTH(HALF_DEPTH)
+          .WIDTH      (CORR_WORD_W),
+          .DEPTH      (HALF_DEPTH),
+          .MEMORY_BITS(RESULT_MEMORY_BITS)
       ) u_bank (
           .i_clk  (i_clk),
           .i_en   (write || read),
@@ -492,6 +522,24 @@ module al_rx_search
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(|{in_conflict[0][0], in_conflict[0][1], in_conflict[1][0], in_conflict[1][1],
         out_conflict[0], out_conflict[1]}));
+
+  // Offsets of the open group received so far
+  logic [PULSE_CHIPS-1:0] row_filled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_restart || i_abort) begin
+      row_filled_r <= '0;
+    end else if (row_write) begin
+      row_filled_r <= chip_valid_r & chip_next_r;
+    end else begin
+      row_filled_r <= row_filled_r | chip_valid_r;
+    end
+  end
+
+  // A row is written only with all four chips of its group, because the macro has no write mask
+  a_row_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    row_write && !i_restart && !i_abort |-> (row_filled_r | (chip_valid_r & ~chip_next_r)) == '1);
 
   // A transform output never reaches the negative limit, so negation is exact
   a_negate_range :
