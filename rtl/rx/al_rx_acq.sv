@@ -36,6 +36,7 @@ module al_rx_acq
   localparam int PARITIES = 2;
   localparam int BANK_DEPTH = (CODE_LEN + 1) / PARITIES;
   localparam int BANK_AW = $clog2(BANK_DEPTH);
+  localparam int ENERGY_MEMORY_BITS = PULSE_CHIPS * PARITIES * BANK_DEPTH * ENERGY_W;
   localparam int MAG_W = CORR_W;
   localparam int TEST_SCALE = HYP_COUNT << THRESHOLD_FRAC;
   localparam int SCALED_W = PEAK_W + $clog2(TEST_SCALE);
@@ -214,7 +215,7 @@ module al_rx_acq
     end
   end
 
-  // Energy memories, one per chip offset and code-shift parity
+  // Energy memory, a row of four offsets per code shift, in two banks by shift parity
   for (genvar o = 0; o < PULSE_CHIPS; o++) begin : g_offset
     for (genvar h = 0; h < PARITIES; h++) begin : g_parity
       logic               read;
@@ -226,8 +227,9 @@ module al_rx_acq
       assign addr  = write ? mag_shift_r[SHIFT_W-1:1] : abs_shift_r[SHIFT_W-1:1];
 
       al_ram_sp #(
-          .WIDTH(ENERGY_W),
-          .DEPTH(BANK_DEPTH)
+          .WIDTH      (ENERGY_W),
+          .DEPTH      (BANK_DEPTH),
+          .MEMORY_BITS(ENERGY_MEMORY_BITS)
       ) u_bank (
           .i_clk  (i_clk),
           .i_en   (read || write),
