@@ -286,9 +286,9 @@ Preamble search (``al_rx_search``)
 
 The search correlates every symbol of the window's symbol grid with all 508
 hypotheses (4 chip offsets times 127 code shifts) and hands the results to
-acquisition in code-shift order. It adds the two ADC samples of each chip and
-writes the chip sums of a symbol into one half of a double buffer, scattered
-by the code's LFSR state. While the next symbol fills the other half, two
+acquisition in code-shift order. It adds the two ADC samples of each chip,
+gathers the four chip sums of a chip group into one row and writes the row
+into one half of a double buffer, scattered by the code's LFSR state. While the next symbol fills the other half, two
 streaming 128-point Walsh-Hadamard transforms (``al_rx_search_wht``) read the
 stored symbol, two chip offsets at a time. Each transform is a radix-2
 pipeline of seven butterfly stages with delay commutators
@@ -388,11 +388,16 @@ stored in transform cycle 198 and the readout starts in the next cycle.
 
 All results of a symbol leave before the next symbol is complete. The result
 memory is written in transform cycles 71 to 198 and read in 199 to 325, and
-the next symbol writes it from cycle 477 at the earliest. The memories are
-single-port ``al_ram_sp`` banks of 64 words: 16 chip banks of 14 bits
-(2 buffers, 4 offsets and 2 halves by index bit 6) and 8 result banks of 28
-bits (4 offsets and 2 halves by index bit 0). Each holds 1,792 bits or less,
-so the wrapper builds them from flops.
+the next symbol writes it from cycle 477 at the earliest. The chip and result
+memories are ``fakeram7_64x28`` macros, arranged as described under Memories
+below.
+
+A chip group's row is written in the cycle after the word that brings the
+group's chip at offset 3, with the chips of earlier words taken from a row
+register. That chip always belongs to the word's first group and never lies
+past the symbol's end, so the row takes the group's code state as its address
+and the symbol's parity as its buffer. Chips of the word that start the next
+group wait in the row register.
 
 ``i_abort`` and ``i_restart`` act in the next cycle. No beat is output from
 then on, the transform and the readout stop, and chip writes in flight are
@@ -400,7 +405,8 @@ void. After ``i_abort`` the unit takes no word until the next restart.
 Assertions check that words come at most every second cycle with consecutive
 indices, that the code index is in range, that a transform and a readout end
 before the next symbol needs their resources, that no bank is read and written
-in one cycle, that no transform output reaches -8192, that the beats of a
+in one cycle, that a row is written only with all four chips of its group,
+that no transform output reaches -8192, that the beats of a
 symbol are consecutive with ascending hypotheses and one shift per beat, and
 that nothing is output after reset, abort or restart.
 
@@ -504,10 +510,10 @@ Timing
 ~~~~~~
 
 The unit takes one beat a cycle. A beat of the search in cycle ``c`` updates
-the energies in cycle ``c + 2``. Each chip offset and code-shift parity has its
-own energy bank (8 single-port ``al_ram_sp`` banks of 64 words of 24 bits,
-built from flops), and the read of one beat and the write of the previous one
-fall in different banks. The beats of a symbol must therefore come on
+the energies in cycle ``c + 2``. The energy memory keeps a row of the four
+offsets' energies per code shift, in two banks by code-shift parity (see
+Memories below). The row of one beat is read while the row of the previous
+beat is written, and the two fall in different banks. The beats of a symbol must therefore come on
 consecutive cycles, which the search guarantees. The threshold product is
 formed by shift and add over 16 cycles, and the peak and the product are
 compared in two halves, which keeps every carry chain within 22 bits.
@@ -2223,6 +2229,153 @@ to the window's buffer, that an SFD comes with a window origin, that a failed
 RS block never gives a right FCS, and that neither the bank nor the
 demodulator raises its error flag.
 
+Memories
+--------
+
+Every memory of more than 4,096 bits, counted over all the banks of that one
+memory, is built from the platform's one-port ``fakeram7`` macros behind
+``al_ram_sp``. A bank passes its memory's total in ``MEMORY_BITS``, and the
+wrapper builds the bank from flops only when that total is 4,096 bits or
+less. Otherwise it picks the macro by depth and width (``fakeram7_64x25``,
+``fakeram7_64x28`` or ``fakeram7_256x32``) and fills unused data bits with
+zeros. The macros have no write mask, so every word is written whole.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Bits
+     - Arrangement
+     - Macros
+   * - chip memory, one per symbol buffer
+     - ``al_rx_search``
+     - 2 x 7,168
+     - a row per chip group (four 14-bit chip sums) at the group's code
+       state, in two halves by index bit 6, each row split over two macros by
+       offset pair (0 and 1, 2 and 3)
+     - 8 ``fakeram7_64x28``
+   * - result memory
+     - ``al_rx_search``
+     - 14,336
+     - one 28-bit result a word, a bank per chip offset and half by index
+       bit 0
+     - 8 ``fakeram7_64x28``
+   * - energy memory
+     - ``al_rx_acq``
+     - 12,192
+     - a row per code shift (four 24-bit energies), in two banks by
+       code-shift parity, each row split over four macros by offset
+     - 8 ``fakeram7_64x25``
+   * - RX buffers
+     - ``al_rx_buf``
+     - 2 x 8,192
+     - one 32-bit word a PSDU word
+     - 2 ``fakeram7_256x32``
+
+The project's simulation models of the macros (``dv/models``) give the read
+data in the cycle after the read and hold it until the next access. A write
+also drives the read port, with the written word inverted, so that a user
+that takes read data after a write fails. A one-port macro cannot read and
+write in one cycle, and no user asks it to. The wrapper asserts that the
+enable, the write enable and the address of every access are known, because
+the macro corrupts its contents otherwise.
+
+Access schedule
+~~~~~~~~~~~~~~~
+
+In the table ``c`` is the cycle of the word that holds the last sample of
+window symbol ``m``, and ``b`` is the cycle of beat 0 of that symbol's
+results at acquisition (``c + 203``). A symbol lasts 406.4 cycles at the
+fastest word rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Writes
+     - Reads
+   * - chip buffer ``m mod 2``
+     - symbol ``m``'s 127 rows, at most one every two cycles, the last in
+       ``c + 1``
+     - 128 reads in ``c + 2`` to ``c + 129``, each of one address in both
+       halves of one offset pair
+   * - chip buffer ``(m + 1) mod 2``
+     - symbol ``m + 1``'s rows from the word after ``c``
+     - none while symbol ``m + 1`` arrives
+   * - result memory
+     - ``c + 73`` to ``c + 200``, four banks a cycle (two offsets, both
+       halves)
+     - ``c + 201`` to ``c + 327``, four banks a cycle (all offsets, one half)
+   * - energy memory
+     - the row of beat ``s`` in ``b + s + 2``, bank ``s mod 2``
+     - the row of beat ``s`` in ``b + s + 1``, bank ``s mod 2``
+
+No access collides, for these reasons:
+
+* A chip buffer is written only while its own symbol arrives and read only
+  by that symbol's transform, which ends in ``c + 129``. The buffer's next
+  rows come with symbol ``m + 2``, more than 400 cycles after ``c``.
+* The result memory is written only in transform cycles 71 to 198 and read
+  only in 199 to 325, and the next symbol's transform writes it from cycle
+  477 at the earliest.
+* Acquisition reads the row of a beat in the cycle in which it writes the
+  row of the previous beat. Successive beats have code shifts of opposite
+  parity, so the two accesses fall in different banks. The search sends the
+  beats of a symbol on consecutive cycles.
+
+Every bank has an assertion that it is not read and written in one cycle, and
+the search asserts that a row is written only with all four chips of its
+group. Because each memory keeps today's banks and cycles, the throughput is
+unchanged: all 508 hypotheses of every symbol for every code.
+
+Memories in flops
+~~~~~~~~~~~~~~~~~
+
+Every other memory of the receiver holds 4,096 bits or less and stays in
+flops. The largest are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Bits
+   * - CIR memory, 4 banks of 32 words of 32 bits
+     - ``al_rx_chest``
+     - 4,096
+   * - correlation accumulators and holding registers, 128 complex taps each
+     - ``al_rx_corr_bank``
+     - 3,584 and 3,584
+   * - Viterbi survivor memory
+     - ``al_rx_viterbi``
+     - 2,688
+   * - commutator delay lines, two pipelines of twelve lines each, the
+       longest 32 words of 8 bits
+     - ``al_rx_search``
+     - 2 x 2,244
+   * - products of successive symbols, 2 banks of 16 words
+     - ``al_rx_chest``
+     - 896
+   * - RS decoder banks
+     - ``al_rx_rs_dec``
+     - 768
+   * - record FIFO
+     - ``al_rx_records``
+     - 388
+   * - decode FIFO
+     - ``al_rx_decode``
+     - 288
+
+The correlation accumulators and holding registers cannot move to macros
+without losing throughput, even if they are counted as one memory of 7,168
+bits. Up to 20 taps add a term for every sample, which is 50 complex
+additions a cycle, and all 128 holding registers load in the cycle of a
+symbol's last sample. A macro takes one row a cycle on each port. The
+commutator delay lines are read and written once a cycle each and could be
+kept in one-read, one-write register files, but no line comes near the
+limit.
+
 Size and timing
 ---------------
 
@@ -2283,11 +2436,34 @@ per unit come from a build that keeps the units apart.
      - 79,092
      - 47,478
 
-The whole build has 313,299 cells and 78,676 registers in 47,194 um2. About
-40% of the gates are flop memories behind ``al_ram_sp``, mostly the search's
-chip and result banks and acquisition's energy banks. Synthesized alone at the
-slow corner at 399.36 MHz with the transmitter's constraints (750 ps input
-delay), the worst slacks were 127 ps for ``al_rx_front`` and 355 ps for
+The whole build has 313,299 cells and 78,676 registers in 47,194 um2. The
+table was measured while the search's chip and result memories and
+acquisition's energy memory were flop banks, which made up about 40% of the
+gates. With those memories in macros, ``make synth-rx`` gives the figures
+below. The search keeps 5,534 registers and acquisition 930, against 34,619
+and 13,410 before.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Flop memories
+     - Macros
+   * - cells
+     - 328,011
+     - 176,969
+   * - registers
+     - 82,243
+     - 40,678
+   * - area (um2)
+     - 49,070
+     - 28,757, of which 2,429 are 26 macros
+   * - worst setup slack (SS)
+     - +93.6 ps
+     - +104.1 ps
+
+Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
+constraints (750 ps input delay), the worst slacks were 127 ps for ``al_rx_front`` and 355 ps for
 ``al_rx_host``. The window control registers ``i_time`` before every compare
 and keeps each 40-bit sum of its references to one addition a cycle, so none
 of its paths is among the late ones in the receiver's synthesis.
