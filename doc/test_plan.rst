@@ -308,7 +308,11 @@ Receiver test targets
        lock and detect symbols, the lock within one hypothesis of the true
        delay, noise alone without a lock, a path that moves between
        acquisition and verify, and abort, restart and reset in
-       mid-integration followed by a clean window. Acquisition alone on
+       mid-integration followed by a clean window. Windows of twelve codes
+       back to back at the full word rate, each restart in the cycle after
+       the previous window's last word, and a reset in the middle of a
+       transform or of its readout with a new window from the first cycle
+       after reset, every result exact. Acquisition alone on
        random full-scale beats with the -8192 limit, random peaks at their
        critical threshold (passes) and one step above it (fails), flat beats
        that tie at every hypothesis (the lowest wins, threshold 15 passes and
@@ -316,6 +320,14 @@ Receiver test targets
        wrap-around. Under a cycle watchdog.
      - the bench's direct circular correlation with the reference model's
        preamble symbol, and the bench's own model of the acquisition rules
+   * - ``test-ram``
+     - ``al_ram_sp`` on each macro shape and as a flop bank: every word
+       written whole and read back, complements and walking bits, 3,000
+       random reads, writes and idle cycles, read data in the next cycle and
+       held until the next access. Separate runs with an unknown enable,
+       write enable or address and an address past the depth, each of which
+       must fail through the wrapper's assertion. In four states.
+     - a model memory in the bench
    * - ``test-rx-search-py``
      - the search's transform rules (input states, Walsh-Hadamard transform,
        output indices and the backward readout step) for every code index on
