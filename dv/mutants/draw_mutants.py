@@ -14,7 +14,7 @@ import sys
 
 # Unit of each RTL file under rtl/ and the test that must catch its faults
 UNITS = {
-    "al_ram_sp.sv": ("host", "test-host"),
+    "al_ram_sp.sv": ("ram", "test-ram"),
     "al_ahb_slave.sv": ("host", "test-host"),
     "al_regfile.sv": ("host", "test-host"),
     "al_desc_queue.sv": ("host", "test-host"),
@@ -95,7 +95,7 @@ OPERATORS = [
 
 CONTROL_WORDS = re.compile(
     r"valid|ready|state|busy|start|last|first|go\b|late|abort|count|empty|full|pop|push|"
-    r"flush|done|arm|decide|hold|enable|_en\b|irq|error|wait|owned|release|rst"
+    r"flush|done|arm|decide|hold|enable|_en\b|irq|error|wait|owned|release|rst|write|read|_we\b"
 )
 SKIP_LINE = re.compile(
     r"^\s*(//|`|input|output|inout|logic|wire|reg|localparam|parameter|typedef|import|module|"
@@ -122,6 +122,19 @@ def candidate_lines(path):
         if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
             lines.append((number, line))
     return lines
+
+
+def changed_lines(path, since):
+    # Line numbers that the work tree added or changed against a revision
+    diff = subprocess.run(
+        ["git", "diff", "--no-color", "-U0", since, "--", path], capture_output=True, text=True, check=True
+    ).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        first = int(match.group(1))
+        count = int(match.group(2)) if match.group(2) is not None else 1
+        numbers.update(range(first, first + count))
+    return numbers
 
 
 def pick_operator(line, key):
@@ -151,6 +164,7 @@ def main():
     parser.add_argument("--data", type=int, default=15)
     parser.add_argument("--units", default="", help="comma-separated units to draw from")
     parser.add_argument("--work", default="build/mutants", help="folder for the random source")
+    parser.add_argument("--since", default="", help="draw only from lines added or changed since this revision")
     args = parser.parse_args()
 
     # List the candidate lines of every unit
@@ -163,8 +177,11 @@ def main():
         if not os.path.exists(path):
             print(f"missing {path}")
             return 1
+        fresh = changed_lines(path, args.since) if args.since else None
         for number, line in candidate_lines(path):
-            candidates.append(f"{path}:{number}")
+            if fresh is None or number in fresh:
+                candidates.append(f"{path}:{number}")
+    print(f"{len(candidates)} candidate lines", flush=True)
 
     # Keep rows already drawn
     existing = []
