@@ -326,7 +326,9 @@ Receiver test targets
        random reads, writes and idle cycles, read data in the next cycle and
        held until the next access. Separate runs with an unknown enable,
        write enable or address and an address past the depth, each of which
-       must fail through the wrapper's assertion. In four states.
+       must fail through the wrapper's assertion, and one run whose shapes
+       (64 x 30 and 128 x 20) have no macro and must stop elaboration. In
+       four states.
      - a model memory in the bench
    * - ``test-rx-search-py``
      - the search's transform rules (input states, Walsh-Hadamard transform,

@@ -11,6 +11,9 @@ import sys
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed$")
 CHECKERS = 5
 
+# Shapes of the shape bench, as depth and width, that have no macro and must stop elaboration
+NO_MACRO_SHAPES = [(64, 30), (128, 20)]
+
 # Illegal access of each expected-to-fail run and the assertion that must stop it. Such a run
 # counts only with every checker passed, so that no other error can stand in for the assertion.
 FAULTS = [
@@ -52,15 +55,18 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="simulator command")
     parser.add_argument("--work", required=True)
-    parser.add_argument("sources", nargs="+")
+    parser.add_argument("--rtl", nargs="+", required=True, help="wrapper and macro models")
+    parser.add_argument("--bench", nargs="+", required=True)
+    parser.add_argument("--shapes", required=True, help="bench of the shapes without a macro")
     args = parser.parse_args()
+    sources = args.rtl + args.bench
     os.makedirs(args.work, exist_ok=True)
     passed = 0
     failed = 0
 
     # Run every checker with legal accesses only
     print("RAM wrappers: legal accesses", flush=True)
-    code, summary, text, log_path = simulate(args.sim, args.sources, args.work, "legal", [])
+    code, summary, text, log_path = simulate(args.sim, sources, args.work, "legal", [])
     for line in text.splitlines():
         if line.startswith(("PASS:", "FAIL:")):
             print("  " + line)
@@ -71,12 +77,24 @@ def main():
     # Run each illegal access on its own and expect its assertion to fail the run
     for fault, label in FAULTS:
         name = fault.replace(":", "-")
-        code, summary, text, log_path = simulate(args.sim, args.sources, args.work, name, [f"+fault={fault}"])
+        code, summary, text, log_path = simulate(args.sim, sources, args.work, name, [f"+fault={fault}"])
         fired = label in text
         ok = code not in (0, None) and summary == (CHECKERS, 0) and fired
         print(
             f"{'PASS' if ok else 'FAIL'}: {fault} fails the run through {label} "
             f"(exit {code}, assertion {'seen' if fired else 'not seen'}, summary {summary})",
+            flush=True,
+        )
+        passed, failed = (passed + 1, failed) if ok else (passed, failed + 1)
+
+    # Elaborate the shapes without a macro and expect the wrapper to refuse each one
+    code, _, text, log_path = simulate(args.sim, args.rtl + [args.shapes], args.work, "shapes", [])
+    for depth, width in NO_MACRO_SHAPES:
+        refused = f"{depth} x {width}" in text
+        ok = code not in (0, None) and refused
+        print(
+            f"{'PASS' if ok else 'FAIL'}: {depth} x {width} has no macro and is refused "
+            f"(exit {code}, {'refused' if refused else 'no refusal seen'}, log {log_path})",
             flush=True,
         )
         passed, failed = (passed + 1, failed) if ok else (passed, failed + 1)
