@@ -84,9 +84,15 @@ module al_ram_sp #(
   end
 
 `ifndef SYNTHESIS
-  // Keep the access known, because the macro corrupts every word on an unknown enable or address
+  logic access_unknown;
+
+  assign access_unknown = $isunknown(i_en) || (i_en && $isunknown({i_we, i_addr}));
+
+  // Keep the access known, because the macro corrupts every word on an unknown enable or address.
+  // The check starts at the second edge, since the wrapper sees no reset and the users' enables
+  // come from registers that the first edge resets.
   a_access_known :
-  assert property (@(posedge i_clk) i_en |-> !$isunknown({i_we, i_addr}));
+  assert property (@(posedge i_clk) 1'b1 |=> !access_unknown);
 
   if (DEPTH < (1 << ADDR_W)) begin : g_range_check
     a_addr_range :
