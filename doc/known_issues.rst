@@ -4,7 +4,7 @@ Known issues
 This list holds every missed target, every failing or missing test and every
 weakness found in this release, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
-at present only ``test-ram``. Every feature of the transmitter's
+and it names none at present. Every feature of the transmitter's
 requirements and of the beacon receiver's plan is built. The receiver misses
 its link targets in noise, as listed at the end.
 
@@ -83,11 +83,6 @@ Beacon receiver
 
    * - Item
      - Reason and effect
-   * - Unknown RAM enable not caught
-     - ``test-ram`` fails its run with an unknown enable on a macro bank of
-       ``al_ram_sp``. The wrapper's access assertion checks the write enable
-       and the address only while the enable is high, so an unknown enable,
-       which the macro cannot take, passes unreported.
    * - AWGN target missed
      - ``test-rx-link`` at reduced counts (80 beacons at Eb/N0 8 dB
        with offsets across +/-40 ppm, 20 of each rate and burst mode) lost 6,
