@@ -2351,7 +2351,7 @@ flops. The largest are these.
      - ``al_rx_viterbi``
      - 2,688
    * - commutator delay lines, two pipelines of twelve lines each, the
-       longest 32 words of 8 bits
+       longest 32 complex words of 8-bit parts
      - ``al_rx_search``
      - 2 x 2,244
    * - products of successive symbols, 2 banks of 16 words
