@@ -245,7 +245,11 @@ A row counts as killed only when its test runs and fails, a cycle watchdog
 included. The first 30 rows were drawn across the transmit path, and later
 draws added rows from the STS generator, the slot timer, the test-mode unit
 and the units that changed with them. A row whose line moved keeps its fault
-at the line's new place. Two drawn rows have left the table: M26, whose line
+at the line's new place. Rows M85 to M89 were drawn, with the draw's
+``--since`` option, only from the lines that the move of the search's
+memories into macros added or changed, where read and write enables count as
+control. The energy memory kept its control lines in that move, so none of
+them was drawn. Two drawn rows have left the table: M26, whose line
 in the scheduler was rewritten for slot frames, and M50, whose out-of-range
 select in the test-mode unit does not build in slang or synthesis. Five
 survivors are proved equivalent by eqy (``make equiv``), and two are waived
