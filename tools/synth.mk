@@ -20,7 +20,8 @@ ASAP7_SS_LIBS = $(addprefix $(ASAP7_DIR)/lib/NLDM/, \
 	asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 	asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
-	fakeram7_256x32.lib)
+	fakeram7_256x32.lib fakeram7_64x28.lib fakeram7_64x25.lib)
+MACRO_MODELS = $(shell cat dv/models/models.f)
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
 
 # Synthesis
@@ -62,7 +63,7 @@ EQUIV_RUN = rm -rf $(EQUIV_DIR) && mkdir -p $(EQUIV_DIR)/in && \
 # Synthesized netlist from unknown state through reset
 GATE_RESET_RUN = mkdir -p $(GATE_DIR) && cd $(GATE_DIR) && \
 	$(SIM_SV) -nospecify --top $(basename $(notdir $(GATE_RESET_TB))) $(CURDIR)/$(GATE_RESET_TB) \
-		$(CURDIR)/$(SYNTH_NETLIST) $(CURDIR)/dv/models/fakeram7_256x32.sv $(ASAP7_CELL_MODELS)
+		$(CURDIR)/$(SYNTH_NETLIST) $(addprefix $(CURDIR)/,$(MACRO_MODELS)) $(ASAP7_CELL_MODELS)
 
 # One top-level test on the synthesized netlist
 GATE_TOP_RUN = echo "pnr: top-level test on the synthesized netlist" && mkdir -p $(GATE_DIR)/top && \
@@ -71,6 +72,6 @@ GATE_TOP_RUN = echo "pnr: top-level test on the synthesized netlist" && mkdir -p
 		-CFLAGS "$(CXXOPT) -std=c++17 $(addprefix -I$(CURDIR)/,$(GATE_TOP_INCLUDES))" \
 		-LDFLAGS "$(CURDIR)/$(MODEL_LIB)" \
 		--top-module $(TOP) --Mdir $(GATE_DIR)/top -o V$(TOP) \
-		$(SYNTH_NETLIST) dv/models/fakeram7_256x32.sv $(ASAP7_CELL_MODELS) $(GATE_TOP_SRC) \
+		$(SYNTH_NETLIST) $(MACRO_MODELS) $(ASAP7_CELL_MODELS) $(GATE_TOP_SRC) \
 		> $(GATE_DIR)/top/build.log 2>&1 || { tail -20 $(GATE_DIR)/top/build.log; exit 1; }; \
 	$(GATE_DIR)/top/V$(TOP) +verilator+rand+reset+2 +verilator+seed+5 $(GATE_TOP_ARGS)
