@@ -245,7 +245,11 @@ A row counts as killed only when its test runs and fails, a cycle watchdog
 included. The first 30 rows were drawn across the transmit path, and later
 draws added rows from the STS generator, the slot timer, the test-mode unit
 and the units that changed with them. A row whose line moved keeps its fault
-at the line's new place. Two drawn rows have left the table: M26, whose line
+at the line's new place. Rows M85 to M89 were drawn, with the draw's
+``--since`` option, only from the lines that the move of the search's
+memories into macros added or changed, where read and write enables count as
+control. The energy memory kept its control lines in that move, so none of
+them was drawn. Two drawn rows have left the table: M26, whose line
 in the scheduler was rewritten for slot frames, and M50, whose out-of-range
 select in the test-mode unit does not build in slang or synthesis. Five
 survivors are proved equivalent by eqy (``make equiv``), and two are waived
@@ -308,7 +312,11 @@ Receiver test targets
        lock and detect symbols, the lock within one hypothesis of the true
        delay, noise alone without a lock, a path that moves between
        acquisition and verify, and abort, restart and reset in
-       mid-integration followed by a clean window. Acquisition alone on
+       mid-integration followed by a clean window. Windows of twelve codes
+       back to back at the full word rate, each restart in the cycle after
+       the previous window's last word, and a reset in the middle of a
+       transform or of its readout with a new window from the first cycle
+       after reset, every result exact. Acquisition alone on
        random full-scale beats with the -8192 limit, random peaks at their
        critical threshold (passes) and one step above it (fails), flat beats
        that tie at every hypothesis (the lowest wins, threshold 15 passes and
@@ -316,6 +324,16 @@ Receiver test targets
        wrap-around. Under a cycle watchdog.
      - the bench's direct circular correlation with the reference model's
        preamble symbol, and the bench's own model of the acquisition rules
+   * - ``test-ram``
+     - ``al_ram_sp`` on each macro shape and as a flop bank: every word
+       written whole and read back, complements and walking bits, 3,000
+       random reads, writes and idle cycles, read data in the next cycle and
+       held until the next access. Separate runs with an unknown enable,
+       write enable or address and an address past the depth, each of which
+       must fail through the wrapper's assertion, and one run whose shapes
+       (64 x 30 and 128 x 20) have no macro and must stop elaboration. In
+       four states.
+     - a model memory in the bench
    * - ``test-rx-search-py``
      - the search's transform rules (input states, Walsh-Hadamard transform,
        output indices and the backward readout step) for every code index on
