@@ -101,7 +101,7 @@ Bench::Bench(VerilatedContext* context, uint64_t seed) : top_(new Val_rx_host_tb
   top_->i_clk = 0;
   top_->i_rst_n = 0;
   top_->i_hsel = 0;
-  top_->i_htrans = kIdleTrans;
+  top_->i_htrans = ahb::kIdle;
   top_->i_hready = 1;
   top_->eval();
   reset(6);
@@ -208,19 +208,7 @@ void Bench::tick() {
 
   present_inputs();
   top_->i_clk = 0;
-
-  // The ready this slave sees is its own only while it owns the data phase
-  bool other_ready = other_wait_ <= 0.0 || std::uniform_real_distribution<double>(0, 1)(rng_) >= other_wait_;
-  if (dp_ours_) {
-    top_->eval();
-    hready_ = top_->o_hreadyout != 0;
-  } else {
-    hready_ = other_ready;
-  }
-  top_->i_hready = hready_;
-  top_->eval();
-  sampled_rdata_ = top_->o_hrdata;
-  sampled_resp_ = top_->o_hresp != 0;
+  sample_bus();
   monitor();
   top_->i_clk = 1;
   top_->eval();
@@ -256,35 +244,6 @@ void Bench::monitor() {
   check_protocol();
 }
 
-void Bench::check_protocol() {
-  if (!dp_ours_) {
-    error_first_ = false;
-    return;
-  }
-  bool ready = top_->o_hreadyout != 0;
-  bool resp = top_->o_hresp != 0;
-  if (error_first_) {
-    if (!(ready && resp)) fail("ERROR response: second cycle has hreadyout=%d hresp=%d", ready, resp);
-    error_first_ = false;
-    return;
-  }
-  if (resp && ready) fail("ERROR response without its first cycle");
-  if (resp && !ready) error_first_ = true;
-  if (!dp_active_ && (!ready || resp)) fail("IDLE or BUSY transfer not answered with zero-wait OKAY");
-}
-
-void Bench::idle(uint64_t cycles) {
-  for (uint64_t i = 0; i < cycles; i++) {
-    top_->i_hsel = 0;
-    top_->i_htrans = kIdleTrans;
-    tick();
-    if (hready_) {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-  }
-}
-
 void Bench::run_until(uint64_t target) {
   if (target < cycle_) fail("bench asked to run back to cycle %" PRIu64 " (%s)", target, phase_name(phase_at(static_cast<int64_t>(cycle_) - 1)));
   while (cycle_ < target) idle(1);
@@ -303,13 +262,7 @@ void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
   model_.clear();
   actions_.clear();
   tx_.clear();
-  top_->i_rst_n = 0;
-  idle(static_cast<uint64_t>(cycles > 1 ? cycles - 1 : 0));
-  release_after_accepts_ = 1;
-  transfer(beats);
-  if (release_after_accepts_ != -1) fail("address phase in the last reset cycle was not taken");
-  release_after_accepts_ = -1;
-  top_->i_rst_n = 1;
+  Master::reset_with_transfers(cycles, beats);
 }
 
 bool Bench::rx_en_at(int64_t cycle) const { return rx_en_hist_.at(static_cast<size_t>(cycle)) != 0; }
@@ -325,126 +278,6 @@ void Bench::expect_rx_en(int64_t from, int64_t to, bool level, const char* what)
       return;
     }
   }
-}
-
-// Bus functional model
-
-void Bench::transfer(std::vector<Beat>& beats) {
-  size_t next = 0;
-  int addr = -1;
-  int data = -1;
-  bool data_in_reset = false;
-  if (!beats.empty()) {
-    addr = 0;
-    next = 1;
-  }
-  while (addr >= 0 || data >= 0) {
-    if (addr >= 0) {
-      const Beat& b = beats[static_cast<size_t>(addr)];
-      top_->i_hsel = b.sel;
-      top_->i_haddr = b.addr & 0xFFF;
-      top_->i_htrans = b.trans;
-      top_->i_hwrite = b.write;
-      top_->i_hsize = b.size;
-      top_->i_hburst = (b.trans == kSeq || b.trans == kBusyTrans) ? 1 : 0;
-      top_->i_hprot = 3;
-    } else {
-      top_->i_hsel = 0;
-      top_->i_htrans = kIdleTrans;
-    }
-    if (data >= 0 && beats[static_cast<size_t>(data)].write) {
-      top_->i_hwdata = beats[static_cast<size_t>(data)].wdata;
-    } else {
-      top_->i_hwdata = rand32();
-    }
-
-    if (top_->i_rst_n == 0 && data >= 0) data_in_reset = true;
-    uint64_t this_cycle = cycle_;
-    tick();
-    if (data >= 0 && !hready_) beats[static_cast<size_t>(data)].waits++;
-    if (!hready_) continue;
-
-    // Leave reset once the planned address phase has been taken
-    if (release_after_accepts_ > 0 && addr >= 0 && --release_after_accepts_ == 0) {
-      top_->i_rst_n = 1;
-      release_after_accepts_ = -1;
-    }
-
-    if (data >= 0) {
-      Beat& b = beats[static_cast<size_t>(data)];
-      b.rdata = sampled_rdata_;
-      b.error = sampled_resp_;
-      b.data_cycle = this_cycle;
-      last_beat_ = b;
-
-      // Wait states allowed by the port
-      if (b.sel && !data_in_reset) {
-        bool active = b.trans == kNonSeq || b.trans == kSeq;
-        bool buffer = (b.addr & 0xFFF) >= 0x800;
-        if (!active && (b.waits != 0 || b.error)) fail("IDLE or BUSY beat got waits or ERROR");
-        if (active && b.error && b.waits != 1)
-          fail("ERROR response to 0x%03x took %d low cycles, expected 1", b.addr, b.waits);
-        if (active && !b.error && !buffer && b.waits != 0)
-          fail("register access 0x%03x took %d wait states", b.addr, b.waits);
-        if (active && !b.error && buffer && b.write && b.size < 2 && b.waits != 1)
-          fail("sub-word buffer write took %d wait states, not 1", b.waits);
-        if (active && !b.error && buffer && b.waits > 1) fail("buffer access took %d wait states", b.waits);
-      }
-      data_in_reset = false;
-    }
-    data = addr;
-    if (addr >= 0) {
-      Beat& b = beats[static_cast<size_t>(addr)];
-      b.addr_cycle = this_cycle;
-      dp_ours_ = b.sel;
-      dp_active_ = b.trans == kNonSeq || b.trans == kSeq;
-    } else {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-    addr = next < beats.size() ? static_cast<int>(next++) : -1;
-  }
-}
-
-bool Bench::write(uint32_t addr, uint32_t data, uint8_t size) {
-  std::vector<Beat> beats;
-  if (random_idle_ && rand_int(4) == 0) {
-    Beat idle_beat;
-    idle_beat.trans = rand_int(2) ? kIdleTrans : kBusyTrans;
-    beats.push_back(idle_beat);
-  }
-  Beat b;
-  b.addr = addr;
-  b.write = true;
-  b.size = size;
-  b.wdata = data;
-  if (random_idle_ && rand_int(2)) b.trans = kSeq;
-  beats.push_back(b);
-  transfer(beats);
-  return !beats.back().error;
-}
-
-uint32_t Bench::read(uint32_t addr, bool* error, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].size = size;
-  transfer(beats);
-  if (error) *error = beats[0].error;
-  return beats[0].rdata;
-}
-
-void Bench::expect_write(uint32_t addr, uint32_t data, bool error, const char* what) {
-  bool ok = write(addr, data);
-  if (ok == error)
-    fail("%s: write 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", ok ? "OKAY" : "ERROR");
-}
-
-uint32_t Bench::expect_read(uint32_t addr, bool error, const char* what) {
-  bool got_error = false;
-  uint32_t value = read(addr, &got_error);
-  if (got_error != error)
-    fail("%s: read 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", got_error ? "ERROR" : "OKAY");
-  return value;
 }
 
 // Windows
@@ -479,7 +312,7 @@ Window Bench::start(const Config& cfg, bool at) {
   w.at = at;
   w.buffer = model_.free_buffer();
   bool ok = write(reg::kCtrl, reg::kStart | (at ? reg::kAtTime : 0));
-  w.c_d = last_beat_.data_cycle;
+  w.c_d = last_beat().data_cycle;
   if (!ok) fail("RX_START got ERROR");
   if (w.buffer < 0) fail("bench started a window with no free buffer");
   model_.take(w.buffer);
@@ -673,7 +506,7 @@ void Bench::stop_at(int64_t applied_cycle) {
   run_until(static_cast<uint64_t>(applied_cycle - 2));
   bool ok = write(reg::kCtrl, reg::kStop);
   if (!ok) fail("RX_STOP got ERROR");
-  if (static_cast<int64_t>(last_beat_.data_cycle) + 1 != applied_cycle)
+  if (static_cast<int64_t>(last_beat().data_cycle) + 1 != applied_cycle)
     fail("bench could not place the stop in cycle %" PRId64, applied_cycle);
 }
 
@@ -888,3 +721,5 @@ bool Bench::outputs_left(const char* what) {
 }
 
 }  // namespace rx
+
+template class ahb::Master<rx::Bench, Val_rx_host_tb>;

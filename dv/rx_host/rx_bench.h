@@ -12,6 +12,8 @@
 #include <string>
 #include <vector>
 
+#include "../ahb/ahb_bfm.h"
+
 class VerilatedContext;
 class Val_rx_host_tb;
 
@@ -84,22 +86,7 @@ const char* phase_name(int phase);
 // At or past a reference time, within half the 40-bit range
 inline bool reached(uint64_t now, uint64_t reference) { return ((now - reference) & kTimeMask) < kHalf; }
 
-enum Trans : uint8_t { kIdleTrans = 0, kBusyTrans = 1, kNonSeq = 2, kSeq = 3 };
-
-struct Beat {
-  uint8_t trans = kNonSeq;
-  uint32_t addr = 0;
-  bool write = false;
-  uint8_t size = 2;
-  uint32_t wdata = 0;
-  bool sel = true;
-  // Results
-  uint32_t rdata = 0;
-  bool error = false;
-  int waits = 0;
-  uint64_t addr_cycle = 0;
-  uint64_t data_cycle = 0;
-};
+using ahb::Beat;
 
 // Window configuration as written to the W_ registers
 struct Config {
@@ -207,14 +194,13 @@ struct RecordModel {
   void clear();
 };
 
-class Bench {
+class Bench : public ahb::Master<Bench, Val_rx_host_tb> {
  public:
   Bench(VerilatedContext* context, uint64_t seed);
   ~Bench();
 
   // Clock, reset and time
   void tick();
-  void idle(uint64_t cycles);
   void run_until(uint64_t cycle);
   uint64_t cycle() const { return cycle_; }
   uint64_t sys_time(uint64_t cycle) const { return (time0_ + kCycleUnits * cycle) & kTimeMask; }
@@ -224,16 +210,6 @@ class Bench {
   void reset_with_transfers(int cycles, std::vector<Beat>& beats);
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   void set_adc_parity(int parity) { adc_parity_ = parity & 1; }
-
-  // Bus
-  void transfer(std::vector<Beat>& beats);
-  bool write(uint32_t addr, uint32_t data, uint8_t size = 2);
-  uint32_t read(uint32_t addr, bool* error = nullptr, uint8_t size = 2);
-  void expect_write(uint32_t addr, uint32_t data, bool error, const char* what);
-  uint32_t expect_read(uint32_t addr, bool error, const char* what);
-  void set_other_waits(double probability) { other_wait_ = probability; }
-  void set_random_idle(bool on) { random_idle_ = on; }
-  const Beat& last_beat() const { return last_beat_; }
 
   // Windows
   void configure(const Config& cfg);
@@ -280,6 +256,8 @@ class Bench {
   std::array<int, 2>& parities_seen() { return parities_seen_; }
 
  private:
+  friend class ahb::Master<Bench, Val_rx_host_tb>;
+
   struct AdcWord {
     uint64_t cycle;
     uint32_t lanes_i;
@@ -287,7 +265,6 @@ class Bench {
   };
 
   void monitor();
-  void check_protocol();
   void present_inputs();
   const AdcWord* word_at(int64_t cycle) const;
 
@@ -298,18 +275,6 @@ class Bench {
   uint64_t watchdog_ = 0;
   int failures_ = 0;
   bool in_reset_ = false;
-
-  // Bus state
-  double other_wait_ = 0.0;
-  bool random_idle_ = false;
-  bool dp_ours_ = false;
-  bool dp_active_ = false;
-  bool error_first_ = false;
-  bool hready_ = true;
-  int release_after_accepts_ = -1;
-  uint32_t sampled_rdata_ = 0;
-  bool sampled_resp_ = false;
-  Beat last_beat_;
 
   // Stimulus
   std::multimap<uint64_t, std::function<void(Val_rx_host_tb&)>> actions_;
@@ -331,3 +296,5 @@ class Bench {
 };
 
 }  // namespace rx
+
+extern template class ahb::Master<rx::Bench, Val_rx_host_tb>;

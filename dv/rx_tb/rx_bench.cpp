@@ -158,18 +158,7 @@ void Bench::tick() {
 
   drive_inputs();
   top_->i_clk = 0;
-
-  // The ready this slave sees is its own only while it owns the data phase
-  if (dp_ours_) {
-    top_->eval();
-    hready_ = top_->o_hreadyout != 0;
-  } else {
-    hready_ = true;
-  }
-  top_->i_hready = hready_;
-  top_->eval();
-  sampled_rdata_ = top_->o_hrdata;
-  sampled_resp_ = top_->o_hresp != 0;
+  sample_bus();
   monitor();
   top_->i_clk = 1;
   top_->eval();
@@ -217,35 +206,6 @@ void Bench::monitor() {
   check_protocol();
 }
 
-void Bench::check_protocol() {
-  if (!dp_ours_) {
-    error_first_ = false;
-    return;
-  }
-  bool ready = top_->o_hreadyout != 0;
-  bool resp = top_->o_hresp != 0;
-  if (error_first_) {
-    if (!(ready && resp)) fail("ERROR response: second cycle has hreadyout=%d hresp=%d", ready, resp);
-    error_first_ = false;
-    return;
-  }
-  if (resp && ready) fail("ERROR response without its first cycle");
-  if (resp && !ready) error_first_ = true;
-  if (!dp_active_ && (!ready || resp)) fail("IDLE or BUSY transfer not answered with zero-wait OKAY");
-}
-
-void Bench::idle(uint64_t cycles) {
-  for (uint64_t i = 0; i < cycles; i++) {
-    top_->i_hsel = 0;
-    top_->i_htrans = kIdle;
-    tick();
-    if (hready_) {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-  }
-}
-
 void Bench::run_until(uint64_t target) {
   if (cycle_ < target) idle(target - cycle_);
 }
@@ -256,134 +216,6 @@ void Bench::reset(int cycles) {
   top_->i_rst_n = 1;
 }
 
-void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
-  top_->i_rst_n = 0;
-  idle(static_cast<uint64_t>(cycles > 1 ? cycles - 1 : 0));
-  release_after_accepts_ = 1;
-  transfer(beats);
-  if (release_after_accepts_ != -1) fail("address phase in the last reset cycle was not taken");
-  release_after_accepts_ = -1;
-  top_->i_rst_n = 1;
-}
-
-// Bus functional model
-
-void Bench::transfer(std::vector<Beat>& beats) {
-  size_t next = 0;
-  stream([&](Beat& beat) {
-    if (next >= beats.size()) return false;
-    beat = beats[next++];
-    return true;
-  }, [&](const Beat& beat, size_t index) { beats[index] = beat; });
-}
-
-// Address phases come from next until it returns false; done gets each beat after its data phase
-void Bench::stream(const std::function<bool(Beat&)>& next, const std::function<void(const Beat&, size_t)>& done) {
-  Beat addr_beat;
-  Beat data_beat;
-  bool have_addr = next(addr_beat);
-  bool have_data = false;
-  size_t addr_index = 0;
-  size_t data_index = 0;
-  bool data_in_reset = false;
-  while (have_addr || have_data) {
-    if (have_addr) {
-      top_->i_hsel = addr_beat.sel;
-      top_->i_haddr = addr_beat.addr & 0xFFF;
-      top_->i_htrans = addr_beat.trans;
-      top_->i_hwrite = addr_beat.write;
-      top_->i_hsize = addr_beat.size;
-      top_->i_hburst = (addr_beat.trans == kSeq || addr_beat.trans == kBusy) ? 1 : 0;
-      top_->i_hprot = 3;
-    } else {
-      top_->i_hsel = 0;
-      top_->i_htrans = kIdle;
-    }
-    top_->i_hwdata = (have_data && data_beat.write) ? data_beat.wdata : static_cast<uint32_t>(rng_());
-
-    if (top_->i_rst_n == 0 && have_data) data_in_reset = true;
-    tick();
-    uint32_t rdata = sampled_rdata_;
-    bool resp = sampled_resp_;
-
-    if (have_data && !hready_) data_beat.waits++;
-    if (!hready_) continue;
-
-    // Leave reset once the planned address phase has been taken
-    if (release_after_accepts_ > 0 && have_addr && --release_after_accepts_ == 0) {
-      top_->i_rst_n = 1;
-      release_after_accepts_ = -1;
-    }
-
-    if (have_data) {
-      Beat& b = data_beat;
-      b.rdata = rdata;
-      b.error = resp;
-      b.data_cycle = resp ? cycle_ - 2 : cycle_ - 1;
-      last_beat_ = b;
-
-      // Wait states allowed by the port
-      if (b.sel && !data_in_reset) {
-        bool active = b.trans == kNonSeq || b.trans == kSeq;
-        bool buffer = (b.addr & 0xFFF) >= 0x800;
-        if (!active && (b.waits != 0 || b.error)) fail("IDLE or BUSY beat got waits or ERROR");
-        if (active && b.error && b.waits != 1)
-          fail("ERROR response to 0x%03x took %d low cycles, expected 1", b.addr, b.waits);
-        if (active && !b.error && !buffer && b.waits != 0)
-          fail("register access 0x%03x took %d wait states", b.addr, b.waits);
-        if (active && !b.error && buffer && b.waits > 1) fail("buffer access took %d wait states", b.waits);
-      }
-      data_in_reset = false;
-      done(b, data_index);
-    }
-    have_data = have_addr;
-    if (have_addr) addr_beat.address_cycle = cycle_ - 1;
-    data_beat = addr_beat;
-    data_index = addr_index;
-    if (have_addr) {
-      dp_ours_ = addr_beat.sel;
-      dp_active_ = addr_beat.trans == kNonSeq || addr_beat.trans == kSeq;
-      addr_index++;
-      addr_beat = Beat();
-      have_addr = next(addr_beat);
-    } else {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-  }
-}
-
-bool Bench::write(uint32_t addr, uint32_t data, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].write = true;
-  beats[0].size = size;
-  beats[0].wdata = data;
-  transfer(beats);
-  return !beats[0].error;
-}
-
-uint32_t Bench::read(uint32_t addr, bool* error, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].size = size;
-  transfer(beats);
-  if (error) *error = beats[0].error;
-  return beats[0].rdata;
-}
-
-void Bench::expect_write(uint32_t addr, uint32_t data, bool error, const char* what) {
-  bool ok = write(addr, data);
-  if (ok == error)
-    fail("%s: write 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", ok ? "OKAY" : "ERROR");
-}
-
-uint32_t Bench::expect_read(uint32_t addr, bool error, const char* what) {
-  bool got_error = false;
-  uint32_t value = read(addr, &got_error);
-  if (got_error != error)
-    fail("%s: read 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", got_error ? "ERROR" : "OKAY");
-  return value;
-}
-
 }  // namespace rxtb
+
+template class ahb::Master<rxtb::Bench, Val_uwb_rx>;

@@ -4,12 +4,12 @@
 
 #include <array>
 #include <cstdint>
-#include <functional>
 #include <memory>
 #include <random>
 #include <string>
 #include <vector>
 
+#include "../ahb/ahb_bfm.h"
 #include "al_uwb_rx_regs.h"
 #include "rx_sources.h"
 
@@ -25,22 +25,11 @@ constexpr int64_t kSampleUnits = 32;
 constexpr int64_t kSymbolUnits = 32512;
 constexpr int kLanes = 5;
 
-enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
-
-struct Beat {
-  uint8_t trans = kNonSeq;
-  uint32_t addr = 0;
-  bool write = false;
-  uint8_t size = 2;
-  uint32_t wdata = 0;
-  bool sel = true;
-  // Results
-  uint32_t rdata = 0;
-  bool error = false;
-  int waits = 0;
-  uint64_t address_cycle = 0;
-  uint64_t data_cycle = 0;  // the cycle that ends the data phase, or the first of an ERROR's two cycles
-};
+using ahb::Beat;
+using ahb::kBusy;
+using ahb::kIdle;
+using ahb::kNonSeq;
+using ahb::kSeq;
 
 // Level changes of an output or a driven input, by cycle
 struct Edge {
@@ -56,7 +45,7 @@ inline int64_t time_diff(uint64_t a, uint64_t b) {
 
 inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
 
-class Bench {
+class Bench : public ahb::Master<Bench, Val_uwb_rx> {
  public:
   Bench(VerilatedContext* context, uint64_t seed, const std::string& name, int64_t time_base);
   ~Bench();
@@ -64,10 +53,8 @@ class Bench {
   // Clock, reset and time. The bench keeps an unwrapped system time that advances by 80
   // a cycle, and i_time reads it one cycle late.
   void tick();
-  void idle(uint64_t cycles);
   void run_until(uint64_t cycle);
   void reset(int cycles);
-  void reset_with_transfers(int cycles, std::vector<Beat>& beats);
   uint64_t cycle() const { return cycle_; }
   int64_t time_of(uint64_t cycle) const { return time_base_ + kUnitsPerCycle * static_cast<int64_t>(cycle); }
   int64_t now() const { return time_of(cycle_); }
@@ -76,15 +63,6 @@ class Bench {
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
   bool in_reset() const { return in_reset_; }
   uint64_t reset_end() const { return reset_end_; }
-
-  // Bus
-  void transfer(std::vector<Beat>& beats);
-  void stream(const std::function<bool(Beat&)>& next, const std::function<void(const Beat&, size_t)>& done);
-  bool write(uint32_t addr, uint32_t data, uint8_t size = 2);
-  uint32_t read(uint32_t addr, bool* error = nullptr, uint8_t size = 2);
-  void expect_write(uint32_t addr, uint32_t data, bool error, const char* what);
-  uint32_t expect_read(uint32_t addr, bool error, const char* what);
-  const Beat& last_beat() const { return last_beat_; }
 
   // ADC model: one word every second cycle from the source, always or only while o_rx_en
   // has been high for settle cycles
@@ -121,9 +99,10 @@ class Bench {
   const std::string& name() const { return name_; }
 
  private:
+  friend class ahb::Master<Bench, Val_uwb_rx>;
+
   void drive_inputs();
   void monitor();
-  void check_protocol();
 
   std::unique_ptr<Val_uwb_rx> top_;
   std::string name_;
@@ -134,16 +113,6 @@ class Bench {
   bool in_reset_ = false;
   uint64_t reset_end_ = 0;
   int failures_ = 0;
-
-  // Bus state
-  bool dp_ours_ = false;
-  bool dp_active_ = false;
-  bool error_first_ = false;
-  bool hready_ = true;
-  int release_after_accepts_ = -1;
-  uint32_t sampled_rdata_ = 0;
-  bool sampled_resp_ = false;
-  Beat last_beat_;
 
   // ADC and transmitter enable
   std::shared_ptr<Source> source_;
@@ -166,3 +135,5 @@ class Bench {
 };
 
 }  // namespace rxtb
+
+extern template class ahb::Master<rxtb::Bench, Val_uwb_rx>;

@@ -465,9 +465,9 @@ void reset_in(Host& h, int phase) {
   }
   b.transfer(first);
   const Beat& access = first[0];
-  if (access.address_cycle != b.reset_end())
+  if (access.addr_cycle != b.reset_end())
     b.fail("first access has its address phase in cycle %" PRIu64 ", reset ended with cycle %" PRIu64,
-           access.address_cycle, b.reset_end());
+           access.addr_cycle, b.reset_end());
   bool want_error = error_expected != 0;
   if (access.error != want_error)
     b.fail("reset in %s: first access 0x%03x answered %s", name, access.addr, access.error ? "ERROR" : "OKAY");

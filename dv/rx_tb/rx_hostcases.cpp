@@ -204,7 +204,7 @@ void buffer_ownership(Bench& b) {
     // Reads of buffer 1 with their address phases around the end
     if (c_now + 3 >= now.c_t && c_now <= now.c_t + 3) {
       h.inject(beat_of(AL_RX_BUF_OFFSET(1) + 16), [&](const Beat& done) {
-        edge_reads.push_back({done.address_cycle, done.error});
+        edge_reads.push_back({done.addr_cycle, done.error});
       });
     }
   });

@@ -11,6 +11,8 @@
 #include "Val_uwb_tx.h"
 #include "verilated.h"
 
+template class ahb::Master<Bench, Val_uwb_tx>;
+
 struct WatchdogExpired : std::runtime_error {
   using std::runtime_error::runtime_error;
 };
@@ -75,20 +77,8 @@ void Bench::tick() {
     throw WatchdogExpired("watchdog");
   }
 
-  other_ready_ = other_wait_ <= 0.0 || std::uniform_real_distribution<double>(0, 1)(rng_) >= other_wait_;
   top_->i_clk = 0;
-
-  // The ready this slave sees is its own only while it owns the data phase
-  if (dp_ours_) {
-    top_->eval();
-    hready_ = top_->o_hreadyout != 0;
-  } else {
-    hready_ = other_ready_;
-  }
-  top_->i_hready = hready_;
-  top_->eval();
-  sampled_rdata_ = top_->o_hrdata;
-  sampled_resp_ = top_->o_hresp != 0;
+  sample_bus();
   monitor();
   top_->i_clk = 1;
   top_->eval();
@@ -150,35 +140,6 @@ void Bench::monitor() {
   check_protocol();
 }
 
-void Bench::check_protocol() {
-  if (!dp_ours_) {
-    error_first_ = false;
-    return;
-  }
-  bool ready = top_->o_hreadyout != 0;
-  bool resp = top_->o_hresp != 0;
-  if (error_first_) {
-    if (!(ready && resp)) fail("ERROR response: second cycle has hreadyout=%d hresp=%d", ready, resp);
-    error_first_ = false;
-    return;
-  }
-  if (resp && ready) fail("ERROR response without its first cycle");
-  if (resp && !ready) error_first_ = true;
-  if (!dp_active_ && (!ready || resp)) fail("IDLE or BUSY transfer not answered with zero-wait OKAY");
-}
-
-void Bench::idle(uint64_t cycles) {
-  for (uint64_t i = 0; i < cycles; i++) {
-    top_->i_hsel = 0;
-    top_->i_htrans = kIdle;
-    tick();
-    if (hready_) {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-  }
-}
-
 void Bench::run_until(uint64_t target) {
   while (cycle_ < target) {
     uint64_t step = std::min<uint64_t>(target - cycle_, 256);
@@ -214,17 +175,11 @@ void Bench::reset_bookkeeping() {
   abort_seen_ = false;
   slot_on_ = false;
   queue_held_ = false;
-  push_waits_ = 0;
+  set_push_waits(0);
 }
 
 void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
-  top_->i_rst_n = 0;
-  idle(static_cast<uint64_t>(cycles > 1 ? cycles - 1 : 0));
-  release_after_accepts_ = 1;
-  transfer(beats);
-  if (release_after_accepts_ != -1) fail("address phase in the last reset cycle was not taken");
-  release_after_accepts_ = -1;
-  top_->i_rst_n = 1;
+  Master::reset_with_transfers(cycles, beats);
   reset_bookkeeping();
 }
 
@@ -235,119 +190,6 @@ uint64_t Bench::time_at(uint64_t cycle) const {
 int64_t Bench::sample_g(uint64_t sample_index, uint64_t epoch_cycle, uint64_t epoch_time) const {
   uint64_t offset = (sample_index - (epoch_time >> 4)) & kSampleMask;
   return static_cast<int64_t>(epoch_cycle * 5 + offset);
-}
-
-// Bus functional model
-
-void Bench::transfer(std::vector<Beat>& beats) {
-  size_t next = 0;
-  int addr = -1;
-  int data = -1;
-  bool data_in_reset = false;
-  if (!beats.empty()) {
-    addr = 0;
-    next = 1;
-  }
-  while (addr >= 0 || data >= 0) {
-    if (addr >= 0) {
-      const Beat& b = beats[static_cast<size_t>(addr)];
-      top_->i_hsel = b.sel;
-      top_->i_haddr = b.addr & 0xFFF;
-      top_->i_htrans = b.trans;
-      top_->i_hwrite = b.write;
-      top_->i_hsize = b.size;
-      top_->i_hburst = (b.trans == kSeq || b.trans == kBusy) ? 1 : 0;
-      top_->i_hprot = 3;
-    } else {
-      top_->i_hsel = 0;
-      top_->i_htrans = kIdle;
-    }
-    if (data >= 0 && beats[static_cast<size_t>(data)].write) {
-      top_->i_hwdata = beats[static_cast<size_t>(data)].wdata;
-    } else {
-      top_->i_hwdata = static_cast<uint32_t>(rng_());
-    }
-
-    if (top_->i_rst_n == 0 && data >= 0) data_in_reset = true;
-    tick();
-    uint32_t rdata = sampled_rdata_;
-    bool resp = sampled_resp_;
-
-    if (data >= 0 && !hready_) beats[static_cast<size_t>(data)].waits++;
-    if (!hready_) continue;
-
-    // Leave reset once the planned address phase has been taken
-    if (release_after_accepts_ > 0 && addr >= 0 && --release_after_accepts_ == 0) {
-      top_->i_rst_n = 1;
-      release_after_accepts_ = -1;
-    }
-
-    if (data >= 0) {
-      Beat& b = beats[static_cast<size_t>(data)];
-      b.rdata = rdata;
-      b.error = resp;
-      b.data_cycle = cycle_ - 1;
-      last_beat_ = b;
-
-      // Wait states allowed by the port
-      if (b.sel && !data_in_reset) {
-        bool active = b.trans == kNonSeq || b.trans == kSeq;
-        bool buffer = (b.addr & 0xFFF) >= 0x800;
-        int allowed = b.write && (b.addr & 0xFFF) == reg::kDescPush ? push_waits_ : 0;
-        if (!active && (b.waits != 0 || b.error)) fail("IDLE or BUSY beat got waits or ERROR");
-        if (active && b.error && b.waits != 1 + allowed)
-          fail("ERROR response to 0x%03x took %d low cycles, expected %d", b.addr, b.waits, 1 + allowed);
-        if (active && !b.error && !buffer && b.waits != allowed)
-          fail("register access 0x%03x took %d wait states, expected %d", b.addr, b.waits, allowed);
-        if (active && !b.error && buffer && b.write && b.size < 2 && b.waits != 1)
-          fail("sub-word buffer write took %d wait states, not 1", b.waits);
-        if (active && !b.error && buffer && b.waits > 1) fail("buffer access took %d wait states", b.waits);
-      }
-      data_in_reset = false;
-    }
-    data = addr;
-    if (addr >= 0) {
-      const Beat& b = beats[static_cast<size_t>(addr)];
-      dp_ours_ = b.sel;
-      dp_active_ = b.trans == kNonSeq || b.trans == kSeq;
-    } else {
-      dp_ours_ = false;
-      dp_active_ = false;
-    }
-    addr = next < beats.size() ? static_cast<int>(next++) : -1;
-  }
-}
-
-bool Bench::write(uint32_t addr, uint32_t data, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].write = true;
-  beats[0].size = size;
-  beats[0].wdata = data;
-  transfer(beats);
-  return !beats[0].error;
-}
-
-uint32_t Bench::read(uint32_t addr, bool* error, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].size = size;
-  transfer(beats);
-  if (error) *error = beats[0].error;
-  return beats[0].rdata;
-}
-
-void Bench::expect_write(uint32_t addr, uint32_t data, bool error, const char* what) {
-  bool ok = write(addr, data);
-  if (ok == error) fail("%s: write 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", ok ? "OKAY" : "ERROR");
-}
-
-uint32_t Bench::expect_read(uint32_t addr, bool error, const char* what) {
-  bool got_error = false;
-  uint32_t value = read(addr, &got_error);
-  if (got_error != error)
-    fail("%s: read 0x%03x expected %s, got %s", what, addr, error ? "ERROR" : "OKAY", got_error ? "ERROR" : "OKAY");
-  return value;
 }
 
 // Registers and descriptors
@@ -379,7 +221,7 @@ void Bench::stage(const al::Desc& d) {
 
 bool Bench::push_raw(uint64_t* data_cycle) {
   bool ok = write(reg::kDescPush, 1);
-  if (data_cycle) *data_cycle = last_beat_.data_cycle;
+  if (data_cycle) *data_cycle = last_beat().data_cycle;
   return ok;
 }
 
@@ -482,7 +324,7 @@ void Bench::load_time(uint64_t value, bool expect_taken) {
   ok &= write(reg::kTimeLoadHi, static_cast<uint32_t>(value >> 32));
   ok &= write(reg::kTimeLoad, 1);
   if (!ok) fail("time load write got ERROR");
-  uint64_t data_cycle = last_beat_.data_cycle;
+  uint64_t data_cycle = last_beat().data_cycle;
   if (expect_taken) {
     epoch_cycle_ = data_cycle + 1;
     epoch_time_ = value;
@@ -491,7 +333,7 @@ void Bench::load_time(uint64_t value, bool expect_taken) {
   // Read it back, sampled in the address or the data phase
   bool error = false;
   uint32_t lo = read(reg::kSystimeLo, &error);
-  uint64_t read_cycle = last_beat_.data_cycle;
+  uint64_t read_cycle = last_beat().data_cycle;
   uint32_t hi = read(reg::kSystimeHi, &error);
   uint64_t seen = (static_cast<uint64_t>(hi & 0xFF) << 32) | lo;
   if (error || (seen != time_at(read_cycle) && seen != time_at(read_cycle - 1))) {
@@ -526,7 +368,7 @@ void Bench::write_buffer(int buffer, const std::vector<uint8_t>& bytes) {
 
 void Bench::abort(bool flush) {
   if (!write(reg::kCtrl, flush ? 3u : 1u)) fail("CTRL write got ERROR");
-  abort_cycle_ = last_beat_.data_cycle + 1;
+  abort_cycle_ = last_beat().data_cycle + 1;
   abort_seen_ = true;
   abort_in_batch_ = true;
 }
@@ -551,7 +393,7 @@ uint32_t Bench::status() {
   if (error) fail("STATUS read got ERROR");
 
   // Enable bits follow the outputs, sampled in the address or the data phase
-  uint64_t data_cycle = last_beat_.data_cycle;
+  uint64_t data_cycle = last_beat().data_cycle;
   for (int e = 0; e < 3; e++) {
     bool bit = (value >> (8 + e)) & 1;
     if (bit != enable_at(e, data_cycle) && bit != enable_at(e, data_cycle - 1))
@@ -616,8 +458,8 @@ bool Bench::slot_enable(al::SlotConfig& config, int64_t ahead, bool expect_taken
   uint64_t planned = cycle_ + 11;
   config.start = (time_at(planned) + static_cast<uint64_t>(ahead)) & kTimeMask;
   bool taken = slot_enable_at(config, expect_taken);
-  if (taken && last_beat_.data_cycle != planned)
-    fail("SLOT_CTRL data phase in cycle %llu, planned %llu", static_cast<unsigned long long>(last_beat_.data_cycle),
+  if (taken && last_beat().data_cycle != planned)
+    fail("SLOT_CTRL data phase in cycle %llu, planned %llu", static_cast<unsigned long long>(last_beat().data_cycle),
          static_cast<unsigned long long>(planned));
   return taken;
 }
@@ -638,7 +480,7 @@ bool Bench::slot_enable_at(al::SlotConfig& config, bool expect_taken) {
   if (!taken) return false;
   SlotRun run;
   run.config = config;
-  run.enable_cycle = last_beat_.data_cycle;
+  run.enable_cycle = last_beat().data_cycle;
   run.enable_time = time_at(run.enable_cycle);
   slot_runs_.push_back(run);
   slot_current_ = static_cast<int>(slot_runs_.size()) - 1;
@@ -659,7 +501,7 @@ void Bench::check_slot_next(const char* what) {
   bool error_lo = false;
   bool error_hi = false;
   uint32_t lo = read(reg::kSlotNextLo, &error_lo);
-  uint64_t at = last_beat_.data_cycle;
+  uint64_t at = last_beat().data_cycle;
   uint32_t hi = read(reg::kSlotNextHi, &error_hi);
   if (error_lo || error_hi) fail("%s: SLOT_NEXT read got ERROR", what);
   if (!slot_on_) {

@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../ahb/ahb_bfm.h"
 #include "al_model.h"
 
 class VerilatedContext;
@@ -106,21 +107,11 @@ constexpr int kPnStartDelay = 32;
 constexpr int kPnStopBound = 24;
 constexpr int kRepeatPushWait = 4;
 
-enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
-
-struct Beat {
-  uint8_t trans = kNonSeq;
-  uint32_t addr = 0;
-  bool write = false;
-  uint8_t size = 2;
-  uint32_t wdata = 0;
-  bool sel = true;
-  // Results
-  uint32_t rdata = 0;
-  bool error = false;
-  int waits = 0;
-  uint64_t data_cycle = 0;
-};
+using ahb::Beat;
+using ahb::kBusy;
+using ahb::kIdle;
+using ahb::kNonSeq;
+using ahb::kSeq;
 
 struct Record {
   int status = 0;
@@ -168,14 +159,13 @@ struct SlotRun {
   uint64_t offered(uint64_t cycle) const;  // index of the first start offered in a cycle
 };
 
-class Bench {
+class Bench : public ahb::Master<Bench, Val_uwb_tx> {
  public:
   Bench(VerilatedContext* context, uint64_t seed, const std::string& name);
   ~Bench();
 
   // Clock, reset and time
   void tick();
-  void idle(uint64_t cycles);
   void run_until(uint64_t cycle);
   void reset(int cycles);
   void reset_with_transfers(int cycles, std::vector<Beat>& beats);
@@ -189,13 +179,7 @@ class Bench {
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
 
   // Bus
-  void transfer(std::vector<Beat>& beats);
-  bool write(uint32_t addr, uint32_t data, uint8_t size = 2);
-  uint32_t read(uint32_t addr, bool* error = nullptr, uint8_t size = 2);
-  void expect_write(uint32_t addr, uint32_t data, bool error, const char* what);
-  uint32_t expect_read(uint32_t addr, bool error, const char* what);
-  void set_other_slave_waits(double probability) { other_wait_ = probability; }
-  Beat last_beat() const { return last_beat_; }
+  void set_other_slave_waits(double probability) { set_other_waits(probability); }
 
   // Registers and descriptors
   void stage(const al::Desc& d);
@@ -210,7 +194,7 @@ class Bench {
   void flush();
   void drain_records();
   uint32_t status();
-  void set_push_waits(int waits) { push_waits_ = waits; }
+  void set_push_waits(int waits) { set_write_waits(reg::kDescPush, waits); }
   void set_queue_held(bool held) { queue_held_ = held; }
   int add_repetition(int base, uint64_t t_r, Expect expect);
 
@@ -261,8 +245,9 @@ class Bench {
   }
 
  private:
+  friend class ahb::Master<Bench, Val_uwb_tx>;
+
   void monitor();
-  void check_protocol();
   void reset_bookkeeping();
   std::vector<size_t> arm_order() const;
 
@@ -278,25 +263,12 @@ class Bench {
   int failures_ = 0;
   bool quiet_ = false;
 
-  // Bus state
-  double other_wait_ = 0.0;
-  bool dp_ours_ = false;      // the data phase in progress belongs to this slave
-  bool dp_active_ = false;    // a NONSEQ or SEQ data phase is in progress
-  bool error_first_ = false;  // previous cycle was the first ERROR cycle
-  bool other_ready_ = true;
-  bool hready_ = true;
-  int release_after_accepts_ = -1;
-  int push_waits_ = 0;
-  Beat last_beat_;
-
   // Observations
   std::vector<std::pair<int64_t, int8_t>> seen_;
   std::vector<int64_t> rmarkers_;
   std::array<std::vector<std::pair<uint64_t, bool>>, 3> enables_;
   std::array<bool, 3> enable_now_{};
   std::array<bool, 3> enable_base_{};
-  uint32_t sampled_rdata_ = 0;
-  bool sampled_resp_ = false;
   uint64_t batch_start_ = 0;
 
   // Frames and records
@@ -322,3 +294,5 @@ class Bench {
   int slot_current_ = -1;
   bool slot_on_ = false;
 };
+
+extern template class ahb::Master<Bench, Val_uwb_tx>;
