@@ -33,7 +33,7 @@ Units and modules
    * - Unit
      - Modules
    * - host port
-     - ``al_host_port`` over ``al_ahb_slave``, ``al_regfile``,
+     - ``al_host_port`` over ``al_ahb_slave``, ``al_regfile`` (``al_irq_bank``),
        ``al_desc_queue``, ``al_txbuf``, ``al_status_fifo``; ``al_ram_sp``
    * - timebase and scheduler
      - ``al_timebase``, ``al_scheduler``
@@ -129,6 +129,12 @@ Flush is handled inside the host port: it drops the queue entries, writes
 their FLUSHED records and releases their references. Records from frame
 control and from a flush share the record FIFO; frame control waits on
 ``o_rec_ready``.
+
+The interrupt status, interrupt enable and error registers are held in
+``al_irq_bank``, which the receiver's register file uses with its own widths
+(``IRQ_W``, ``ERR_W``). A status or error bit is set by its event and cleared
+by a written one, and an event wins over a clear in the same cycle. ``o_irq``
+is a register, high while a status bit and its enable are both set.
 
 Timebase (``al_timebase``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -72,7 +72,7 @@ Units and modules
    * - window control
      - ``al_rx_ctrl``
    * - host port
-     - ``al_rx_host`` over ``al_ahb_slave``, ``al_rx_regfile``,
+     - ``al_rx_host`` over ``al_ahb_slave``, ``al_rx_regfile`` (``al_irq_bank``),
        ``al_rx_records`` and ``al_rx_buf``; ``al_ram_sp``
    * - top
      - ``al_uwb_rx``
@@ -2097,6 +2097,8 @@ record and cleared when that record is popped. Assertions check that a buffer
 is never owned and held at once and that the held bits equal those recounted
 from the stored records. The FIFO has four entries in flops, and a pop and a
 write in one cycle both take effect, as in the transmitter's record FIFO.
+The interrupt and error registers are the transmitter's ``al_irq_bank`` with
+two interrupt bits and six error bits.
 
 .. list-table::
    :header-rows: 1

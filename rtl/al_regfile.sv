@@ -249,13 +249,9 @@ module al_regfile
 
   desc_t                               stage_r;
   desc_t                               stage_nxt;
-  logic        [            IRQ_W-1:0] irq_status_r;
-  logic        [            IRQ_W-1:0] irq_status_nxt;
-  logic        [            IRQ_W-1:0] irq_enable_r;
-  logic        [            IRQ_W-1:0] irq_enable_nxt;
-  logic        [            ERR_W-1:0] error_r;
-  logic        [            ERR_W-1:0] error_nxt;
-  logic                                irq_r;
+  logic        [            IRQ_W-1:0] irq_status;
+  logic        [            IRQ_W-1:0] irq_enable;
+  logic        [            ERR_W-1:0] error_status;
   logic                                abort_r;
   logic                                flush_r;
   logic        [       SCHED_HI_W-1:0] systime_hi_r;
@@ -602,23 +598,25 @@ module al_regfile
     irq_set[IRQ_ERROR] = |error_set;
   end
 
-  // Status bits, set wins over clear
-  always_comb begin
-    irq_status_nxt = irq_status_r;
-    irq_enable_nxt = irq_enable_r;
-    error_nxt = error_r;
-    if (wr && word_is(i_req_index, ADDR_IRQ_STATUS)) begin
-      irq_status_nxt = irq_status_r & ~i_wdata[IRQ_W-1:0];
-    end
-    if (wr && word_is(i_req_index, ADDR_IRQ_ENABLE)) begin
-      irq_enable_nxt = i_wdata[IRQ_W-1:0];
-    end
-    if (wr && word_is(i_req_index, ADDR_ERROR)) begin
-      error_nxt = error_r & ~i_wdata[ERR_W-1:0];
-    end
-    irq_status_nxt = irq_status_nxt | irq_set;
-    error_nxt = error_nxt | error_set;
-  end
+  // Interrupt and error registers
+  al_irq_bank #(
+      .IRQ_W(IRQ_W),
+      .ERR_W(ERR_W)
+  ) u_irq_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_status_write(wr && word_is(i_req_index, ADDR_IRQ_STATUS)),
+      .i_enable_write(wr && word_is(i_req_index, ADDR_IRQ_ENABLE)),
+      .i_error_write (wr && word_is(i_req_index, ADDR_ERROR)),
+      .i_irq_wdata   (i_wdata[IRQ_W-1:0]),
+      .i_error_wdata (i_wdata[ERR_W-1:0]),
+      .i_irq_set     (irq_set),
+      .i_error_set   (error_set),
+      .o_irq_status  (irq_status),
+      .o_irq_enable  (irq_enable),
+      .o_error       (error_status),
+      .o_irq         (o_irq)
+  );
 
   // Time and sequence number
   always_comb begin
@@ -661,9 +659,9 @@ module al_regfile
         o_rdata[STATUS_SLOT_ON] = slot_on_r;
         o_rdata[STATUS_TEST_ACTIVE] = active;
       end
-      ADDR_IRQ_STATUS: o_rdata[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: o_rdata[IRQ_W-1:0] = irq_enable_r;
-      ADDR_ERROR: o_rdata[ERR_W-1:0] = error_r;
+      ADDR_IRQ_STATUS: o_rdata[IRQ_W-1:0] = irq_status;
+      ADDR_IRQ_ENABLE: o_rdata[IRQ_W-1:0] = irq_enable;
+      ADDR_ERROR: o_rdata[ERR_W-1:0] = error_status;
       ADDR_SYSTIME_LO: o_rdata = i_time[SCHED_LO_W-1:0];
       ADDR_SYSTIME_HI: o_rdata[SCHED_HI_W-1:0] = systime_hi_r;
       ADDR_TIME_LOAD_LO: begin
@@ -767,10 +765,6 @@ module al_regfile
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage_r <= '0;
-      irq_status_r <= '0;
-      irq_enable_r <= '0;
-      error_r <= '0;
-      irq_r <= 1'b0;
       abort_r <= 1'b0;
       flush_r <= 1'b0;
       systime_hi_r <= '0;
@@ -778,10 +772,6 @@ module al_regfile
       seq_r <= '0;
     end else begin
       stage_r <= stage_nxt;
-      irq_status_r <= irq_status_nxt;
-      irq_enable_r <= irq_enable_nxt;
-      error_r <= error_nxt;
-      irq_r <= |(irq_status_nxt & irq_enable_nxt);
       abort_r <= abort_write;
       flush_r <= wr && word_is(i_req_index, ADDR_CTRL) && i_wdata[CTRL_FLUSH];
       systime_hi_r <= systime_hi_nxt;
@@ -850,7 +840,6 @@ module al_regfile
   assign o_abort = abort_r;
   assign o_flush = flush_r;
   assign o_seq = seq_r;
-  assign o_irq = irq_r;
   assign o_test_mode = mode_r;
   assign o_test_cw = test_cw_taken_r;
   assign o_test_pn_seed = pn_seed_taken_r;
@@ -877,10 +866,6 @@ module al_regfile
   ));
   a_mode_error :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_refused |=> $stable(mode_r));
-
-  // Interrupt follows its sources
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
   // Lead register tracks the system time
   a_lead_time :

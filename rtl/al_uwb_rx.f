@@ -1,6 +1,7 @@
 rtl/al_pkg.sv
 rtl/al_ram_sp.sv
 rtl/al_ahb_slave.sv
+rtl/al_irq_bank.sv
 rtl/rx/al_rx_pkg.sv
 rtl/rx/al_rx_corr_bank_pkg.sv
 rtl/rx/al_rx_rs_pkg.sv

@@ -1,6 +1,7 @@
 rtl/al_pkg.sv
 rtl/al_ram_sp.sv
 rtl/al_ahb_slave.sv
+rtl/al_irq_bank.sv
 rtl/al_regfile.sv
 rtl/al_desc_queue.sv
 rtl/al_txbuf.sv

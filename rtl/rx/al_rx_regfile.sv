@@ -189,13 +189,9 @@ module al_rx_regfile
   logic    [      TIME_W-1:0] open_nxt;
   logic    [RX_TIMEOUT_W-1:0] timeout_r;
   logic    [RX_TIMEOUT_W-1:0] timeout_nxt;
-  logic    [       IRQ_W-1:0] irq_status_r;
-  logic    [       IRQ_W-1:0] irq_status_nxt;
-  logic    [       IRQ_W-1:0] irq_enable_r;
-  logic    [       IRQ_W-1:0] irq_enable_nxt;
-  logic    [       ERR_W-1:0] error_r;
-  logic    [       ERR_W-1:0] error_nxt;
-  logic                       irq_r;
+  logic    [       IRQ_W-1:0] irq_status;
+  logic    [       IRQ_W-1:0] irq_enable;
+  logic    [       ERR_W-1:0] error_status;
 
   // Values taken at start
   rx_cfg_t                    cfg_taken_r;
@@ -290,23 +286,25 @@ module al_rx_regfile
     irq_set[IRQ_ERROR] = |error_set;
   end
 
-  // Status bits, set wins over clear
-  always_comb begin
-    irq_status_nxt = irq_status_r;
-    irq_enable_nxt = irq_enable_r;
-    error_nxt = error_r;
-    if (wr && word_is(i_req_index, ADDR_IRQ_STATUS)) begin
-      irq_status_nxt = irq_status_r & ~i_wdata[IRQ_W-1:0];
-    end
-    if (wr && word_is(i_req_index, ADDR_IRQ_ENABLE)) begin
-      irq_enable_nxt = i_wdata[IRQ_W-1:0];
-    end
-    if (wr && word_is(i_req_index, ADDR_ERROR)) begin
-      error_nxt = error_r & ~i_wdata[ERR_W-1:0];
-    end
-    irq_status_nxt = irq_status_nxt | irq_set;
-    error_nxt = error_nxt | error_set;
-  end
+  // Interrupt and error registers
+  al_irq_bank #(
+      .IRQ_W(IRQ_W),
+      .ERR_W(ERR_W)
+  ) u_irq_bank (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_status_write(wr && word_is(i_req_index, ADDR_IRQ_STATUS)),
+      .i_enable_write(wr && word_is(i_req_index, ADDR_IRQ_ENABLE)),
+      .i_error_write (wr && word_is(i_req_index, ADDR_ERROR)),
+      .i_irq_wdata   (i_wdata[IRQ_W-1:0]),
+      .i_error_wdata (i_wdata[ERR_W-1:0]),
+      .i_irq_set     (irq_set),
+      .i_error_set   (error_set),
+      .o_irq_status  (irq_status),
+      .o_irq_enable  (irq_enable),
+      .o_error       (error_status),
+      .o_irq         (o_irq)
+  );
 
   // Read mux
   always_comb begin
@@ -322,9 +320,9 @@ module al_rx_regfile
         o_rdata[STATUS_OWNED_LSB+:RX_BUFFERS] = i_owned;
         o_rdata[STATUS_HELD_LSB+:RX_BUFFERS] = i_held;
       end
-      ADDR_IRQ_STATUS: o_rdata[IRQ_W-1:0] = irq_status_r;
-      ADDR_IRQ_ENABLE: o_rdata[IRQ_W-1:0] = irq_enable_r;
-      ADDR_ERROR: o_rdata[ERR_W-1:0] = error_r;
+      ADDR_IRQ_STATUS: o_rdata[IRQ_W-1:0] = irq_status;
+      ADDR_IRQ_ENABLE: o_rdata[IRQ_W-1:0] = irq_enable;
+      ADDR_ERROR: o_rdata[ERR_W-1:0] = error_status;
       ADDR_W_OPEN_LO: o_rdata = open_r[TIME_LO_W-1:0];
       ADDR_W_OPEN_HI: o_rdata[TIME_HI_W-1:0] = open_r[TIME_W-1:TIME_LO_W];
       ADDR_W_TIMEOUT: o_rdata = timeout_r;
@@ -388,20 +386,12 @@ module al_rx_regfile
       cfg_r <= CFG_RESET;
       open_r <= '0;
       timeout_r <= '0;
-      irq_status_r <= '0;
-      irq_enable_r <= '0;
-      error_r <= '0;
-      irq_r <= 1'b0;
       start_r <= 1'b0;
       stop_r <= 1'b0;
     end else begin
       cfg_r <= cfg_nxt;
       open_r <= open_nxt;
       timeout_r <= timeout_nxt;
-      irq_status_r <= irq_status_nxt;
-      irq_enable_r <= irq_enable_nxt;
-      error_r <= error_nxt;
-      irq_r <= |(irq_status_nxt & irq_enable_nxt);
       start_r <= o_take;
       stop_r <= stop_write && !o_req_error;
     end
@@ -432,7 +422,6 @@ module al_rx_regfile
   assign o_buffer = buffer_taken_r;
   assign o_stop = stop_r;
   assign o_rec_pop = wr && word_is(i_req_index, ADDR_REC_POP);
-  assign o_irq = irq_r;
 
 `ifndef SYNTHESIS
   // Requests only out of reset
@@ -455,10 +444,6 @@ module al_rx_regfile
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_busy |=> $stable(
       {cfg_taken_r, open_taken_r, timeout_taken_r, at_taken_r, buffer_taken_r}
   ));
-
-  // Interrupt follows its sources
-  a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r));
 
   // Exactly one error bit for a refused start
   a_one_refusal :

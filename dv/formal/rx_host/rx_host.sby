@@ -24,12 +24,12 @@ order_path: abc pdr
 cover: smtbmc yices
 
 [script]
-buffers: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
-records: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
-order_status: read_slang -D SYNTHESIS -G RECORD_READS=17 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
-order_time: read_slang -D SYNTHESIS -G RECORD_READS=2 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
-order_path: read_slang -D SYNTHESIS -G RECORD_READS=12 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
-cover: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+buffers: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+records: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+order_status: read_slang -D SYNTHESIS -G RECORD_READS=17 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+order_time: read_slang -D SYNTHESIS -G RECORD_READS=2 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+order_path: read_slang -D SYNTHESIS -G RECORD_READS=12 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
+cover: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
 prep -top al_rx_host_formal
 buffers: chformal -assert -remove c:u_check.a_end_* c:u_check.a_order_*
 records: chformal -assert -remove c:u_check.a_own_* c:u_check.a_order_*
@@ -43,6 +43,7 @@ order_path: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_*
 ../../../rtl/al_ram_sp.sv
 fakeram7_256x32.sv
 ../../../rtl/al_ahb_slave.sv
+../../../rtl/al_irq_bank.sv
 ../../../rtl/rx/al_rx_regfile.sv
 ../../../rtl/rx/al_rx_records.sv
 ../../../rtl/rx/al_rx_buf.sv
