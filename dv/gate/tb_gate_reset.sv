@@ -4,10 +4,6 @@
 
 module tb_gate_reset;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 16;
-  localparam realtime HALF_PERIOD = 1.252ns;
-
   logic        i_clk = 1'b0;
   logic        i_rst_n = 1'b0;
   logic        i_hsel = 1'b0;
@@ -31,7 +27,7 @@ module tb_gate_reset;
   logic        o_lo_en;
   logic [39:0] o_time;
 
-  int          errors = 0;
+`include "gate_reset.svh"
 
   al_uwb_tx u_dut (
       .i_clk         (i_clk),
@@ -58,50 +54,19 @@ module tb_gate_reset;
       .o_time        (o_time)
   );
 
-  always #(HALF_PERIOD) i_clk = ~i_clk;
-
   // Report each output that holds an unknown bit
-  task automatic check_outputs(input int cycle);
-    if ($isunknown(o_hreadyout)) report_unknown("o_hreadyout", cycle);
-    if ($isunknown(o_hresp)) report_unknown("o_hresp", cycle);
-    if ($isunknown(o_irq)) report_unknown("o_irq", cycle);
-    if ($isunknown(o_rmarker)) report_unknown("o_rmarker", cycle);
-    if ($isunknown(o_rmarker_lane)) report_unknown("o_rmarker_lane", cycle);
-    if ($isunknown(o_tx_en)) report_unknown("o_tx_en", cycle);
-    if ($isunknown(o_pa_en)) report_unknown("o_pa_en", cycle);
-    if ($isunknown(o_lo_en)) report_unknown("o_lo_en", cycle);
-    if ($isunknown(o_dac_data)) report_unknown("o_dac_data", cycle);
-    if ($isunknown(o_hrdata)) report_unknown("o_hrdata", cycle);
-    if ($isunknown(o_time)) report_unknown("o_time", cycle);
+  task automatic check_outputs(input string phase, input int cycle);
+    if ($isunknown(o_hreadyout)) report_unknown("o_hreadyout", phase, cycle);
+    if ($isunknown(o_hresp)) report_unknown("o_hresp", phase, cycle);
+    if ($isunknown(o_irq)) report_unknown("o_irq", phase, cycle);
+    if ($isunknown(o_rmarker)) report_unknown("o_rmarker", phase, cycle);
+    if ($isunknown(o_rmarker_lane)) report_unknown("o_rmarker_lane", phase, cycle);
+    if ($isunknown(o_tx_en)) report_unknown("o_tx_en", phase, cycle);
+    if ($isunknown(o_pa_en)) report_unknown("o_pa_en", phase, cycle);
+    if ($isunknown(o_lo_en)) report_unknown("o_lo_en", phase, cycle);
+    if ($isunknown(o_dac_data)) report_unknown("o_dac_data", phase, cycle);
+    if ($isunknown(o_hrdata)) report_unknown("o_hrdata", phase, cycle);
+    if ($isunknown(o_time)) report_unknown("o_time", phase, cycle);
   endtask
-
-  task automatic report_unknown(input string name, input int cycle);
-    errors++;
-    $display("gate-reset: %s unknown in cycle %0d after reset", name, cycle);
-  endtask
-
-  initial begin
-    $display("gate-reset: holding reset for %0d cycles from unknown state", RESET_CYCLES);
-    repeat (RESET_CYCLES) @(posedge i_clk);
-
-    // Release reset away from the clock edge
-    #(HALF_PERIOD / 2);
-    i_rst_n = 1'b1;
-    $display("gate-reset: reset released, checking %0d idle cycles", IDLE_CYCLES);
-
-    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
-      @(negedge i_clk);
-      check_outputs(cycle);
-    end
-
-    if (errors == 0) begin
-      $display("gate-reset: every output known");
-      $display("1 passed, 0 failed");
-    end else begin
-      $display("0 passed, 1 failed");
-      $error("gate-reset: %0d unknown outputs", errors);
-    end
-    $finish;
-  end
 
 endmodule

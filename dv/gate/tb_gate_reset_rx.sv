@@ -4,12 +4,9 @@
 
 module tb_gate_reset_rx;
 
-  localparam int RESET_CYCLES = 4;
-  localparam int IDLE_CYCLES = 16;
   localparam int TIME_W = 40;
   localparam int ADC_BUS_W = 30;
   localparam int UNITS_PER_CYCLE = 80;
-  localparam realtime HALF_PERIOD = 1.252ns;
 
   logic                 i_clk = 1'b0;
   logic                 i_rst_n = 1'b0;
@@ -33,7 +30,7 @@ module tb_gate_reset_rx;
   logic [ADC_BUS_W-1:0] i_adc_q = '0;
   logic                 o_rx_en;
 
-  int                   errors = 0;
+`include "gate_reset.svh"
 
   al_uwb_rx u_dut (
       .i_clk      (i_clk),
@@ -59,8 +56,6 @@ module tb_gate_reset_rx;
       .o_rx_en    (o_rx_en)
   );
 
-  always #(HALF_PERIOD) i_clk = ~i_clk;
-
   // Advance the system time as the time base does
   always @(posedge i_clk) i_time <= i_time + TIME_W'(UNITS_PER_CYCLE);
 
@@ -72,40 +67,5 @@ module tb_gate_reset_rx;
     if ($isunknown(o_rx_en)) report_unknown("o_rx_en", phase, cycle);
     if ($isunknown(o_hrdata)) report_unknown("o_hrdata", phase, cycle);
   endtask
-
-  task automatic report_unknown(input string name, input string phase, input int cycle);
-    errors++;
-    $display("gate-reset: %s unknown in %s cycle %0d", name, phase, cycle);
-  endtask
-
-  initial begin
-    $display("gate-reset: holding reset for %0d cycles from unknown state", RESET_CYCLES);
-
-    // Check each reset cycle once its edge has passed
-    for (int cycle = 0; cycle < RESET_CYCLES; cycle++) begin
-      @(negedge i_clk);
-      check_outputs("reset", cycle);
-    end
-
-    // Release reset away from the clock edge
-    @(posedge i_clk);
-    #(HALF_PERIOD / 2);
-    i_rst_n = 1'b1;
-    $display("gate-reset: reset released, checking %0d idle cycles", IDLE_CYCLES);
-
-    for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
-      @(negedge i_clk);
-      check_outputs("idle", cycle);
-    end
-
-    if (errors == 0) begin
-      $display("gate-reset: every output known");
-      $display("1 passed, 0 failed");
-    end else begin
-      $display("0 passed, 1 failed");
-      $error("gate-reset: %0d unknown outputs", errors);
-    end
-    $finish;
-  end
 
 endmodule
