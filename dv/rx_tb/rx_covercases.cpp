@@ -55,12 +55,11 @@ Run start_aligned(Host& h, const al::Desc& d, const Air& air, int64_t open_to_fi
   return run;
 }
 
-Record finish_run(Host& h, Run& run, int status, int announced = -1, int corrections = 0, bool pop = true) {
+Record finish_run(Host& h, Run& run, int status, int corrections = 0, bool pop = true) {
   Expect e;
   e.status = status;
   e.pop = pop;
   e.beacon = run.source;
-  e.announced_length = announced;
   e.corrections = corrections;
   Record r;
   h.finish(run.w, e, &r);
@@ -89,7 +88,7 @@ Run run_composed(Host& h, const Composed& c, int status, int corrections, const 
   b.note("%s: %s", what, mode_name(c.desc));
   Run run = start_aligned(h, c.desc, air, -60 * kSym, &c);
   h.watch(run.w, end_limit(b, *run.source));
-  finish_run(h, run, status, -1, corrections, pop);
+  finish_run(h, run, status, corrections, pop);
   return run;
 }
 
@@ -285,7 +284,7 @@ void tx_en_end_events(Bench& b) {
   air.tau = 64.0 * fraction(b);
   Run first = start_aligned(h, base, air, -60 * kSym, &c);
   h.watch(first.w, end_limit(b, *first.source));
-  Record phr_error = finish_run(h, first, AL_RX_PHR_ERROR, base.psdu_len);
+  Record phr_error = finish_run(h, first, AL_RX_PHR_ERROR);
   int64_t gap = static_cast<int64_t>(first.w.c_e) - static_cast<int64_t>(first.w.c_r);
   b.note("PHR error decided %" PRId64 " cycles after the ADC word of the PHR's last chip, record length %d",
          static_cast<int64_t>(first.w.c_e) - static_cast<int64_t>(phr_word(b, *first.source)), phr_error.length);
@@ -297,7 +296,7 @@ void tx_en_end_events(Bench& b) {
   h.watch(second.w, end_limit(b, *second.source));
   b.set_tx_en(false);
   b.allow_tx_en_hold(false);
-  finish_run(h, second, AL_RX_PHR_ERROR, base.psdu_len);
+  finish_run(h, second, AL_RX_PHR_ERROR);
   if (second.w.c_e != rise)
     b.fail("repeated frame ended in cycle %" PRIu64 ", not in the enable's cycle %" PRIu64, second.w.c_e, rise);
 

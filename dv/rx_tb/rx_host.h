@@ -107,7 +107,6 @@ struct Expect {
   std::shared_ptr<ChannelSource> beacon;    // frame for the timestamp and PSDU checks
   bool check_timestamp = true;              // with a beacon and the SFD found
   bool dropped = false;                     // the record finds the FIFO full
-  int announced_length = -1;                // PSDU length a PHR_ERROR frame announced
   double timestamp_tolerance = 32.0;
   bool pop = true;
   bool soft = false;                        // count PSDU and timestamp misses instead of failing

@@ -45,7 +45,7 @@ std::shared_ptr<ChannelSource> composed_source(Bench& b, const Composed& c, cons
   return source;
 }
 
-Window run_composed(Host& h, const Composed& c, int status, int announced, const char* what, int corrections = 0) {
+Window run_composed(Host& h, const Composed& c, int status, const char* what, int corrections = 0) {
   Bench& b = h.bench();
   Air air;
   air.tau = 64.0 * fraction(b);
@@ -59,7 +59,6 @@ Window run_composed(Host& h, const Composed& c, int status, int announced, const
   Expect e;
   e.status = status;
   e.beacon = source;
-  e.announced_length = announced;
   e.corrections = corrections;
   h.finish(w, e);
   check_end(b, w, last_chip_time(*source), what);
@@ -192,17 +191,17 @@ void phr_error_modes(Bench& b) {
   al::Desc announced = base;
   announced.sym_len = al::kSym32;
   c.phr_bits = al::phr_bits(announced);
-  run_composed(h, c, AL_RX_PHR_ERROR, base.psdu_len, "PHR announcing 32-chip symbols");
+  run_composed(h, c, AL_RX_PHR_ERROR, "PHR announcing 32-chip symbols");
 
   // PHRs announcing an STS before the PHR and after the payload
   announced = base;
   announced.sts_mode = al::kStsBeforePhr;
   c.phr_bits = al::phr_bits(announced);
-  run_composed(h, c, AL_RX_PHR_ERROR, base.psdu_len, "PHR announcing an STS before the PHR");
+  run_composed(h, c, AL_RX_PHR_ERROR, "PHR announcing an STS before the PHR");
   announced.sts_mode = al::kStsAfterPayload;
   announced.sts_segments = 1;
   c.phr_bits = al::phr_bits(announced);
-  run_composed(h, c, AL_RX_PHR_ERROR, base.psdu_len, "PHR announcing an STS after the payload");
+  run_composed(h, c, AL_RX_PHR_ERROR, "PHR announcing an STS after the payload");
 }
 
 void phr_error_fields(Bench& b) {
@@ -217,12 +216,12 @@ void phr_error_fields(Bench& b) {
   al::Desc announced = base;
   announced.burst_mode = 1;
   c.phr_bits = al::phr_bits(announced);
-  run_composed(h, c, AL_RX_PHR_ERROR, base.psdu_len, "PHR announcing the other burst mode");
+  run_composed(h, c, AL_RX_PHR_ERROR, "PHR announcing the other burst mode");
 
   // A PHR with five of its twelve coded symbols wrong
   c.phr_bits = al::phr_bits(base);
   c.corrupt_phr = {0, 3, 5, 8, 11};
-  run_composed(h, c, AL_RX_PHR_ERROR, base.psdu_len, "PHR with five symbol errors");
+  run_composed(h, c, AL_RX_PHR_ERROR, "PHR with five symbol errors");
 }
 
 void phr_error_rate(Bench& b) {
@@ -244,7 +243,6 @@ void phr_error_rate(Bench& b) {
   Expect e;
   e.status = AL_RX_PHR_ERROR;
   e.beacon = source;
-  e.announced_length = x.desc.psdu_len;
   h.finish(w, e);
 }
 
@@ -263,7 +261,7 @@ void crc_error(Bench& b) {
   c.payload_chips = 512;
   c.psdu = al::psdu_bytes(d, txbuf.data(), 0);
   c.psdu.back() ^= 0x5A;
-  Window w = run_composed(h, c, AL_RX_CRC_ERROR, -1, "PSDU with a wrong FCS");
+  Window w = run_composed(h, c, AL_RX_CRC_ERROR, "PSDU with a wrong FCS");
   h.expect_psdu(w.buffer, c.psdu, "bytes of a CRC_ERROR record");
   h.pop();
 
@@ -274,7 +272,7 @@ void crc_error(Bench& b) {
   c.payload_chips = 128;
   c.psdu = al::psdu_bytes(e, txbuf.data(), 0);
   c.corrupt_symbols = {1, 7, 12, 20, 33, 40};
-  w = run_composed(h, c, AL_RX_CRC_ERROR, -1, "RS block with six symbol errors");
+  w = run_composed(h, c, AL_RX_CRC_ERROR, "RS block with six symbol errors");
   h.forget(w.buffer, c.psdu.size());
   h.check_buffer(w.buffer, "words after a CRC_ERROR PSDU");
   h.pop();
@@ -298,7 +296,7 @@ void rs_corrections(Bench& b) {
   c.corrupt_symbols = {0, 30, 60, 63, 70, 80, 95};  // three in block 0, four in block 1
   size_t coded = al::payload_symbols(c.psdu).size();
   if (coded != 96) b.fail("expected 96 coded payload symbols in two blocks, the model gives %zu", coded);
-  Window w = run_composed(h, c, AL_RX_OK, -1, "two PHR and seven payload symbol errors", 9);
+  Window w = run_composed(h, c, AL_RX_OK, "two PHR and seven payload symbol errors", 9);
   (void)w;
 }
 
