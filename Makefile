@@ -31,13 +31,21 @@ SLOTS := AL_SLOTS=$(CURDIR)/$(BUILD)/slots AL_SLOT_COUNT=$(JOBS) AL_LONG_CASES="
 # Targets that run their cases in slots of their own, so the runner holds none for them
 FANOUT := coverage mutants test-top test-top-random test-rx-top test-sys
 
-# Everything CI runs, in one run of the test runner, the longest stages first
+# Everything CI runs, in one run of the test runner
 CI_TARGETS := coverage test-top-random mutants test-rx-top test-top test-sys $(FORMAL) \
 	$(filter-out test-top test-top-random test-rx-top test-sys,$(TESTS)) ci-lint ci-elab sqnr
 
 ci: model-lib rx-channel
+	-$(MAKE) --no-print-directory ci-builds
 	$(SLOTS) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs \
 		--fanout "$(FANOUT)" --after sqnr:test-top $(CI_TARGETS)
+
+# Build the benches of the fanned-out targets first, on every core, the coverage builds
+# among them. A failed build is left to fail its targets in the run.
+.PHONY: ci-builds
+ci-builds: tb-build rx-top-build $(SYS_BIN)
+	$(MAKE) --no-print-directory BUILD=$(COV_DIR) SIM_VERILATE="$(COV_VERILATE)" \
+		tb-build rx-top-build $(COV_DIR)/sys/$(notdir $(SYS_BIN))
 
 # Stages without a summary line of their own, judged by their exit status
 .PHONY: ci-lint ci-elab

@@ -35,12 +35,18 @@ def run_target(target, log_dir, fanout, after, finished):
         finished[prerequisite].wait()
     start = time.time()
 
-    # A target that runs its cases in slots of their own holds none itself
-    run = subprocess.run if target in fanout else slots.run
+    # A target that runs its cases in slots of their own holds none itself. One that
+    # holds a slot builds with one job, so a slot stays one core.
+    command = ["make", "--no-print-directory", target]
+    run = slots.run
+    if target in fanout:
+        run = subprocess.run
+    elif slots.enabled():
+        command.insert(2, "JOBS=1")
     try:
         with open(log_path, "w") as log:
             proc = run(
-                ["make", "--no-print-directory", target],
+                command,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
@@ -73,15 +79,12 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Read the order constraints, and start each dependent target after its prerequisites
+    # Start each dependent target after its prerequisites, where both are in the run
     after = {}
     for pair in args.after:
         target, _, prerequisite = pair.partition(":")
-        if target not in args.targets or prerequisite not in args.targets:
-            print(f"cannot order {pair}: both targets must be in the run")
-            print("0 passed, 1 failed")
-            return 1
-        after.setdefault(target, []).append(prerequisite)
+        if target in args.targets and prerequisite in args.targets:
+            after.setdefault(target, []).append(prerequisite)
     targets = [t for t in args.targets if t not in after] + [t for t in args.targets if t in after]
     finished = {t: threading.Event() for t in targets}
     fanout = set(args.fanout.split())

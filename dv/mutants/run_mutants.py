@@ -111,7 +111,7 @@ def run_test_row(root, work, row, timeout):
     try:
         with open(log_path, "w") as log:
             proc = slots.run(
-                ["make", "--no-print-directory", "JOBS=2"] + cache_args + [row["test"]],
+                ["make", "--no-print-directory", f"JOBS={1 if slots.enabled() else 2}"] + cache_args + [row["test"]],
                 cwd=dest,
                 env=env,
                 stdout=log,
@@ -168,7 +168,7 @@ def main():
         return 1
 
     # Run the rows side by side, two make jobs each; with shared slots every row
-    # waits for a slot of its own
+    # waits for a slot of its own and builds with one job
     workers = len(rows) if slots.enabled() else max(1, args.jobs // 2)
     print(f"running {len(rows)} mutants, " +
           (f"{os.environ.get('AL_SLOT_COUNT')} slots shared" if slots.enabled() else f"{workers} at a time"), flush=True)
