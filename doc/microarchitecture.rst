@@ -130,6 +130,10 @@ their FLUSHED records and releases their references. Records from frame
 control and from a flush share the record FIFO; frame control waits on
 ``o_rec_ready``.
 
+The AHB-Lite slave ``al_ahb_slave`` serves the receiver's host port as well.
+It ignores ``HBURST`` and ``HPROT``, hands the write data to the register file
+and checks that no host write reaches an owned buffer.
+
 The interrupt status, interrupt enable and error registers are held in
 ``al_irq_bank``, which the receiver's register file uses with its own widths
 (``IRQ_W``, ``ERR_W``). A status or error bit is set by its event and cleared

@@ -2076,9 +2076,10 @@ holding that sample was presented.
 Host port (``al_rx_host``)
 --------------------------
 
-``al_rx_host`` joins the transmitter's AHB-Lite slave ``al_ahb_slave``
-(unchanged) with the register file ``al_rx_regfile``, the record FIFO and
-buffer state ``al_rx_records`` and the two RX buffers ``al_rx_buf``. Each
+``al_rx_host`` joins the AHB-Lite slave ``al_ahb_slave``, the same module as
+in the transmitter's host port, with the register file ``al_rx_regfile``, the
+record FIFO and buffer state ``al_rx_records`` and the two RX buffers
+``al_rx_buf``. Each
 buffer is an ``al_ram_sp`` of 256 x 32 bits, which maps to the
 ``fakeram7_256x32`` macro. The deframer writes a buffer through the host
 port's write port (``i_wr_en``, ``i_wr_buffer``, ``i_wr_addr[7:0]``,

@@ -16,6 +16,8 @@ module al_ahb_slave
     input  logic [        1:0] i_htrans,
     input  logic               i_hwrite,
     input  logic [        2:0] i_hsize,
+    input  logic [        2:0] i_hburst,
+    input  logic [        3:0] i_hprot,
     input  logic [       31:0] i_hwdata,
     input  logic               i_hready,
     output logic [       31:0] o_hrdata,
@@ -28,13 +30,14 @@ module al_ahb_slave
     output logic                   o_reg_req,
     output logic                   o_reg_write,
     output logic [REG_INDEX_W-1:0] o_reg_index,
+    output logic [           31:0] o_reg_wdata,
     input  logic                   i_reg_wait,
     input  logic                   i_reg_error,
     input  logic [           31:0] i_reg_rdata,
     output logic                   o_err_bad_access,
     output logic                   o_err_buf_owned,
 
-    // TX buffers
+    // Host buffers
     input  logic [         1:0] i_owned,
     output logic                o_buf_wr_en,
     output logic                o_buf_wr_sel,
@@ -94,6 +97,10 @@ module al_ahb_slave
   logic                 ram_write_now;
   logic   [  BYTES-1:0] strobe;
   logic   [       31:0] merged;
+  logic                 unused_ahb;
+
+  // Burst type and protection are not used
+  assign unused_ahb = ^{i_hburst, i_hprot};
 
   assign ap_active = i_hsel && (i_htrans == HTRANS_NONSEQ || i_htrans == HTRANS_SEQ);
   assign ap_take = i_hready && ap_active;
@@ -159,6 +166,7 @@ module al_ahb_slave
   assign o_reg_req = dp_first && !dp_is_buf && !dp_bad_r;
   assign o_reg_write = dp_write_r;
   assign o_reg_index = dp_addr_r[REG_ADDR_W-1:2];
+  assign o_reg_wdata = i_hwdata;
   assign reg_waiting = o_reg_req && i_reg_wait;
 
   assign o_err_bad_access = dp_first && dp_bad_r;
@@ -272,6 +280,10 @@ module al_ahb_slave
   ));
   a_wait_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) reg_waiting [* REPEAT_PUSH_WAIT] |=> !reg_waiting);
+
+  // Host buffer traffic never reaches an owned buffer
+  a_host_write_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_buf_wr_en |-> !i_owned[o_buf_wr_sel]);
 
   // Data-phase reads never meet the next address phase
   a_read_alone :

@@ -76,6 +76,7 @@ module al_host_port
   logic                         reg_req;
   logic                         reg_write;
   logic    [   REG_INDEX_W-1:0] reg_index;
+  logic    [              31:0] reg_wdata;
   logic                         reg_wait;
   logic                         reg_error;
   logic    [              31:0] reg_rdata;
@@ -108,11 +109,6 @@ module al_host_port
   logic                         rec_stored_late;
   logic                         rec_overflow;
 
-  logic                         unused_ahb;
-
-  // Burst type and protection are not used
-  assign unused_ahb = ^{i_hburst, i_hprot};
-
   al_ahb_slave u_ahb_slave (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -121,6 +117,8 @@ module al_host_port
       .i_htrans        (i_htrans),
       .i_hwrite        (i_hwrite),
       .i_hsize         (i_hsize),
+      .i_hburst        (i_hburst),
+      .i_hprot         (i_hprot),
       .i_hwdata        (i_hwdata),
       .i_hready        (i_hready),
       .o_hrdata        (o_hrdata),
@@ -131,6 +129,7 @@ module al_host_port
       .o_reg_req       (reg_req),
       .o_reg_write     (reg_write),
       .o_reg_index     (reg_index),
+      .o_reg_wdata     (reg_wdata),
       .i_reg_wait      (reg_wait),
       .i_reg_error     (reg_error),
       .i_reg_rdata     (reg_rdata),
@@ -155,7 +154,7 @@ module al_host_port
       .i_req            (reg_req),
       .i_req_write      (reg_write),
       .i_req_index      (reg_index),
-      .i_wdata          (i_hwdata),
+      .i_wdata          (reg_wdata),
       .o_req_wait       (reg_wait),
       .o_req_error      (reg_error),
       .o_rdata          (reg_rdata),

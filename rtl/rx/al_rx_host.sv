@@ -66,6 +66,7 @@ module al_rx_host
   logic                              reg_req;
   logic                              reg_write;
   logic        [    REG_INDEX_W-1:0] reg_index;
+  logic        [               31:0] reg_wdata;
   logic                              reg_wait;
   logic                              reg_error;
   logic        [               31:0] reg_rdata;
@@ -100,11 +101,6 @@ module al_rx_host
   logic                              rec_stored;
   logic                              rec_overflow;
 
-  logic                              unused_ahb;
-
-  // Burst type and protection are not used
-  assign unused_ahb = ^{i_hburst, i_hprot};
-
   al_ahb_slave u_ahb_slave (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -113,6 +109,8 @@ module al_rx_host
       .i_htrans        (i_htrans),
       .i_hwrite        (i_hwrite),
       .i_hsize         (i_hsize),
+      .i_hburst        (i_hburst),
+      .i_hprot         (i_hprot),
       .i_hwdata        (i_hwdata),
       .i_hready        (i_hready),
       .o_hrdata        (o_hrdata),
@@ -123,6 +121,7 @@ module al_rx_host
       .o_reg_req       (reg_req),
       .o_reg_write     (reg_write),
       .o_reg_index     (reg_index),
+      .o_reg_wdata     (reg_wdata),
       .i_reg_wait      (reg_wait),
       .i_reg_error     (reg_error),
       .i_reg_rdata     (reg_rdata),
@@ -147,7 +146,7 @@ module al_rx_host
       .i_req                 (reg_req),
       .i_req_write           (reg_write),
       .i_req_index           (reg_index),
-      .i_wdata               (i_hwdata),
+      .i_wdata               (reg_wdata),
       .o_req_wait            (reg_wait),
       .o_req_error           (reg_error),
       .o_rdata               (reg_rdata),
@@ -238,10 +237,6 @@ module al_rx_host
   // The deframer writes only the buffer its window owns
   a_deframer_owns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_en |-> owned[i_wr_buffer]);
-
-  // Host buffer traffic never reaches an owned buffer
-  a_host_write_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) buf_wr_en |-> !owned[buf_wr_sel]);
 `endif
 
 endmodule
