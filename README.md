@@ -87,9 +87,39 @@ with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
 coverage with Verilator) and `make mutants` (the planted faults of
-`dv/mutants/mutants.tsv`). On an 8-core machine shared with layout and
-link runs, lint, elab, the tests and `sqnr` took 47 minutes, and formal,
-coverage and the mutants 26 minutes more. Outside CI,
+`dv/mutants/mutants.tsv`). `make ci` runs all of these in one run of the
+test runner, side by side. Every directed case, random seed, mutant, proof
+task and unit test waits for one of `JOBS` shared slots (the core count unless
+you set `JOBS`), and a target that holds a slot builds with one job, so the
+run never asks for more cores than it has. Random seeds and the longest
+directed cases (`LONG_CASES` in the Makefile) take a free slot ahead of the
+others. The top-level and system benches and their coverage builds are built
+on every core before the run starts. Each case keeps its wall-clock limit, so
+on a machine that is busy with other work you should expect time-outs rather
+than a slower pass.
+
+The table gives one `.ci/run` on a clean clone with an empty HOME, on an
+8-core machine shared with other builds and simulations (load average 10 to
+14 besides the run). A target's time runs from its start to its end, slot
+waits included. The run used 172 CPU minutes, so a 2-core machine needs at
+least 86 minutes for it.
+
+| Step | Time |
+| --- | --- |
+| packages and Python environment | 0.7 min |
+| bench builds before the run | 5.4 min |
+| `test-rx-top` (69 cases) | 53.5 min |
+| `coverage` | 51.6 min |
+| `test-top` (64 cases) | 48.6 min |
+| `mutants` (77 of 84 rows, 7 had moved lines) | 46.0 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 40.4 min |
+| `test-sys` | 18.9 min |
+| longest proof task (`formal-late-lead`) | 36.2 min |
+| longest unit test (`test-rx-rs-py`) | 46.3 min |
+| `lint`, `elab`, `sqnr` | 37.3, 6.6 and 0.9 min |
+| `make ci` in all | 59.6 min |
+
+Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
 corner, and `make pnr` runs synthesis, the gate-level checks, layout and
 equivalence of both (`pnr-tx`, `pnr-rx`). The receiver's link figures run
