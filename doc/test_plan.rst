@@ -886,8 +886,9 @@ Receiver top-level cases
        already past
    * - sfd_timeout_stop, sfd_timeout_limit
      - a preamble that stops without an SFD, and a 1,150-symbol preamble whose
-       SFD_TIMEOUT must come when the window takes sample ``1016 (d + 1040)``
-       for a ``d`` between 0 and the lock symbol
+       SFD_TIMEOUT must come when the window takes sample
+       ``1016 (d + N + 1040)``, for every ``d`` that the first preamble symbol
+       and the lock symbol allow
    * - phr_error_modes, phr_error_fields, phr_error_rate
      - PHRs announcing 32-chip symbols and an STS in each position, then the
        other burst mode and a PHR with five symbol errors, and a 128-chip
@@ -970,6 +971,40 @@ Receiver top-level cases
        stay low, the records, ``STATUS``, ``IRQ_STATUS``, ``ERROR`` and the
        ``W_`` registers read their reset values, and both buffers keep their
        contents outside the PSDU being written. A beacon is then received.
+   * - sync_noise_tap
+     - four single-path beacons of pulse shape 1 at 10 dB with a first-path
+       fraction of 1/16, so that noise taps before the path stand above the
+       fraction in the window sum and only the noise multiple keeps them out
+       (timestamps within two samples)
+   * - sync_first_path_full_sum
+     - four two-path beacons at 10 dB with 512-symbol preambles, the first
+       path at 0.5 of the later one and 10 samples earlier, and a fraction of
+       0x70. In the ideal sums the first path falls below the fraction over
+       the ``E`` estimate symbols of at least one beacon and stands above it
+       over the full sum (timestamps within two samples).
+   * - sync_1024_plus_40, sync_1024_minus_40
+     - a 1,024-symbol preamble in a clean channel at +40 ppm (512 chips,
+       124.8 MHz) and at -40 ppm (128 chips, 62.4 MHz), about 41 grid steps
+       before the SFD (timestamp within one sample, PSDU exact)
+   * - sync_limit_first_last, sync_limit_first_first
+     - a 1,024-symbol preamble whose first chip lies 40 samples into window
+       symbol ``N - 1`` (``d = 0``, SFD end near symbol 1,055) or on the first
+       sample of symbol ``N`` (``d = N``). Both must be received, and the lock
+       symbol must give the ``d`` the case is built on.
+   * - sync_limit_no_sfd
+     - a 1,150-symbol preamble without an SFD from window symbol ``N - 1``,
+       which must end SFD_TIMEOUT when the window takes sample
+       ``1016 (N + 1040)``
+   * - sync_reload_in_sfd, sync_reload_in_sfd_noise
+     - four beacons each, clean and at 10 dB, with the SFD's first symbol
+       three symbols before a weight reload at count 64 or 128, counted from
+       the first raked symbol or with the ``E`` estimate symbols
+   * - sync_sfd_inverted_low_snr
+     - SFD bytes 0xFF, 0x7E, 0xDB and 0xA5 at 8 dB in the 512-chip, 124.8 MHz
+       mode (timestamps within two samples)
+   * - sync_mid_preamble_few
+     - windows opened late in a 128-symbol preamble so that about 4, 8 (clean)
+       and 6 (10 dB) symbols are raked before the SFD
 
 Receiver cover points
 ~~~~~~~~~~~~~~~~~~~~~

@@ -376,6 +376,7 @@ std::vector<Case> directed_cases() {
   add_status_cases(list);
   add_host_cases(list);
   add_cover_cases(list);
+  add_sync_cases(list);
   return list;
 }
 

@@ -25,6 +25,7 @@ std::vector<Case> directed_cases();
 void add_status_cases(std::vector<Case>& list);
 void add_host_cases(std::vector<Case>& list);
 void add_cover_cases(std::vector<Case>& list);
+void add_sync_cases(std::vector<Case>& list);
 
 // Link figures over many beacons in noise, outside CI
 struct LinkOptions {

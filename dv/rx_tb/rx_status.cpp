@@ -163,17 +163,26 @@ void sfd_timeout_limit(Bench& b) {
     return;
   }
 
-  // Window sample 0 and the limit sample for the earliest and latest detecting symbol
+  // Window sample 0 and the limit sample d + N + 1,040 for the earliest and latest detecting symbol:
+  // the detecting integration holds the window symbol of the first preamble chip, and lock comes
+  // after it and the verify integration
+  int64_t n = (cfg.acq & AL_RX_W_ACQ_SYMBOLS_MASK) >> AL_RX_W_ACQ_SYMBOLS_SHIFT;
+  int64_t n_v = (cfg.acq & AL_RX_W_ACQ_VERIFY_MASK) >> AL_RX_W_ACQ_VERIFY_SHIFT;
   int64_t sample0 = b.adc_phase() + ((w.t_open - b.adc_phase() + kSampleUnits - 1) / kSampleUnits) * kSampleUnits;
   int64_t lock_symbol = (b.time_of(w.first(kPhaseSfd)) - sample0) / kSym;
+  double first_chip = source->to_bench(static_cast<double>(source->t_first()) + source->config().tau);
+  int64_t first_symbol = (static_cast<int64_t>(std::floor(first_chip)) - sample0) / kSym;
   auto limit_cycle = [&](int64_t d) {
-    int64_t t = sample0 + kSampleUnits * 1016 * (d + kSfdLimitSymbols);
+    int64_t t = sample0 + kSampleUnits * 1016 * (d + n + kSfdLimitSymbols);
     return b.cycle_at(static_cast<double>(b.word_grid(t)));
   };
-  uint64_t earliest = limit_cycle(0);
-  uint64_t latest = limit_cycle(lock_symbol) + 64;
-  b.note("lock in window symbol %" PRId64 ", end in cycle %" PRIu64 ", limit between %" PRIu64 " and %" PRIu64,
-         lock_symbol, w.c_e, earliest, latest);
+  int64_t d_first = std::max<int64_t>(0, first_symbol - n + 1);
+  int64_t d_last = std::max<int64_t>(d_first, lock_symbol - n - n_v);
+  uint64_t earliest = limit_cycle(d_first);
+  uint64_t latest = limit_cycle(d_last) + 64;
+  b.note("first preamble chip in window symbol %" PRId64 ", lock in window symbol %" PRId64 ", so d from %" PRId64
+         " to %" PRId64 "; end in cycle %" PRIu64 ", limit between %" PRIu64 " and %" PRIu64,
+         first_symbol, lock_symbol, d_first, d_last, w.c_e, earliest, latest);
   if (w.c_e < earliest || w.c_e > latest)
     b.fail("SFD_TIMEOUT in cycle %" PRIu64 ", outside %" PRIu64 " to %" PRIu64, w.c_e, earliest, latest);
 }
@@ -660,7 +669,7 @@ void add_status_cases(std::vector<Case>& list) {
   };
   add("timeout", timeout, "");
   add("sfd_timeout_stop", sfd_timeout_stop, "row 15");
-  add("sfd_timeout_limit", sfd_timeout_limit, "row 15");
+  add("sfd_timeout_limit", sfd_timeout_limit, "rows 15 and 20");
   add("phr_error_modes", phr_error_modes, "");
   add("phr_error_fields", phr_error_fields, "");
   add("phr_error_rate", phr_error_rate, "");
