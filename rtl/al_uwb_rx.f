@@ -20,6 +20,7 @@ rtl/rx/al_rx_corr_bank_taps.sv
 rtl/rx/al_rx_corr_bank_preamble.sv
 rtl/rx/al_rx_corr_bank_burst.sv
 rtl/rx/al_rx_corr_bank.sv
+rtl/rx/al_rx_mul_split.sv
 rtl/rx/al_rx_chest_cordic.sv
 rtl/rx/al_rx_chest_divider.sv
 rtl/rx/al_rx_chest_cfo.sv

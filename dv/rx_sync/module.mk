@@ -3,7 +3,7 @@
 RX_SYNC_DIR := $(BUILD)/rx_sync
 RX_SYNC_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
 	rtl/rx/al_rx_front.sv rtl/rx/al_rx_search_stage.sv rtl/rx/al_rx_search_wht.sv rtl/rx/al_rx_search.sv \
-	rtl/rx/al_rx_acq.sv \
+	rtl/rx/al_rx_acq.sv rtl/rx/al_rx_mul_split.sv \
 	$(filter-out rtl/rx/al_rx_corr_bank_pkg.sv,$(sort $(wildcard rtl/rx/al_rx_corr_bank*.sv))) \
 	$(sort $(wildcard rtl/rx/al_rx_chest*.sv)) $(sort $(wildcard rtl/rx/al_rx_sfd*.sv))
 RX_SYNC_BENCH := dv/rx_sync/al_rx_sync_tb.sv dv/rx_sync/tb_sync.cpp
@@ -33,8 +33,8 @@ TESTS += test-rx-sync
 
 # Design read of the channel estimate and the SFD unit as synthesis sees them, outside the test list
 RX_CHEST_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
-	$(sort $(wildcard rtl/rx/al_rx_chest*.sv))
-RX_SFD_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv \
+	rtl/rx/al_rx_mul_split.sv $(sort $(wildcard rtl/rx/al_rx_chest*.sv))
+RX_SFD_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/rx/al_rx_mul_split.sv \
 	rtl/rx/al_rx_chest_cordic.sv rtl/rx/al_rx_chest_divider.sv $(sort $(wildcard rtl/rx/al_rx_sfd*.sv))
 
 .PHONY: elab-rx-sync

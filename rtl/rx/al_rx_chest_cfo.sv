@@ -39,25 +39,9 @@ module al_rx_chest_cfo
   localparam logic [BANK_TAP_W:0] END = (BANK_TAP_W + 1)'(FIRST_TAP + TAPS);
 
   localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
-  localparam int PART_W = BANK_ACC_W + SAMPLE_LOW_W + 1;
 
   typedef logic signed [BANK_ACC_W-1:0] sample_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
-
-  // Products of a sample with the low and the high half of another
-  typedef struct packed {
-    logic signed [PART_W-1:0] low;
-    logic signed [PART_W-1:0] high;
-  } split_t;
-
-  function automatic split_t split_product(sample_t whole, sample_t halved);
-    split_product.low  = whole * $signed({1'b0, halved[SAMPLE_LOW_W-1:0]});
-    split_product.high = whole * $signed(halved[BANK_ACC_W-1:SAMPLE_LOW_W]);
-  endfunction
-
-  function automatic product_t join_product(split_t parts);
-    join_product = (PRODUCT_W'(parts.high) <<< SAMPLE_LOW_W) + PRODUCT_W'(parts.low);
-  endfunction
 
   logic                     in_window;
   logic [ INDEX_W-1:0]      in_index;
@@ -87,15 +71,11 @@ module al_rx_chest_cfo
 
   // Stage d, partial products, and stage j, whole products
   logic                     d_valid_r;
-  split_t                   d_rr_r;
-  split_t                   d_ii_r;
-  split_t                   d_ir_r;
-  split_t                   d_ri_r;
   logic                     j_valid_r;
-  product_t                 j_rr_r;
-  product_t                 j_ii_r;
-  product_t                 j_ir_r;
-  product_t                 j_ri_r;
+  product_t                 j_rr;
+  product_t                 j_ii;
+  product_t                 j_ir;
+  product_t                 j_ri;
 
   // Stage e, one term
   logic                     e_valid_r;
@@ -195,16 +175,59 @@ module al_rx_chest_cfo
     c_im_r      <= b_im_r;
     c_prev_re_r <= prev_re;
     c_prev_im_r <= prev_im;
-    d_rr_r      <= split_product(c_re_r, c_prev_re_r);
-    d_ii_r      <= split_product(c_im_r, c_prev_im_r);
-    d_ir_r      <= split_product(c_im_r, c_prev_re_r);
-    d_ri_r      <= split_product(c_re_r, c_prev_im_r);
-    j_rr_r      <= join_product(d_rr_r);
-    j_ii_r      <= join_product(d_ii_r);
-    j_ir_r      <= join_product(d_ir_r);
-    j_ri_r      <= join_product(d_ri_r);
-    e_re_r      <= TERM_W'(j_rr_r) + TERM_W'(j_ii_r);
-    e_im_r      <= TERM_W'(j_ir_r) - TERM_W'(j_ri_r);
+  end
+
+  al_rx_mul_split #(
+      .A_W    (BANK_ACC_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_rr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_re_r),
+      .i_b      (c_prev_re_r),
+      .o_product(j_rr)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (BANK_ACC_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_ii (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_im_r),
+      .i_b      (c_prev_im_r),
+      .o_product(j_ii)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (BANK_ACC_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_ir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_im_r),
+      .i_b      (c_prev_re_r),
+      .o_product(j_ir)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (BANK_ACC_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_ri (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_re_r),
+      .i_b      (c_prev_im_r),
+      .o_product(j_ri)
+  );
+
+  always_ff @(posedge i_clk) begin
+    e_re_r <= TERM_W'(j_rr) + TERM_W'(j_ii);
+    e_im_r <= TERM_W'(j_ir) - TERM_W'(j_ri);
   end
 
   // Sum over taps and pairs, the low halves first

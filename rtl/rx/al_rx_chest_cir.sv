@@ -53,14 +53,12 @@ module al_rx_chest_cir
   localparam int WORD_W = 2 * CIR_W;
   localparam int PRODUCT_W = BANK_ACC_W + TRIG_W;
   localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
-  localparam int PART_W = TRIG_W + SAMPLE_LOW_W + 1;
   localparam int SUM_W = PRODUCT_W + 1;
   localparam int DROP = TRIG_FRAC + TERM_SHIFT;
   localparam int TERM_W = SUM_W - DROP;
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (DROP - 1);
 
   localparam int OLD_LOW_W = CIR_W / 2;
-  localparam int MEASURE_PART_W = TERM_W + OLD_LOW_W + 1;
   localparam int MEASURE_W = CIR_W + TERM_W;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -69,36 +67,6 @@ module al_rx_chest_cir
   typedef logic signed [TRIG_W-1:0] trig_t;
   typedef logic signed [TERM_W-1:0] term_t;
   typedef logic signed [MEASURE_W-1:0] measure_t;
-
-  // Products of a phasor part with the low and the high half of a sample
-  typedef struct packed {
-    logic signed [PART_W-1:0] low;
-    logic signed [PART_W-1:0] high;
-  } split_t;
-
-  function automatic split_t split_product(trig_t trig, sample_t sample);
-    split_product.low  = trig * $signed({1'b0, sample[SAMPLE_LOW_W-1:0]});
-    split_product.high = trig * $signed(sample[BANK_ACC_W-1:SAMPLE_LOW_W]);
-  endfunction
-
-  function automatic product_t join_product(split_t parts);
-    join_product = (PRODUCT_W'(parts.high) <<< SAMPLE_LOW_W) + PRODUCT_W'(parts.low);
-  endfunction
-
-  // Products of a term with the low and the high half of a stored value
-  typedef struct packed {
-    logic signed [MEASURE_PART_W-1:0] low;
-    logic signed [MEASURE_PART_W-1:0] high;
-  } measure_split_t;
-
-  function automatic measure_split_t split_measure(cir_t old, term_t term);
-    split_measure.low  = term * $signed({1'b0, old[OLD_LOW_W-1:0]});
-    split_measure.high = term * $signed(old[CIR_W-1:OLD_LOW_W]);
-  endfunction
-
-  function automatic measure_t join_measure(measure_split_t parts);
-    join_measure = (MEASURE_W'(parts.high) <<< OLD_LOW_W) + MEASURE_W'(parts.low);
-  endfunction
 
   function automatic logic [CIR_W-1:0] absolute(cir_t value);
     absolute = value[CIR_W-1] ? CIR_W'(-value) : CIR_W'(value);
@@ -129,10 +97,6 @@ module al_rx_chest_cir
   logic                                         b_first_r;
   logic                                         b_last_r;
   logic                                         b_measure_r;
-  split_t                                       b_rc_r;
-  split_t                                       b_is_r;
-  split_t                                       b_ic_r;
-  split_t                                       b_rs_r;
 
   // Stage p, whole products
   logic                                         p_valid_r;
@@ -140,10 +104,10 @@ module al_rx_chest_cir
   logic                                         p_first_r;
   logic                                         p_last_r;
   logic                                         p_measure_r;
-  product_t                                     p_rc_r;
-  product_t                                     p_is_r;
-  product_t                                     p_ic_r;
-  product_t                                     p_rs_r;
+  product_t                                     p_rc;
+  product_t                                     p_is;
+  product_t                                     p_ic;
+  product_t                                     p_rs;
 
   // Stage c, derotated term, added and written back
   logic                                         c_valid_r;
@@ -179,15 +143,11 @@ module al_rx_chest_cir
   // Products of the measure in two stages, d and e, and their sum in stage f
   logic                                         c_in_span;
   logic                                         dw_valid_r;
-  measure_split_t                               dw_rr_r;
-  measure_split_t                               dw_ii_r;
-  measure_split_t                               dw_ri_r;
-  measure_split_t                               dw_ir_r;
   logic                                         pw_valid_r;
-  measure_t                                     pw_rr_r;
-  measure_t                                     pw_ii_r;
-  measure_t                                     pw_ri_r;
-  measure_t                                     pw_ir_r;
+  measure_t                                     pw_rr;
+  measure_t                                     pw_ii;
+  measure_t                                     pw_ri;
+  measure_t                                     pw_ir;
   logic                                         ew_valid_r;
   logic signed          [           W_W-1:0]    ew_re_r;
   logic signed          [           W_W-1:0]    ew_im_r;
@@ -247,10 +207,6 @@ module al_rx_chest_cir
     b_first_r <= a_first_r;
     b_last_r  <= a_last_r;
     b_measure_r <= a_measure_r;
-    b_rc_r    <= split_product(i_cos, a_re_r);
-    b_is_r    <= split_product(i_sin, a_im_r);
-    b_ic_r    <= split_product(i_cos, a_im_r);
-    b_rs_r    <= split_product(i_sin, a_re_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -258,15 +214,59 @@ module al_rx_chest_cir
     p_first_r   <= b_first_r;
     p_last_r    <= b_last_r;
     p_measure_r <= b_measure_r;
-    p_rc_r      <= join_product(b_rc_r);
-    p_is_r      <= join_product(b_is_r);
-    p_ic_r      <= join_product(b_ic_r);
-    p_rs_r      <= join_product(b_rs_r);
   end
 
+  al_rx_mul_split #(
+      .A_W    (TRIG_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_rc (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (i_cos),
+      .i_b      (a_re_r),
+      .o_product(p_rc)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TRIG_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_is (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (i_sin),
+      .i_b      (a_im_r),
+      .o_product(p_is)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TRIG_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_ic (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (i_cos),
+      .i_b      (a_im_r),
+      .o_product(p_ic)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TRIG_W),
+      .B_W    (BANK_ACC_W),
+      .B_LOW_W(SAMPLE_LOW_W)
+  ) u_mul_rs (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (i_sin),
+      .i_b      (a_re_r),
+      .o_product(p_rs)
+  );
+
   // Round the derotated term to the accumulator's scale
-  assign sum_re = SUM_W'(p_rc_r) + SUM_W'(p_is_r) + ROUND_HALF;
-  assign sum_im = SUM_W'(p_ic_r) - SUM_W'(p_rs_r) + ROUND_HALF;
+  assign sum_re = SUM_W'(p_rc) + SUM_W'(p_is) + ROUND_HALF;
+  assign sum_im = SUM_W'(p_ic) - SUM_W'(p_rs) + ROUND_HALF;
 
   always_ff @(posedge i_clk) begin
     c_tap_r     <= p_tap_r;
@@ -373,17 +373,57 @@ module al_rx_chest_cir
     end
   end
 
+  al_rx_mul_split #(
+      .A_W    (TERM_W),
+      .B_W    (CIR_W),
+      .B_LOW_W(OLD_LOW_W)
+  ) u_measure_rr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_term_re_r),
+      .i_b      (old_re),
+      .o_product(pw_rr)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TERM_W),
+      .B_W    (CIR_W),
+      .B_LOW_W(OLD_LOW_W)
+  ) u_measure_ii (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_term_im_r),
+      .i_b      (old_im),
+      .o_product(pw_ii)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TERM_W),
+      .B_W    (CIR_W),
+      .B_LOW_W(OLD_LOW_W)
+  ) u_measure_ri (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_term_im_r),
+      .i_b      (old_re),
+      .o_product(pw_ri)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (TERM_W),
+      .B_W    (CIR_W),
+      .B_LOW_W(OLD_LOW_W)
+  ) u_measure_ir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (c_term_re_r),
+      .i_b      (old_im),
+      .o_product(pw_ir)
+  );
+
   always_ff @(posedge i_clk) begin
-    dw_rr_r <= split_measure(old_re, c_term_re_r);
-    dw_ii_r <= split_measure(old_im, c_term_im_r);
-    dw_ri_r <= split_measure(old_re, c_term_im_r);
-    dw_ir_r <= split_measure(old_im, c_term_re_r);
-    pw_rr_r <= join_measure(dw_rr_r);
-    pw_ii_r <= join_measure(dw_ii_r);
-    pw_ri_r <= join_measure(dw_ri_r);
-    pw_ir_r <= join_measure(dw_ir_r);
-    ew_re_r <= W_W'(pw_rr_r) + W_W'(pw_ii_r);
-    ew_im_r <= W_W'(pw_ri_r) - W_W'(pw_ir_r);
+    ew_re_r <= W_W'(pw_rr) + W_W'(pw_ii);
+    ew_im_r <= W_W'(pw_ri) - W_W'(pw_ir);
   end
 
   always_ff @(posedge i_clk) begin

@@ -35,7 +35,6 @@ module al_rx_sfd_rake
 
   localparam int LOW_W = BANK_ACC_W / 2;
   localparam int TAP_LOW_W = D_W / 2 + 1;
-  localparam int QUARTER_W = TAP_LOW_W + LOW_W + 2;
   localparam int FULL_W = D_W + BANK_ACC_W;
   localparam int SUM_LOW_W = Y_W / 2;
   localparam int SUM_HIGH_W = Y_W - SUM_LOW_W;
@@ -44,35 +43,6 @@ module al_rx_sfd_rake
   typedef logic signed [BANK_ACC_W-1:0] sample_t;
   typedef logic signed [D_W-1:0] tap_t;
   typedef logic signed [FULL_W-1:0] product_t;
-
-  // Products of the low and high halves of a tap and a sample
-  typedef struct packed {
-    logic signed [QUARTER_W-1:0] low_low;
-    logic signed [QUARTER_W-1:0] low_high;
-    logic signed [QUARTER_W-1:0] high_low;
-    logic signed [QUARTER_W-1:0] high_high;
-  } split_t;
-
-  function automatic split_t split_product(tap_t tap, sample_t sample);
-    logic signed [TAP_LOW_W:0] tap_low;
-    logic signed [D_W-TAP_LOW_W-1:0] tap_high;
-    logic signed [LOW_W:0] sample_low;
-    logic signed [BANK_ACC_W-LOW_W-1:0] sample_high;
-    tap_low = {1'b0, tap[TAP_LOW_W-1:0]};
-    tap_high = tap[D_W-1:TAP_LOW_W];
-    sample_low = {1'b0, sample[LOW_W-1:0]};
-    sample_high = sample[BANK_ACC_W-1:LOW_W];
-    split_product.low_low = QUARTER_W'(tap_low * sample_low);
-    split_product.low_high = QUARTER_W'(tap_low * sample_high);
-    split_product.high_low = QUARTER_W'(tap_high * sample_low);
-    split_product.high_high = QUARTER_W'(tap_high * sample_high);
-  endfunction
-
-  function automatic product_t join_product(split_t parts);
-    join_product = (FULL_W'(parts.high_high) <<< (TAP_LOW_W + LOW_W))
-        + (FULL_W'(parts.high_low) <<< TAP_LOW_W) + (FULL_W'(parts.low_high) <<< LOW_W)
-        + FULL_W'(parts.low_low);
-  endfunction
 
   // Stage a, the beat
   logic                                  a_valid_r;
@@ -93,31 +63,23 @@ module al_rx_sfd_rake
   tap_t                                  b_d_re_r;
   tap_t                                  b_d_im_r;
 
-  // Stage c, products of the taps with the low and high halves of the sample
+  // Stage c, partial products
   logic                                  c_valid_r;
   logic                                  c_first_r;
   logic                                  c_last_r;
-  split_t                                c_hrr_r;
-  split_t                                c_hii_r;
-  split_t                                c_hri_r;
-  split_t                                c_hir_r;
-  split_t                                c_drr_r;
-  split_t                                c_dii_r;
-  split_t                                c_dri_r;
-  split_t                                c_dir_r;
 
   // Stage p, whole products
   logic                                  p_valid_r;
   logic                                  p_first_r;
   logic                                  p_last_r;
-  product_t                              p_hrr_r;
-  product_t                              p_hii_r;
-  product_t                              p_hri_r;
-  product_t                              p_hir_r;
-  product_t                              p_drr_r;
-  product_t                              p_dii_r;
-  product_t                              p_dri_r;
-  product_t                              p_dir_r;
+  product_t                              p_hrr;
+  product_t                              p_hii;
+  product_t                              p_hri;
+  product_t                              p_hir;
+  product_t                              p_drr;
+  product_t                              p_dii;
+  product_t                              p_dri;
+  product_t                              p_dir;
 
   // Stage d, one term of each sum
   logic                                  d_valid_r;
@@ -196,37 +158,122 @@ module al_rx_sfd_rake
   always_ff @(posedge i_clk) begin
     c_first_r <= b_first_r;
     c_last_r  <= b_last_r;
-    c_hrr_r   <= split_product(b_h_re_r, b_re_r);
-    c_hii_r   <= split_product(b_h_im_r, b_im_r);
-    c_hri_r   <= split_product(b_h_re_r, b_im_r);
-    c_hir_r   <= split_product(b_h_im_r, b_re_r);
-    c_drr_r   <= split_product(b_d_re_r, b_re_r);
-    c_dii_r   <= split_product(b_d_im_r, b_im_r);
-    c_dri_r   <= split_product(b_d_re_r, b_im_r);
-    c_dir_r   <= split_product(b_d_im_r, b_re_r);
-  end
-
-  always_ff @(posedge i_clk) begin
     p_first_r <= c_first_r;
     p_last_r  <= c_last_r;
-    p_hrr_r   <= join_product(c_hrr_r);
-    p_hii_r   <= join_product(c_hii_r);
-    p_hri_r   <= join_product(c_hri_r);
-    p_hir_r   <= join_product(c_hir_r);
-    p_drr_r   <= join_product(c_drr_r);
-    p_dii_r   <= join_product(c_dii_r);
-    p_dri_r   <= join_product(c_dri_r);
-    p_dir_r   <= join_product(c_dir_r);
   end
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_hrr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_h_re_r),
+      .i_b      (b_re_r),
+      .o_product(p_hrr)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_hii (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_h_im_r),
+      .i_b      (b_im_r),
+      .o_product(p_hii)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_hri (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_h_re_r),
+      .i_b      (b_im_r),
+      .o_product(p_hri)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_hir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_h_im_r),
+      .i_b      (b_re_r),
+      .o_product(p_hir)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_drr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_d_re_r),
+      .i_b      (b_re_r),
+      .o_product(p_drr)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_dii (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_d_im_r),
+      .i_b      (b_im_r),
+      .o_product(p_dii)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_dri (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_d_re_r),
+      .i_b      (b_im_r),
+      .o_product(p_dri)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (D_W),
+      .B_W    (BANK_ACC_W),
+      .A_LOW_W(TAP_LOW_W),
+      .B_LOW_W(LOW_W)
+  ) u_mul_dir (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (b_d_im_r),
+      .i_b      (b_re_r),
+      .o_product(p_dir)
+  );
 
   // Terms of conj(h) r and conj(d) r
   always_ff @(posedge i_clk) begin
     d_first_r <= p_first_r;
     d_last_r  <= p_last_r;
-    d_y_re_r  <= Y_W'(p_hrr_r) + Y_W'(p_hii_r);
-    d_y_im_r  <= Y_W'(p_hri_r) - Y_W'(p_hir_r);
-    d_yd_re_r <= Y_W'(p_drr_r) + Y_W'(p_dii_r);
-    d_yd_im_r <= Y_W'(p_dri_r) - Y_W'(p_dir_r);
+    d_y_re_r  <= Y_W'(p_hrr) + Y_W'(p_hii);
+    d_y_im_r  <= Y_W'(p_hri) - Y_W'(p_hir);
+    d_yd_re_r <= Y_W'(p_drr) + Y_W'(p_dii);
+    d_yd_im_r <= Y_W'(p_dri) - Y_W'(p_dir);
   end
 
   // Sum over the window, starting afresh on tap 0: the low halves first, the high halves a cycle
