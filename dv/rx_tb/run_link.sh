@@ -19,7 +19,8 @@ case "$kind" in
     items=$((beacons + 2 * edge + two_path))
     windows=$noise
     echo "link: $beacons beacons at 8 dB, $edge at +40 and $edge at -40 ppm in the 512-chip 124.8 MHz mode," \
-      "$two_path two-path beacons at 10 dB, $noise noise-only windows, $shards shards, $jobs at a time"
+      "$two_path two-path beacons at 10 dB with the first path at 0.5 of the later one, $noise noise-only windows," \
+      "$shards shards, $jobs at a time"
     ;;
   curves)
     beacons=$1
@@ -71,7 +72,7 @@ if [ "$kind" = link ]; then
     /^BEACON / {
       set = $2; mode = $4; status = $6; good = status == "OK" && $7 == 1
       key = set == "edge" ? ($5 > 0 ? "+40" : "-40") : mode
-      n[set]++; n[set, key]++
+      n[set]++; n[set, key]++; tsec[set] += $11; tsec[set, key] += $11
       if (!good) { e[set]++; e[set, key]++ }
       if (status == "OK") {
         r[set]++; r[set, key]++
@@ -90,20 +91,20 @@ if [ "$kind" = link ]; then
         if ($10 + 0 > limit) late++
       }
     }
-    /^NOISE / { nw++; if ($4 != "TIMEOUT") { no++; printf "noise window %s ended %s\n", $2, $4 } }
+    /^NOISE / { nw++; tn += $5; if ($4 != "TIMEOUT") { no++; printf "noise window %s ended %s\n", $2, $4 } }
     /^SET / { sec[$2] += $4; cyc[$2] += $5; all_sec += $4; all_cyc += $5 }
     /^LINK done / { reported++ }
     /^  FAIL / { bench_fail++ }
     END {
       # AWGN set over all modes and per mode
-      printf "AWGN 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most)\n", \
-        n["awgn"], e["awgn"], rate(e["awgn"], n["awgn"])
+      printf "AWGN 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
+        n["awgn"], e["awgn"], rate(e["awgn"], n["awgn"]), tsec["awgn"]
       printf "AWGN 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
         w["awgn"], r["awgn"], rate(w["awgn"], r["awgn"])
       for (m = 0; m < 4; m++)
-        printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after\n", \
+        printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after, %.0f s\n", \
           name[m], n["awgn", m], e["awgn", m], rate(e["awgn", m], n["awgn", m]), w["awgn", m], r["awgn", m], \
-          before["awgn", m], after["awgn", m]
+          before["awgn", m], after["awgn", m], tsec["awgn", m]
 
       # Edge mode at the offset limits
       for (s = 0; s < 2; s++) {
@@ -112,7 +113,7 @@ if [ "$kind" = link ]; then
           k, n["edge", k], e["edge", k], rate(e["edge", k], n["edge", k]), before["edge", k], \
           rate(before["edge", k], n["edge", k]), after["edge", k], rate(after["edge", k], n["edge", k])
         if (other["edge", k] > 0) printf ", %d other", other["edge", k]
-        printf "\n"
+        printf ", %.0f s\n", tsec["edge", k]
         if (locked["edge", k] > 0)
           printf "  %s ppm: lock %.1f symbols after the first preamble symbol in the window on average, %.1f at most, over %d locked; %d of %d timestamps within two samples\n", \
             k, acq_sum["edge", k] / locked["edge", k], acq_max["edge", k], locked["edge", k], w["edge", k], r["edge", k]
@@ -120,9 +121,9 @@ if [ "$kind" = link ]; then
           printf "  %s ppm: no window locked, so no acquisition time\n", k
       }
 
-      printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples\n", \
-        n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"]
-      printf "noise only: %d windows, %d records other than TIMEOUT (target 0)\n", nw, no
+      printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples, %.0f s\n", \
+        n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], tsec["two_path"]
+      printf "noise only: %d windows, %d records other than TIMEOUT (target 0), %.0f s\n", nw, no, tn
       printf "record: %d windows ran to the decoders, the latest ended %d cycles after the ADC word of the last chip, %d later than %d\n", \
         gaps, gap_max, late, limit
       printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
@@ -156,8 +157,8 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
   function rate(a, b) { return b > 0 ? a / b : 0 }
   function share(a, b, form) { return b > 0 ? sprintf(form, a / b) : "-" }
   function row(label, k) {
-    return sprintf("%-26s %7d %7d %8.4f %9s %9s %8s", label, n[k], e[k], rate(e[k], n[k]), \
-      share(one[k], r[k], "%.4f"), share(two[k], r[k], "%.4f"), r[k] > 0 ? sprintf("%.1f", sqrt(sq[k] / r[k])) : "-")
+    return sprintf("%-26s %7d %7d %8.4f %9s %9s %8s %8.0f", label, n[k], e[k], rate(e[k], n[k]), \
+      share(one[k], r[k], "%.4f"), share(two[k], r[k], "%.4f"), r[k] > 0 ? sprintf("%.1f", sqrt(sq[k] / r[k])) : "-", tsec[k])
   }
   BEGIN {
     name[0] = "512 chips 62.4 MHz"; name[1] = "512 chips 124.8 MHz"
@@ -166,7 +167,7 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
   /^BEACON curve / {
     p = $3 + 0; m = $4; good = $6 == "OK" && $7 == 1
     if (!(p in seen)) { seen[p] = 1; points[++count] = p }
-    n[p]++; n[p, m]++
+    n[p]++; n[p, m]++; tsec[p] += $11; tsec[p, m] += $11
     if (!good) { e[p]++; e[p, m]++ }
     if ($6 == "OK") {
       r[p]++; r[p, m]++; sq[p] += $9 * $9; sq[p, m] += $9 * $9
@@ -183,7 +184,7 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
       for (j = i + 1; j <= count; j++)
         if (points[j] < points[i]) { t = points[i]; points[i] = points[j]; points[j] = t }
 
-    header = sprintf("%-26s %7s %7s %8s %9s %9s %8s", "Eb/N0, mode", "beacons", "errors", "FER", "1 sample", "2 samples", "rms")
+    header = sprintf("%-26s %7s %7s %8s %9s %9s %8s %8s", "Eb/N0, mode", "beacons", "errors", "FER", "1 sample", "2 samples", "rms", "seconds")
     print header; print header > text
     for (i = 1; i <= count; i++) {
       p = points[i]
@@ -192,7 +193,8 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
         line = row(sprintf("  %s", name[m]), p SUBSEP m); print line > text
       }
     }
-    print "Timestamps within one and two samples are shares of the received beacons, rms in units of 1/16 DAC sample." > text
+    print "Timestamps within one and two samples are shares of the received beacons, rms in units of 1/16 DAC sample," > text
+    print "seconds of shard time." > text
 
     print ".. list-table::" > rst
     print "   :header-rows: 1" > rst

@@ -21,6 +21,9 @@ constexpr int kEdgeMode = 1;
 // T_open this far ahead of now leaves room for the configuration writes and the full lead
 constexpr int64_t kOpenAhead = 200 * kUnitsPerCycle;
 
+// Two-path beacons: the first path's amplitude against the later one's
+constexpr double kFirstPathGain = 0.5;
+
 // Seed tags of the beacon sets
 constexpr uint64_t kTagAwgn = 0;
 constexpr uint64_t kTagTwoPath = 1;
@@ -53,6 +56,7 @@ Placement place_soon(Bench& b, int64_t open_to_first) {
 // any record but OK, or an OK record with a PSDU that differs from the one sent.
 void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
   Bench& b = h.bench();
+  auto start = std::chrono::steady_clock::now();
   std::mt19937_64 rng(al_channel::splitmix64(draw.seed));
   auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
   Beacon x;
@@ -70,11 +74,10 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
   x.open_to_first = static_cast<int64_t>(uniform(1.0, 8.0) * kSym);
   x.payload_seed = rng();
   if (draw.two_path) {
-    // Second path within the rake window
+    // The first path at half the later one, 5 to 25 samples before it, inside the rake window
     double angle = uniform(0.0, kTwoPi);
-    double gain = uniform(0.3, 0.9);
-    x.air.paths = {al_channel::Path{0.0, {1.0, 0.0}},
-                   al_channel::Path{uniform(40.0, 800.0), {gain * std::cos(angle), gain * std::sin(angle)}}};
+    x.air.paths = {al_channel::Path{0.0, {kFirstPathGain * std::cos(angle), kFirstPathGain * std::sin(angle)}},
+                   al_channel::Path{uniform(160.0, 800.0), {1.0, 0.0}}};
   }
 
   Placement p = place_soon(b, x.open_to_first);
@@ -128,8 +131,8 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
 
   // A window whose own record could not be read counts as a frame error
   const char* status = r.valid ? status_name(r.status) : "NONE";
-  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
-              psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str());
+  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
+              psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start));
   if (!r.valid || r.status != AL_RX_OK || !psdu_good)
     b.note("%s beacon, %s at %.1f ppm: %s%s", draw.set, mode_name(x.desc), ppm, status, psdu_good ? "" : ", PSDU wrong");
   std::fflush(stdout);
@@ -138,6 +141,7 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
 // A window of 100 us on noise alone must end TIMEOUT
 void link_noise(Host& h, const LinkOptions& o, uint64_t index) {
   Bench& b = h.bench();
+  auto start = std::chrono::steady_clock::now();
   Air air;
   air.send_frame = false;
   air.noise = true;
@@ -159,7 +163,7 @@ void link_noise(Host& h, const LinkOptions& o, uint64_t index) {
   Record r;
   h.finish(w, e, &r);
   const char* status = r.valid ? status_name(r.status) : "NONE";
-  std::printf("NOISE %" PRIu64 " %d %s\n", index, mode, status);
+  std::printf("NOISE %" PRIu64 " %d %s %.2f\n", index, mode, status, seconds_since(start));
   if (!r.valid || r.status != AL_RX_TIMEOUT) b.note("noise window %" PRIu64 " ended %s", index, status);
   std::fflush(stdout);
 }
