@@ -107,7 +107,7 @@ Constants
      - from tap 0 of a chip to the peak of its pulse, for both pulse shapes
    * - ``SFD_LIMIT_SYMBOLS``
      - 1,040 symbols
-     - longest search for the SFD, counted from the first symbol of the detecting integration
+     - longest search for the SFD, counted from the end of the detecting integration
    * - ``SYMBOL_SAMPLES``
      - 1,016 samples
      - one preamble symbol (508 chips of two samples)
@@ -398,11 +398,13 @@ Let ``c_t`` be the first cycle from ``c_r + 1`` on whose time is at or past
 timeout no longer applies.
 
 Window symbol ``m`` covers window samples ``1016 m`` to ``1016 m + 1015``. Let
-``d`` be the first symbol of the integration that detected the preamble. A
-window that has not found the SFD when it takes window sample
-``1016 (d + 1040)`` ends with SFD_TIMEOUT. A 1,024-symbol preamble that starts
-inside the window and its SFD fit within this limit with room for the
-decision.
+``d`` be the first symbol of the integration that detected the preamble and
+``N`` its length (``W_ACQ.SYMBOLS``), so that the integration ends with symbol
+``d + N - 1``. A window that has not found the SFD when it takes window sample
+``1016 (d + N + 1040)`` ends with SFD_TIMEOUT. A 1,024-symbol preamble and its
+SFD fit within this limit with room for the decision wherever the preamble's
+first symbol falls in the detecting integration, from symbol ``d`` to symbol
+``d + N - 1``.
 
 End of a window
 ~~~~~~~~~~~~~~~

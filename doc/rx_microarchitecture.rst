@@ -1992,6 +1992,8 @@ state register with the phases of ``STATUS.PHASE``.
      - the front's window words, watched for the SFD limit
    * - ``i_lock``, ``i_lock_detect_symbol[22:0]``
      - acquisition locked, with ``d``
+   * - ``i_acq_symbols[5:0]``
+     - the window's acquisition integration ``N``, held while the window is open
    * - ``i_lost``
      - the preamble was lost before the SFD
    * - ``i_sfd``, ``i_sfd_arrival[39:0]``, ``i_sfd_fp_index[6:0]``,
@@ -2059,10 +2061,12 @@ is where ``i_tx_en`` blocks a pending window. The timestamp
 SFD limit
 ~~~~~~~~~
 
-At lock the control registers ``s = d + 1040`` and, one cycle later,
-``1016 s - 4`` as ``(s << 10) - (s << 3) - 4``. From the second cycle after
-lock, in ``SFD``, a window word whose index is at least that value (the word
-that holds window sample ``1016 (d + 1040)``) ends the window with SFD_TIMEOUT
+The control keeps ``N + 1040`` registered from the window's ``N``
+(``i_acq_symbols``), so at lock it registers ``s = d + N + 1040`` with a
+single addition and, one cycle later, ``1016 s - 4`` as
+``(s << 10) - (s << 3) - 4``. From the second cycle after lock, in ``SFD``, a
+window word whose index is at least that value (the word that holds window
+sample ``1016 (d + N + 1040)``) ends the window with SFD_TIMEOUT
 in the cycle the word leaves the front, unless ``i_sfd`` comes in the same
 cycle. With the front's latency this is three cycles after the ADC word
 holding that sample was presented.

@@ -159,6 +159,7 @@ module al_rx_host_tb
       .i_lead              (cfg.rx_lead),
       .i_antd              (cfg.antd),
       .i_buffer            (o_buffer),
+      .i_acq_symbols       (cfg.acq_symbols),
       .i_stop              (stop),
       .o_busy              (window_busy),
       .o_phase             (o_phase),

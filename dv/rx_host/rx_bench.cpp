@@ -518,11 +518,11 @@ Outcome Bench::predict(Window& w, const Plan& p) const {
     o.status = kBlocked;
   }
 
-  // SFD limit, the front word that holds window sample 1016 (d + 1040)
+  // SFD limit, the front word that holds window sample 1016 (d + N + 1040)
   int64_t limit_cycle = -1;
   if (p.lock >= 0) {
     if (w.first_word < 0) find_first_word(w, w.c_rise, w.c_rise + 100000);
-    int64_t limit = kSymbolSamples * (static_cast<int64_t>(p.detect) + kSfdLimit);
+    int64_t limit = kSymbolSamples * (static_cast<int64_t>(p.detect) + w.cfg.acq_symbols + kSfdLimit);
     limit_cycle = word_out_cycle(w, (limit - 4 + kLanes - 1) / kLanes);
   }
 

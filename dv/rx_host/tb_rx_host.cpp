@@ -657,35 +657,42 @@ void test_phr_hold(Bench& b) {
   b.outputs_left("PHR hold");
 }
 
-// The SFD limit counted from the detect symbol
+// The SFD limit counted from the end of the detecting integration
 
 void test_sfd_limit(Bench& b) {
   struct Case {
     const char* what;
-    uint32_t detect;
-    int kind;  // 0 no SFD, 1 SFD in the limit cycle, 2 a 1,024-symbol preamble, 3 SFD one cycle after the limit
+    uint32_t lane;  // lane of the limit sample in its word
+    int kind;  // 0 no SFD, 1 SFD in the limit cycle, 2 and 3 a 1,024-symbol preamble
   };
-  // Detect symbol 4 puts the limit sample on lane 4 of a word, so the word before it must not end the search
-  const Case cases[] = {{"no SFD within 1,040 symbols", 4, 0},
+  // A limit sample on lane 4 of a word checks that the word before it does not end the search. A
+  // 1,024-symbol preamble may start at the first or the last symbol of the detecting integration.
+  const Case cases[] = {{"no SFD within 1,040 symbols of the integration's end", 4, 0},
                         {"SFD in the cycle of the limit", 1, 1},
-                        {"1,024-symbol preamble from before the frame", 1, 2}};
+                        {"1,024-symbol preamble from the integration's first symbol", 2, 2},
+                        {"1,024-symbol preamble from the integration's last symbol", 3, 3}};
   for (const auto& cs : cases) {
     Config c = random_config(b);
     c.lead = 10;
     c.timeout = 80 * 40000;
     Window w = open_window(b, c, false, 0);
     b.find_first_word(w, w.c_rise, w.c_rise + 100000);
+
+    // Pick d so that sample 1016 (d + N + 1040) falls on the case's lane, 1016 being 1 mod 5
     Plan p;
-    p.lock = w.c_open + 34 * 407;
-    p.detect = cs.detect;
-    int64_t limit = kSymbolSamples * (static_cast<int64_t>(cs.detect) + kSfdLimit);
+    p.detect = (cs.lane + 5 * 64 - c.acq_symbols - kSfdLimit % 5) % 5 + 5;
+    int64_t end = static_cast<int64_t>(p.detect) + c.acq_symbols;
+    p.lock = b.word_out_cycle(w, kSymbolSamples * (end + c.verify_symbols + 1) / kLanes);
+    int64_t limit = kSymbolSamples * (end + kSfdLimit);
     int64_t limit_word = (limit - 4 + kLanes - 1) / kLanes;
     int64_t limit_cycle = b.word_out_cycle(w, limit_word);
+    b.note("%s: d %u, N %u, limit at window sample %" PRId64, cs.what, p.detect, c.acq_symbols, limit);
     if (cs.kind == 1) {
       p.sfd = limit_cycle;
-    } else if (cs.kind == 2) {
-      // The SFD of a 1,024-symbol preamble ends with symbol d + 1031 and is known a symbol later
-      int64_t known = kSymbolSamples * (static_cast<int64_t>(cs.detect) + 1033);
+    } else if (cs.kind >= 2) {
+      // The preamble starts at symbol F, its SFD ends with symbol F + 1031 and is known a symbol later
+      int64_t first = cs.kind == 2 ? static_cast<int64_t>(p.detect) : end - 1;
+      int64_t known = kSymbolSamples * (first + 1033);
       p.sfd = b.word_out_cycle(w, known / 5);
     }
     if (p.sfd >= 0) {

@@ -18,14 +18,15 @@ module al_rx_ctrl
     input logic              i_tx_en,
 
     // Commands and the values taken at start
-    input logic                    i_start,
-    input logic                    i_start_at,
-    input logic [      TIME_W-1:0] i_start_time,
-    input logic [RX_TIMEOUT_W-1:0] i_timeout,
-    input logic [   RX_LEAD_W-1:0] i_lead,
-    input logic [      ANTD_W-1:0] i_antd,
-    input logic                    i_buffer,
-    input logic                    i_stop,
+    input logic                     i_start,
+    input logic                     i_start_at,
+    input logic [       TIME_W-1:0] i_start_time,
+    input logic [ RX_TIMEOUT_W-1:0] i_timeout,
+    input logic [    RX_LEAD_W-1:0] i_lead,
+    input logic [       ANTD_W-1:0] i_antd,
+    input logic                     i_buffer,
+    input logic [ACQ_SYMBOLS_W-1:0] i_acq_symbols,
+    input logic                     i_stop,
 
     // Window state
     output logic                      o_busy,
@@ -138,6 +139,7 @@ module al_rx_ctrl
   logic                                close_hit;
 
   // SFD limit
+  logic          [       SYMBOL_W-1:0] limit_span_r;
   logic          [       SYMBOL_W-1:0] limit_symbol_r;
   logic          [ SAMPLE_INDEX_W-1:0] limit_index_r;
   logic          [                1:0] limit_stage_r;
@@ -364,7 +366,7 @@ module al_rx_ctrl
     end
   end
 
-  // SFD limit from the detect symbol
+  // SFD limit from the end of the detecting integration
   assign take_lock = phase_r == PHASE_SEARCH && i_lock;
 
   always_comb begin
@@ -387,9 +389,11 @@ module al_rx_ctrl
     end
   end
 
+  // Add N to the limit ahead of the lock, so the lock cycle adds only d
   always_ff @(posedge i_clk) begin
+    limit_span_r <= SYMBOL_W'(i_acq_symbols) + SFD_LIMIT;
     if (take_lock) begin
-      limit_symbol_r <= i_lock_detect_symbol + SFD_LIMIT;
+      limit_symbol_r <= i_lock_detect_symbol + limit_span_r;
     end
     limit_index_r <= (SAMPLE_INDEX_W'(limit_symbol_r) << SYMBOL_SHIFT_HIGH)
         - (SAMPLE_INDEX_W'(limit_symbol_r) << SYMBOL_SHIFT_LOW) - LAST_LANE;

@@ -239,6 +239,7 @@ module al_uwb_rx
       .i_lead              (cfg.rx_lead),
       .i_antd              (cfg.antd),
       .i_buffer            (buffer),
+      .i_acq_symbols       (cfg.acq_symbols),
       .i_stop              (stop),
       .o_busy              (window_busy),
       .o_phase             (phase),
