@@ -1341,7 +1341,8 @@ multiplier ``al_rx_demod_mac``.
    * - ``i_phr_valid``, ``i_phr_ok``, ``i_phr_payload_bits[13:0]``
      - the decode path's PHR event
    * - ``o_phr_end``
-     - one cycle, the grid has passed the end of the PHR's last symbol
+     - one cycle, the grid has passed eight chips before the end of the PHR's
+       last symbol
    * - ``o_air_end``
      - one cycle, the grid has passed the end of the frame's last symbol
    * - ``o_busy``
@@ -1529,13 +1530,21 @@ rounding. ``o_air_end`` is high in the cycle after the word whose samples
 reach ``E`` (``i_word_index + 4 >= E``). For a PHR-only frame whose PHR event
 comes after ``E``, it follows the event within 4 cycles.
 
-The window control holds a transmitter request between the end of the PHR's
-last symbol and the PHR event, so the demodulator reports that end as well.
-``o_phr_end`` is high in the cycle after the word whose samples reach
-``E_p = S_77 + 1024 + p - 8`` (``i_word_index + 4 >= E_p``), once a frame,
-from the cycle after PHR symbol 77 is issued. A refused PHR cancels it. For a
-PHR-only frame ``E_p`` is the frame's end ``E``, and ``o_phr_end`` comes no
-later than ``o_air_end``.
+The window control holds a transmitter request from the cycle in which the
+window takes the PHR's last chip until the PHR event, so the demodulator
+reports that cycle as well. The interface specification places it after the
+PHR's last burst and at most 4 cycles after the ADC word that holds the PHR's
+last chip. ``o_phr_end`` is high in the cycle after the word whose samples
+reach ``E_p = S_77 + 1024 + p - 24`` (``i_word_index + 4 >= E_p``), eight
+chips before the end of the PHR's last symbol, once a frame, from the cycle
+after PHR symbol 77 is issued. A refused PHR cancels it. The lead is needed
+because the front passes a sample on 3 or 5 cycles after its ADC word,
+depending on the window's lane alignment, so the event must come with a word
+before the one that holds the last chip. The lead also covers up to about 2
+samples between the path and the first-path tap on the grid (the tap's
+rounding and the timing offset). Every burst ends at least 128 chips before
+the end of its symbol, so the event still follows the last burst.
+``o_phr_end`` always comes before ``o_air_end``.
 
 Latency and errors
 ~~~~~~~~~~~~~~~~~~

@@ -36,7 +36,6 @@ constexpr int kCirLoadCycle = 10;
 constexpr int kCandidateLead = 250;
 constexpr int kEndWordSlack = 1;
 constexpr int kPhrEndLatency = 4;
-constexpr double kPhrHoldLead = 8.0;  // samples before the PHR's end at which the PHR end event is told
 constexpr int kDrainCycles = 400;
 constexpr double kCirScale = 64.0;
 constexpr double kGridLimit = 1.5;
@@ -324,8 +323,19 @@ Result Bench::run(const Case& c) {
                         kSampleUnits;
   double phr_end_expected = symbol_peak(kPhrPairs) - 8.0;
   if (c.psdu_len == 0) end_expected = phr_end_expected;
-  // The PHR end event comes four chips before the PHR's end, inside the last symbol's guard chips
-  double phr_hold_expected = phr_end_expected - kPhrHoldLead;
+
+  // The PHR's last chip, and the end of the last pulse of its last burst on the latest path
+  double latest = c.paths[0].delay;
+  for (const auto& p : c.paths) latest = std::max(latest, p.delay);
+  size_t phr_last_chip = truth.rmarker_chip + size_t{kPhrPairs} * kPhrChips - 1;
+  size_t burst_last_chip = phr_last_chip;
+  while (truth.chips[burst_last_chip] == 0) burst_last_chip--;
+  auto chip_sample = [&](size_t chip, double after) {
+    double tap0 = static_cast<double>(truth.t_first) + kChipUnits * static_cast<double>(chip) + c.tau + after;
+    return (channel.to_rx(tap0) - static_cast<double>(config.adc_start)) / kSampleUnits;
+  };
+  double phr_last_chip_sample = chip_sample(phr_last_chip, earliest);
+  double burst_end_sample = chip_sample(burst_last_chip, latest + al_channel::kPulseEndUnits);
 
   // Window from a few preamble symbols before the data grid
   int64_t first_word = (s0 - int64_t{c.candidates + 1} * kPreambleSymbolSamples) / kLanes - 10;
@@ -610,14 +620,19 @@ Result Bench::run(const Case& c) {
     check(writes == (c.psdu_len + 3) / 4, c.name + ": one write per buffer word");
   }
 
-  // PHR end told once, with the word that holds the point four chips before the PHR's end
+  // The window takes the PHR's last chip after the last burst and at most 4 cycles after the ADC
+  // word that holds the chip. The front passes a sample on 3 or 5 cycles after its ADC word,
+  // depending on the window's lane alignment, so the event must come with a word before the one
+  // that holds the chip's tap 0, and with or after the word that takes the burst's last sample.
   check(phr_end_seen, c.name + ": end of the PHR's last symbol told");
   if (phr_end_seen) {
-    bool in_word = phr_hold_expected >= static_cast<double>(phr_end_word) - kEndWordSlack &&
-                   phr_hold_expected <= static_cast<double>(phr_end_word + kLanes - 1 + kEndWordSlack);
-    std::printf("  PHR end event with word %lld, four chips before the PHR's end expected at sample %.2f\n",
-                static_cast<long long>(phr_end_word), phr_hold_expected);
-    check(in_word, c.name + ": PHR end event with the word that holds the point four chips before the PHR's end");
+    double after_burst = static_cast<double>(phr_end_word + kLanes) - burst_end_sample;
+    double before_chip = std::floor(phr_last_chip_sample) - static_cast<double>(phr_end_word + kLanes);
+    std::printf("  PHR end event with word %lld, %.2f samples after the last burst, %.0f samples before the word "
+                "of the PHR's last chip at sample %.2f\n",
+                static_cast<long long>(phr_end_word), after_burst, before_chip, phr_last_chip_sample);
+    check(after_burst >= 0.0, c.name + ": PHR end event after the PHR's last burst");
+    check(before_chip >= 0.0, c.name + ": PHR end event with a word before the one of the PHR's last chip");
   }
 
   // Frame end told at the end of the last symbol

@@ -81,7 +81,7 @@ module al_rx_demod
   localparam index_t SHORT_STEP = index_t'(SHORT_SYMBOL_SAMPLES);
   localparam index_t LAST_LANE = index_t'(ADC_LANES - 1);
   localparam index_t PEAK_OFFSET = index_t'(PULSE_PEAK_SAMPLES + 1);
-  localparam index_t HOLD_LEAD = index_t'(8);
+  localparam index_t HOLD_LEAD = index_t'(16);
 
   state_e state_r;
   state_e state_nxt;
@@ -384,9 +384,11 @@ module al_rx_demod
       end_sample_nxt = last_start_r + (last_long_r ? end_long_r : end_short_r);
     end
 
-    // Tell the control once the grid passes four chips before the end of the PHR's last symbol.
-    // Those chips are guard chips at every burst position, and the lead covers the grid's
-    // rounding, so the event never comes later than the word that holds the PHR's last chip.
+    // Tell the control once the grid passes eight chips before the end of the PHR's last symbol.
+    // Those are guard chips at every burst position. The path can sit up to two samples off the
+    // first-path tap on the grid (tap rounding and the timing offset), and the front passes a
+    // sample on up to five cycles after its ADC word, so a lead of four chips could bring the
+    // event more than four cycles after the word that holds the PHR's last chip.
     if (phr_issue_r) phr_end_armed_nxt = 1'b1;
     if (phr_end_armed_r && word_reaches_phr_end) begin
       phr_end_armed_nxt = 1'b0;
