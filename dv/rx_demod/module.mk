@@ -32,10 +32,14 @@ test-rx-demod: $(RX_DEMOD_BIN)
 
 TESTS += test-rx-demod
 
-# Random frames over every mode and offset, outside CI
+# Random frames over every mode and offset, one shard a job
 RX_DEMOD_SWEEP ?= 200
+RX_DEMOD_SHARDS ?= $(JOBS)
 test-rx-demod-sweep: $(RX_DEMOD_BIN)
-	$(RX_DEMOD_BIN) $(RX_DEMOD_RUN_ARGS) --sweep $(RX_DEMOD_SWEEP) --seed 7
+	sh dv/rx_demod/run_sweep.sh $(RX_DEMOD_BIN) $(RX_DEMOD_DIR) $(RX_DEMOD_SHARDS) $(RX_DEMOD_SWEEP) 7 \
+		"$(RX_DEMOD_RUN_ARGS)"
+
+TESTS += test-rx-demod-sweep
 
 # Design read of the demodulator as synthesis sees it, outside the test list
 RX_DEMOD_UNIT := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/rx/al_rx_demod_pkg.sv \

@@ -887,11 +887,21 @@ int main(int argc, char** argv) {
   uint64_t sweep_seed = 1;
   bool trace = false;
   const char* only = nullptr;
+  int shard = 0;
+  int shards = 1;
   for (int n = 1; n < argc; n++) {
     if (std::strcmp(argv[n], "--sweep") == 0 && n + 1 < argc) sweep = std::atoi(argv[++n]);
     if (std::strcmp(argv[n], "--seed") == 0 && n + 1 < argc) sweep_seed = std::strtoull(argv[++n], nullptr, 0);
     if (std::strcmp(argv[n], "--case") == 0 && n + 1 < argc) only = argv[++n];
     if (std::strcmp(argv[n], "--trace") == 0) trace = true;
+    if (std::strcmp(argv[n], "--shard") == 0 && n + 2 < argc) {
+      shard = std::atoi(argv[++n]);
+      shards = std::atoi(argv[++n]);
+    }
+  }
+  if (shards < 1 || shard < 0 || shard >= shards) {
+    std::printf("shard %d of %d is not a shard\n0 passed, 1 failed\n", shard, shards);
+    return 1;
   }
 
   std::vector<Case> cases = sweep > 0 ? sweep_cases(sweep, sweep_seed) : ci_cases();
@@ -901,6 +911,16 @@ int main(int argc, char** argv) {
       if (c.name == only) chosen.push_back(c);
     }
     cases = chosen;
+  }
+
+  // Keep every shards-th case from the shard's own, so a case is the same frame in any split
+  if (shards > 1) {
+    std::vector<Case> mine;
+    for (size_t n = static_cast<size_t>(shard); n < cases.size(); n += static_cast<size_t>(shards)) {
+      mine.push_back(cases[n]);
+    }
+    cases = mine;
+    std::printf("shard %d of %d: %zu cases\n", shard, shards, cases.size());
   }
   int frames_ok = 0;
   {
