@@ -107,6 +107,7 @@ Channel::Channel(const Config& config) : config_(config) {
   if (config_.paths.empty()) refuse("no path");
   for (const Path& p : config_.paths) {
     if (!(p.delay >= 0.0) || !std::isfinite(p.delay)) refuse("path delay must be finite and not negative");
+    if (!std::isfinite(p.early_scale)) refuse("a path's early scale must be finite");
   }
   if (!std::isfinite(config_.tau) || !std::isfinite(config_.carrier_ppm) || !std::isfinite(config_.clock_ppm))
     refuse("delay and offsets must be finite");
@@ -191,6 +192,7 @@ Complex Channel::path_sum(int64_t k, size_t chip_first, size_t chip_end) const {
   Complex sum{0.0, 0.0};
   for (size_t p = 0; p < tables_.size(); p++) {
     const PathTable& table = tables_[p];
+    const Path& path = config_.paths[p];
 
     // Find the chips whose pulse covers this sample
     double lead = static_cast<double>(offset) + (drift - table.shift);
@@ -213,9 +215,9 @@ Complex Channel::path_sum(int64_t k, size_t chip_first, size_t chip_end) const {
       } else {
         value = pulse_units(shape, static_cast<double>(whole) + (drift - table.shift));
       }
-      real += chip * value;
+      real += chip * value * (static_cast<size_t>(n) < path.early_chips ? path.early_scale : 1.0);
     }
-    sum += config_.paths[p].gain * real;
+    sum += path.gain * real;
   }
 
   // Rotate by the carrier offset since the first chip

@@ -44,10 +44,13 @@ inline double pulse_units(int shape, double u) { return pulse(shape, u / kDacSam
 uint64_t splitmix64(uint64_t x);
 Complex gaussian_pair(uint64_t key, uint64_t index);  // unit variance in each of I and Q
 
-// One propagation path, delayed against the arrival delay tau
+// One propagation path, delayed against the arrival delay tau. The chips before early_chips pass
+// with early_scale times the gain, as when an obstruction of the path clears during the preamble.
 struct Path {
   double delay = 0.0;  // units, at least 0
   Complex gain{1.0, 0.0};
+  size_t early_chips = 0;
+  double early_scale = 1.0;
 };
 
 struct Config {

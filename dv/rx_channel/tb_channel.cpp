@@ -485,6 +485,24 @@ void check_structure(Draw& draw) {
     worst = std::max(worst, std::abs(ch_both.signal(k) - ch_one.signal(k) - ch_two.signal(k)));
   }
   check(worst < 1e-12, "path sum", format("two paths against each alone: largest difference %.2e", worst));
+
+  // A path's chips before early_chips pass at early_scale times its gain
+  Config early = one;
+  early.paths[0].early_chips = 6 * 508;
+  early.paths[0].early_scale = 0.4;
+  Config scaled = one;
+  scaled.paths[0].gain *= 0.4;
+  Channel ch_early(early);
+  Channel ch_scaled(scaled);
+  double worst_early = 0.0;
+  double worst_late = 0.0;
+  for (int64_t k = 5 * first + 1016; k < 5 * first + 5 * 1016; k++)
+    worst_early = std::max(worst_early, std::abs(ch_early.signal(k) - ch_scaled.signal(k)));
+  for (int64_t k = 5 * first + 8 * 1016; k < 5 * first + 13 * 1016; k++)
+    worst_late = std::max(worst_late, std::abs(ch_early.signal(k) - ch_one.signal(k)));
+  check(worst_early < 1e-12 && worst_late < 1e-12, "early scale",
+        format("early symbols against the scaled path %.2e, later symbols against the path %.2e", worst_early,
+               worst_late));
 }
 
 }  // namespace
