@@ -77,6 +77,7 @@ if [ "$kind" = link ]; then
       if (status == "OK") {
         r[set]++; r[set, key]++
         if (abs($9) <= 64) { w[set]++; w[set, key]++ }
+        fix[set] += $12; if ($12 > 0) fixed[set]++; if ($12 > fix_max[set]) fix_max[set] = $12
       }
       if (status == "TIMEOUT" || status == "SFD_TIMEOUT") before[set, key]++
       else if (!good && (status == "OK" || status == "PHR_ERROR" || status == "CRC_ERROR")) after[set, key]++
@@ -124,6 +125,10 @@ if [ "$kind" = link ]; then
       printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples, %.0f s\n", \
         n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], tsec["two_path"]
       printf "noise only: %d windows, %d records other than TIMEOUT (target 0), %.0f s\n", nw, no, tn
+      split("awgn edge two_path", kinds, " ")
+      for (i = 1; i <= 3; i++)
+        printf "RS corrections in the received %s beacons: %d in all, %d beacons with any, %d at most in one\n", \
+          kinds[i], fix[kinds[i]], fixed[kinds[i]], fix_max[kinds[i]]
       printf "record: %d windows ran to the decoders, the latest ended %d cycles after the ADC word of the last chip, %d later than %d\n", \
         gaps, gap_max, late, limit
       printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \

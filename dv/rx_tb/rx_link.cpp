@@ -131,8 +131,9 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
 
   // A window whose own record could not be read counts as a frame error
   const char* status = r.valid ? status_name(r.status) : "NONE";
-  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
-              psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start));
+  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f %d\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
+              psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start),
+              r.valid && r.status == AL_RX_OK ? r.corrections : 0);
   if (!r.valid || r.status != AL_RX_OK || !psdu_good)
     b.note("%s beacon, %s at %.1f ppm: %s%s", draw.set, mode_name(x.desc), ppm, status, psdu_good ? "" : ", PSDU wrong");
   std::fflush(stdout);
