@@ -40,12 +40,17 @@ esac
 # Bound each shard by its share of the longest beacons and windows, so that a hang ends
 watchdog=$(((600000 * items + 60000 * windows) / shards + 2000000))
 
-# One process per shard
+# One process per shard. With SUMMARY set, the logs of an earlier or unfinished run are summed
+# instead, and its unfinished shards fail.
 start=$(date +%s)
-rm -f "$dir/$kind"-*.log
-seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
-  "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; \
-   echo \"shard SHARD: exit code \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+if [ -z "${SUMMARY:-}" ]; then
+  rm -f "$dir/$kind"-*.log
+  seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
+    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; \
+     echo \"shard SHARD: exit code \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+else
+  echo "summing the logs in $dir of a run already made"
+fi
 elapsed=$(($(date +%s) - start))
 
 # A shard without its closing line or with bench failures fails the run
