@@ -1,5 +1,26 @@
 #!/bin/bash
-# M83 equivalence proof
+# M83 masking proof
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-exec python3 "$here/../run_equiv.py" M83 "$@"
+build=build/eqy
+while [ $# -gt 0 ]; do
+  case $1 in
+    --build) build=$2; shift 2 ;;
+    *) shift ;;
+  esac
+done
+
+# Prove the unit's own masking of the flag, then accept only sby's final pass
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+log="$build/M83-sby.log"
+echo "equiv: M83 masking proof in $build/M83"
+(cd "$here" && sby -f -d "$build/M83" M83.sby) > "$log" 2>&1
+rc=$?
+grep -E "Assert failed|summary: engine|DONE \(" "$log"
+if [ "$rc" -eq 0 ] && grep -q "DONE (PASS, rc=0)" "$log"; then
+  echo "equiv: M83 PROVED"
+  exit 0
+fi
+echo "equiv: M83 NOT PROVED, see $log"
+exit 1
