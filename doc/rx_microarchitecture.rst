@@ -1311,7 +1311,7 @@ The PHR runs at 512 chips and the payload at the configured length. The
 demodulator runs on into the payload without waiting for the PHR and stops
 when the decode path reports the frame length, a PHR-only frame or a refused
 PHR. ``al_rx_demod_bursts`` holds the scrambler and issues the descriptors,
-``al_rx_demod_rake`` holds the channel estimate and the rake, and
+``al_rx_demod_rake`` holds two sets of rake weights and the rake, and
 ``al_rx_demod_post`` forms the per-symbol decisions and loops on the shared
 multiplier ``al_rx_demod_mac``.
 
@@ -1326,7 +1326,7 @@ multiplier ``al_rx_demod_mac``.
    * - ``i_word_valid``, ``i_word_index[31:0]``
      - window words, for the frame-end event
    * - ``i_cir_valid``, ``i_cir_tap[4:0]``, ``i_cir`` (``cir_t``)
-     - channel estimate, one tap a beat, each of the 32 taps once
+     - rake weights, one tap a beat, each of the 32 taps once per set
    * - ``i_cand_valid``, ``i_cand_start[31:0]``
      - candidate PHR symbol 0 at window sample ``i_cand_start``
    * - ``i_sfd_valid``, ``i_sfd_start[31:0]``, ``i_sfd_phase[15:0]``,
@@ -1353,11 +1353,21 @@ multiplier ``al_rx_demod_mac``.
 Inputs
 ~~~~~~
 
-The channel estimate must be loaded before the first candidate and held
-until the abort that ends the window. Tap ``t`` is the channel at window
-sample ``S + t`` for a chip whose grid sample is ``S``. The parts are signed
-16 bits in any common scale. Because the demodulator keeps the top 8 bits, the
-largest part should be at least 128.
+The first set of rake weights must be loaded before the first candidate. Tap
+``t`` is the channel at window sample ``S + t`` for a chip whose grid sample
+is ``S``. The parts are signed 16 bits in any common scale. Because the
+demodulator keeps the top 8 bits, the largest part should be at least 128.
+
+A new set can be loaded at any time until the abort that ends the window. It
+goes into a second bank while the rake goes on with the set in use, and it is
+put in use between two symbols, so the first symbol whose first bank result
+comes after the set's last beat is raked with it, and both halves of a symbol
+always see one set. The SFD unit loads its running weights this way during
+the search and its final weights after the first-path decision, so PHR symbol
+0 is raked with the weights in use at its time. A load that starts on a
+complete set that is not yet in use replaces that set. The scale of a new set
+differs from the old one, so the amplitude reference is taken again on the
+first symbol raked with it (Tracking loops).
 
 A candidate is given once per preamble symbol of the SFD search, after the SFD
 unit has decided that the previous symbol did not end the SFD, and at least 64
@@ -1413,10 +1423,11 @@ descriptor issued.
 Rake
 ~~~~
 
-The channel estimate is normalised once. With ``L`` the position of the
-leading one of the OR of every part's magnitude, each part is shifted right by
-``max(0, L - 6)``, rounded half up and saturated to -127..127. For half ``b``
-of a symbol and the bank's taps ``d_b[t]``, ``t = 0..31``, the rake forms
+Each set of weights is normalised on its own. With ``L`` the position of the
+leading one of the OR of every part's magnitude in the set, each part is
+shifted right by ``max(0, L - 6)``, rounded half up and saturated to
+-127..127. For half ``b`` of a symbol and the bank's taps ``d_b[t]``,
+``t = 0..31``, the rake forms
 
 ``y_{b,k} = sum over t of conj(h[t - k]) d_b[t]`` for ``k = -1, 0, +1``,
 
@@ -1491,7 +1502,8 @@ Tracking loops
        symbols, then limited to -2^18..2^18
    * - amplitude ``A``
      - 29 bits
-     - ``max(|a_0|, |a_1|)`` of PHR symbol 0
+     - ``max(|a_0|, |a_1|)`` of PHR symbol 0, and again of the first symbol
+       raked with a new set of weights
      - ``A += (|a_c| - A) >> 3``, and ``A >>= 2`` before the first payload
        symbol at 128 chips, never below 1
 
@@ -1503,10 +1515,14 @@ symbol, the stage asks for a slip of the sign of ``tau``. The next descriptor
 carries it, and ``tau`` drops by the slip when that symbol is processed. A new
 slip is asked only after the previous one has been seen.
 
-The drift is limited to 2^-6 sample per 256 samples (61 ppm) after every
-symbol, the first included, so a drift handed over far from the clock offset
-(a noisy preamble or a false SFD can give eight times the offset) is pulled
-in by the loop instead of running ahead of the slips. With that limit and the
+The SFD unit's timing loop starts from the drift that the carrier estimate
+gives, so the drift handed over is near the clock offset when carrier and
+clock come from one crystal, and between the two offsets, both within 40 ppm,
+when a channel's clock offset differs from its carrier offset. The drift is
+still limited to 2^-6 sample per 256 samples (61 ppm) after every symbol, the
+first included. The limit leaves 21 ppm above the largest offset for the
+loop's own excursion, and it pulls in a drift from a false SFD, which can be
+several times the offset, instead of letting it run ahead of the slips. With that limit and the
 proportional step of at most 1/8 sample, ``tau`` moves by at most 3/16 sample
 a symbol. Because at most four symbols are in flight when a slip is asked,
 ``|tau|`` stays below 1.4 samples, and an assertion checks that it stays
@@ -1575,7 +1591,8 @@ result's descriptor number differs from the one expected, when a symbol
 completes while the per-symbol stage is busy, and when the PHR announces fewer
 symbols than were already issued. Assertions check each of these, the
 descriptor FIFO bounds, the descriptor handshake, the order of the rake taps,
-one pair per symbol and soft values within -7..7.
+a change of weights only between symbols, one pair per symbol and soft values
+within -7..7.
 
 Decode path (``al_rx_decode``)
 ------------------------------

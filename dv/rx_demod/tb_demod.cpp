@@ -74,6 +74,14 @@ struct Case {
   double grid_limit = kGridLimit;
   bool pull_in = false;
   int abort_after_pairs = -1;
+
+  // Second weight set, loaded during the SFD search (after the first candidate) or after the SFD
+  // event (into PHR symbol 0), its largest part scaled to a multiple of a power of two
+  enum class Reload { kNone, kSearch, kData } reload = Reload::kNone;
+  double first_peak = 0.0;   // largest part of the first set over a power of two, 0 for as built
+  double reload_peak = 1.5;  // the same for the second set
+  int reload_lead = 600;     // samples into PHR symbol 0 for a load after the SFD
+  bool soft_range = true;    // a clean frame's soft magnitudes stay within 3 to 5 across the load
   bool expect_clean = true;
   bool expect_psdu = true;
   double loss_db = 1.0;
@@ -94,6 +102,7 @@ struct Result {
   double timing_error_rms = 0.0;
   int slips = 0;
   int min_soft = 99;
+  int max_soft = 0;
   int64_t cycles = 0;
 };
 
@@ -303,6 +312,24 @@ Result Bench::run(const Case& c) {
     cir_im[t] = static_cast<int>(std::lround(h.imag()));
   }
 
+  // Scale a set so its largest part is the given multiple of a power of two. The rake keeps only
+  // the leading bits, so sets that differ in that multiple give outputs of different amplitude.
+  auto scaled_set = [&](double peak, std::vector<int>& re, std::vector<int>& im) {
+    re = cir_re;
+    im = cir_im;
+    if (peak <= 0.0) return;
+    int largest = 1;
+    for (int t = 0; t < kRakeTaps; t++) largest = std::max({largest, std::abs(cir_re[t]), std::abs(cir_im[t])});
+    double factor = peak * 4096.0 / largest;
+    for (int t = 0; t < kRakeTaps; t++) {
+      re[t] = static_cast<int>(std::lround(cir_re[t] * factor));
+      im[t] = static_cast<int>(std::lround(cir_im[t] * factor));
+    }
+  };
+  std::vector<int> first_re, first_im, second_re, second_im;
+  scaled_set(c.first_peak, first_re, first_im);
+  scaled_set(c.reload_peak, second_re, second_im);
+
   // Carrier phase at the grid start and its step per preamble symbol
   double rate = c.carrier_ppm * 1e-6 * al_channel::kCarrierCyclesPerUnit;
   double when0 = static_cast<double>(config.adc_start) + kSampleUnits * static_cast<double>(s0 + c.fp_tap) * (1.0 + eps);
@@ -369,6 +396,8 @@ Result Bench::run(const Case& c) {
   int64_t last_word_index = -1;
   bool word_now = false;
   int cir_beat = 0;
+  int reload_beat = 0;
+  int64_t reload_word = -1;
   bool sfd_given = false;
   bool phr_seen = false;
   bool phr_ok = false;
@@ -429,8 +458,8 @@ Result Bench::run(const Case& c) {
       int tap = (cir_beat * 13) % kRakeTaps;
       top_->i_cir_valid = 1;
       top_->i_cir_tap = tap;
-      top_->i_cir_re = static_cast<uint32_t>(cir_re[tap]) & 0xFFFF;
-      top_->i_cir_im = static_cast<uint32_t>(cir_im[tap]) & 0xFFFF;
+      top_->i_cir_re = static_cast<uint32_t>(first_re[tap]) & 0xFFFF;
+      top_->i_cir_im = static_cast<uint32_t>(first_im[tap]) & 0xFFFF;
       cir_beat++;
     } else if (cir_beat == kRakeTaps && next_cand < cand_starts.size() &&
                last_word_index >= cand_starts[next_cand] - kPreambleSymbolSamples + kCandidateLead) {
@@ -446,6 +475,19 @@ Result Bench::run(const Case& c) {
       top_->i_sfd_drift = static_cast<uint32_t>(drift) & ((1u << kDriftW) - 1);
       top_->i_decode_start = 1;
       sfd_given = true;
+    }
+
+    // Load the second set once its point is passed, one tap a beat in the bench's own order
+    bool reload_due = (c.reload == Case::Reload::kSearch && next_cand >= 2) ||
+                      (c.reload == Case::Reload::kData && sfd_given && last_word_index >= s0 + c.reload_lead);
+    if (reload_due && reload_beat < kRakeTaps && !top_->i_cir_valid) {
+      int tap = (reload_beat * 7 + 3) % kRakeTaps;
+      top_->i_cir_valid = 1;
+      top_->i_cir_tap = tap;
+      top_->i_cir_re = static_cast<uint32_t>(second_re[tap]) & 0xFFFF;
+      top_->i_cir_im = static_cast<uint32_t>(second_im[tap]) & 0xFFFF;
+      if (reload_beat == 0) reload_word = last_word_index;
+      reload_beat++;
     }
 
     // Sample the outputs of this cycle
@@ -573,6 +615,7 @@ Result Bench::run(const Case& c) {
         result.payload_erasures += erased;
       }
       result.min_soft = std::min(result.min_soft, std::abs(values[k]));
+      result.max_soft = std::max(result.max_soft, std::abs(values[k]));
     }
   }
   result.pairs = static_cast<int>(pair_g0.size());
@@ -702,8 +745,20 @@ Result Bench::run(const Case& c) {
               static_cast<long long>(least_margin));
   check(early_pairs == 0, c.name + ": no pair before its symbol's second half arrives (" +
                               std::to_string(early_pairs) + " early)");
-  std::printf("  %d pairs, %d hard errors, smallest soft magnitude %d, %lld cycles\n", result.pairs, result.bit_errors,
-              result.min_soft, static_cast<long long>(result.cycles));
+  std::printf("  %d pairs, %d hard errors, soft magnitudes %d to %d, %lld cycles\n", result.pairs, result.bit_errors,
+              result.min_soft, result.max_soft, static_cast<long long>(result.cycles));
+
+  // A symbol at the amplitude reference gives a soft magnitude of 4, and the reference is taken
+  // on the weights each symbol is raked with, so a clean frame stays near 4 across a new set
+  if (c.reload != Case::Reload::kNone) {
+    std::printf("  second weight set loaded from word %lld, %d beats\n", static_cast<long long>(reload_word),
+                reload_beat);
+    check(reload_beat == kRakeTaps, c.name + ": second weight set loaded");
+    if (c.expect_clean && c.soft_range) {
+      check(result.min_soft >= 3 && result.max_soft <= 5,
+            c.name + ": soft magnitudes of the clean frame within 3 to 5 across the new weights");
+    }
+  }
   std::printf("  grid within %.2f samples of the path with %d slips, timing offset within %.3f (rms %.3f) samples\n",
               result.grid_error_max, result.slips, result.timing_error_max, result.timing_error_rms);
   char grid_text[64];
@@ -842,6 +897,31 @@ std::vector<Case> ci_cases() {
     cases.push_back(c);
   }
 
+  // New weights in the SFD search and into PHR symbol 0, at about twice and half the
+  // amplitude of the set before them
+  c = base_case("weights-search", 20, al::kSym128, al::kPrf124, 821);
+  c.carrier_ppm = 25.0;
+  c.clock_ppm = 25.0;
+  c.reload = Case::Reload::kSearch;
+  c.first_peak = 1.05;
+  c.reload_peak = 1.95;
+  cases.push_back(c);
+  c = base_case("weights-final-up", 20, al::kSym512, al::kPrf62, 822);
+  c.carrier_ppm = -30.0;
+  c.clock_ppm = -30.0;
+  c.reload = Case::Reload::kData;
+  c.first_peak = 1.05;
+  c.reload_peak = 1.95;
+  cases.push_back(c);
+  c = base_case("weights-final-down", 0, al::kSym128, al::kPrf124, 823);
+  c.carrier_ppm = 10.0;
+  c.clock_ppm = -35.0;
+  c.reload = Case::Reload::kData;
+  c.reload_lead = 200;
+  c.first_peak = 1.95;
+  c.reload_peak = 1.05;
+  cases.push_back(c);
+
   // A lone candidate claimed before its results, in two windows running, so the second one
   // gets the candidate number that the first one held when it was aborted
   for (int n = 0; n < 2; n++) {
@@ -857,6 +937,7 @@ std::vector<Case> ci_cases() {
 std::vector<Case> sweep_cases(int count, uint64_t seed) {
   std::vector<Case> cases;
   std::mt19937_64 rng(seed);
+  std::mt19937_64 weights_rng(seed * 7 + 3);
   for (int n = 0; n < count; n++) {
     int sym_len = rng() % 2 ? al::kSym512 : al::kSym128;
     int burst = rng() % 2 ? al::kPrf124 : al::kPrf62;
@@ -870,6 +951,17 @@ std::vector<Case> sweep_cases(int count, uint64_t seed) {
       c.noise = true;
       c.ebn0_db = 8.0;
       c.expect_clean = false;
+    }
+
+    // New weights in the search or after the SFD in two frames of three, from a generator of
+    // their own so the frames stay those of earlier sweeps
+    int load = static_cast<int>(weights_rng() % 3);
+    if (load > 0) {
+      c.reload = load == 1 ? Case::Reload::kSearch : Case::Reload::kData;
+      c.first_peak = std::uniform_real_distribution<double>(1.0, 2.0)(weights_rng);
+      c.reload_peak = std::uniform_real_distribution<double>(1.0, 2.0)(weights_rng);
+      c.reload_lead = 100 + static_cast<int>(weights_rng() % 900);
+      c.soft_range = false;
     }
     cases.push_back(c);
   }

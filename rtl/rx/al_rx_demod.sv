@@ -171,6 +171,7 @@ module al_rx_demod
   logic rake_half;
   number_t rake_number;
   rake_sums_t rake_sums;
+  logic rake_fresh;
   logic rake_unready;
   logic complete;
   logic post_load;
@@ -234,6 +235,7 @@ module al_rx_demod
       .o_half      (rake_half),
       .o_number    (rake_number),
       .o_sums      (rake_sums),
+      .o_fresh     (rake_fresh),
       .o_unready   (rake_unready)
   );
 
@@ -247,6 +249,7 @@ module al_rx_demod
       .i_long         (info_head.long_symbol),
       .i_hop          (info_head.hop),
       .i_slip         (info_head.slip),
+      .i_new_weights  (rake_fresh),
       .i_go           (post_go),
       .i_first        (post_first),
       .i_payload_first(started_r == PHR_COUNT),

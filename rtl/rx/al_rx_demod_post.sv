@@ -17,6 +17,7 @@ module al_rx_demod_post
     input logic             i_long,
     input logic             i_hop,
     input slip_e            i_slip,
+    input logic             i_new_weights,
 
     // Run on the loaded symbol, the first one with the SFD's phase and carrier offset
     input  logic                              i_go,
@@ -111,6 +112,7 @@ module al_rx_demod_post
   logic long_r;
   logic hop_r;
   slip_e slip_r;
+  logic new_weights_r;
   logic first_r;
   logic payload_first_r;
   logic prev_long_r;
@@ -278,10 +280,11 @@ module al_rx_demod_post
     end
   end
 
-  // Set the amplitude from the first symbol, and scale it by Nb at the payload's first
+  // Set the amplitude from the first symbol and again from the first on new rake weights, whose
+  // scale differs, and scale it by Nb at the payload's first
   always_comb begin
     amp_start = amp_r;
-    if (first_r) amp_start = (mag1_r > mag0_r) ? amp_t'(mag1_r) : amp_t'(mag0_r);
+    if (first_r || new_weights_r) amp_start = (mag1_r > mag0_r) ? amp_t'(mag1_r) : amp_t'(mag0_r);
     else if (payload_first_r && !long_r) amp_start = amp_r >> 2;
     if (amp_start < AMP_FLOOR) amp_start = AMP_FLOOR;
   end
@@ -576,6 +579,7 @@ module al_rx_demod_post
       long_r <= i_long;
       hop_r  <= i_hop;
       slip_r <= i_slip;
+      new_weights_r <= i_new_weights;
     end
     if (i_go) begin
       first_r <= i_first;
@@ -672,9 +676,9 @@ module al_rx_demod_post
           amp_r   <= amp_t'(value_t'(amp_r) + amp_step_r);
         end
 
-        // Limit the drift to what one slip per symbol in flight can follow. A false SFD or a
-        // noisy preamble can hand over a drift many times the clock offset, and tau would
-        // then outrun the slips.
+        // Limit the drift to what one slip per symbol in flight can follow. The drift handed
+        // over starts from the carrier estimate, but a false SFD can still give one far beyond
+        // any clock offset, and tau would then outrun the slips.
         STEP_SLIP: begin
           if (drift_r > DRIFT_LIMIT) drift_r <= DRIFT_LIMIT;
           else if (drift_r < -DRIFT_LIMIT) drift_r <= -DRIFT_LIMIT;

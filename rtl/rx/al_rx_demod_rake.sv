@@ -23,11 +23,13 @@ module al_rx_demod_rake
     input bank_result_t i_bank,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Sums of one half, in the cycle after its last tap
+    // Sums of one half, in the cycle after its last tap, and whether the symbol is the first
+    // on newly loaded weights
     output logic                           o_valid,
     output logic                           o_half,
     output logic       [BANK_SYMBOL_W-1:0] o_number,
     output rake_sums_t                     o_sums,
+    output logic                           o_fresh,
     output logic                           o_unready
 );
 
@@ -36,6 +38,7 @@ module al_rx_demod_rake
   localparam logic signed [H_W-1:0] H_MAX = {1'b0, {(H_W - 1) {1'b1}}};
   localparam logic signed [H_W-1:0] H_MIN = -H_MAX;
   localparam logic [CIR_TAP_W-1:0] TAP_LAST = CIR_TAP_W'(RAKE_TAPS - 1);
+  localparam int SETS = 2;
 
   typedef logic signed [BANK_ACC_W-1:0] despread_t;
   localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
@@ -61,18 +64,29 @@ module al_rx_demod_rake
 
   localparam wide_t WIDE_ONE = wide_t'(1);
 
-  // Channel estimate and its scale
-  cir_t cir_r[RAKE_TAPS];
-  logic [RAKE_TAPS-1:0] loaded_r;
-  logic [RAKE_TAPS-1:0] loaded_nxt;
-  logic [MAG_W-1:0] peak_bits_r;
-  logic [MAG_W-1:0] peak_bits_nxt;
-  logic [CIR_SHIFT_W-1:0] shift;
-  logic [CIR_SHIFT_W-1:0] shift_less_r;
-  logic shift_zero_r;
+  // Two weight sets, one in use and one being loaded, each with its scale
+  cir_t cir_r[SETS][RAKE_TAPS];
+  logic use_r;
+  logic ready_r;
+  logic ready_nxt;
+  logic fresh_r;
+  logic fresh_nxt;
+  logic swap;
+  logic [RAKE_TAPS-1:0] filled_r;
+  logic [RAKE_TAPS-1:0] filled_nxt;
+  logic [MAG_W-1:0] peak_bits_r[SETS];
+  logic [MAG_W-1:0] peak_bits_nxt[SETS];
+  logic [CIR_SHIFT_W-1:0] shift[SETS];
+  logic [CIR_SHIFT_W-1:0] shift_less_r[SETS];
+  logic shift_zero_r[SETS];
+  logic in_symbol_r;
+  logic in_symbol_nxt;
+  logic symbol_fresh_r;
 
   // Stage 1: despread tap and the raw template taps
   logic s1_valid_r;
+  logic s1_fresh_r;
+  logic s1_shift_zero_r;
   logic s1_first_r;
   logic s1_last_r;
   logic s1_half_r;
@@ -83,6 +97,7 @@ module al_rx_demod_rake
 
   // Stage 2: normalised template taps
   logic s2_valid_r;
+  logic s2_fresh_r;
   logic s2_first_r;
   logic s2_last_r;
   logic s2_half_r;
@@ -93,6 +108,7 @@ module al_rx_demod_rake
 
   // Stage 3: products
   logic s3_valid_r;
+  logic s3_fresh_r;
   logic s3_first_r;
   logic s3_last_r;
   logic s3_half_r;
@@ -104,6 +120,7 @@ module al_rx_demod_rake
 
   // Stage 4: terms
   logic s4_valid_r;
+  logic s4_fresh_r;
   logic s4_first_r;
   logic s4_last_r;
   logic s4_half_r;
@@ -114,10 +131,15 @@ module al_rx_demod_rake
   rake_sums_t acc_r;
   logic out_valid_r;
   logic out_half_r;
+  logic out_fresh_r;
   logic [BANK_SYMBOL_W-1:0] out_number_r;
 
   logic take;
+  logic symbol_start;
   logic [CIR_TAP_W-1:0] tap;
+  logic read_set;
+  logic read_shift_zero;
+  logic [CIR_SHIFT_W-1:0] read_shift_less;
   tap_t taps_norm[TEMPLATES];
 
   // Magnitude bits of a component
@@ -127,88 +149,136 @@ module al_rx_demod_rake
 
   // Shift right by all but one of the amount, the first half of rounding half up
   function automatic logic signed [CIR_W-1:0] pre_shift(logic signed [CIR_W-1:0] value);
-    return shift_zero_r ? value : value >>> shift_less_r;
+    return read_shift_zero ? value : value >>> read_shift_less;
   endfunction
 
   // Add the rounding bit and drop it, then saturate to H_W bits
   function automatic logic signed [H_W-1:0] normalise(logic signed [CIR_W-1:0] value);
     wide_t rounded;
-    if (shift_zero_r) rounded = wide_t'(value);
+    if (s1_shift_zero_r) rounded = wide_t'(value);
     else rounded = (wide_t'(value) + WIDE_ONE) >>> 1;
     if (rounded > wide_t'(H_MAX)) return H_MAX;
     if (rounded < wide_t'(H_MIN)) return H_MIN;
     return H_W'(rounded);
   endfunction
 
-  // Load the estimate, keeping the OR of every magnitude for its scale
+  // Take the burst taps; a symbol runs from tap 0 of its first half to the last tap of its second
+  assign take = i_bank_valid && (i_bank.kind != BANK_PREAMBLE) && !i_abort;
+  assign tap = i_bank.tap[CIR_TAP_W-1:0];
+  assign symbol_start = take && i_bank.kind == BANK_HALF0 && i_bank.tap == '0;
+
+  // Load a set into the free bank, keeping the OR of every magnitude for its scale. A load that
+  // starts on a complete set not yet in use replaces it, so the newest set wins.
   always_comb begin
-    loaded_nxt = loaded_r;
+    filled_nxt = filled_r;
     peak_bits_nxt = peak_bits_r;
     if (i_cir_valid) begin
-      loaded_nxt[i_cir_tap] = 1'b1;
-      peak_bits_nxt = peak_bits_r | magnitude(i_cir.re) | magnitude(i_cir.im);
+      if (&filled_r) begin
+        filled_nxt = '0;
+        peak_bits_nxt[!use_r] = '0;
+      end
+      filled_nxt[i_cir_tap] = 1'b1;
+      peak_bits_nxt[!use_r] = peak_bits_nxt[!use_r] | magnitude(i_cir.re) | magnitude(i_cir.im);
     end
+
+    // Put a complete set in use between symbols, so both halves of a symbol see one set
+    swap = &filled_r && !i_cir_valid && !in_symbol_r && !symbol_start;
+    ready_nxt = ready_r || swap;
+    fresh_nxt = (fresh_r || (swap && ready_r)) && !symbol_start;
+    in_symbol_nxt = in_symbol_r;
+    if (symbol_start) in_symbol_nxt = 1'b1;
+    if (take && i_bank.last && i_bank.kind == BANK_HALF1) in_symbol_nxt = 1'b0;
+    if (swap) begin
+      filled_nxt = '0;
+      peak_bits_nxt[use_r] = '0;
+    end
+
     if (i_abort) begin
-      loaded_nxt = '0;
-      peak_bits_nxt = '0;
+      filled_nxt = '0;
+      peak_bits_nxt[0] = '0;
+      peak_bits_nxt[1] = '0;
+      ready_nxt = 1'b0;
+      fresh_nxt = 1'b0;
+      in_symbol_nxt = 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      loaded_r <= '0;
-      peak_bits_r <= '0;
+      use_r <= 1'b0;
+      ready_r <= 1'b0;
+      fresh_r <= 1'b0;
+      filled_r <= '0;
+      peak_bits_r[0] <= '0;
+      peak_bits_r[1] <= '0;
+      in_symbol_r <= 1'b0;
     end else begin
-      loaded_r <= loaded_nxt;
+      if (swap && !i_abort) use_r <= !use_r;
+      ready_r <= ready_nxt;
+      fresh_r <= fresh_nxt;
+      filled_r <= filled_nxt;
       peak_bits_r <= peak_bits_nxt;
+      in_symbol_r <= in_symbol_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_cir_valid) cir_r[i_cir_tap] <= i_cir;
+    if (i_cir_valid) cir_r[!use_r][i_cir_tap] <= i_cir;
   end
 
-  assign o_cir_ready = &loaded_r;
+  assign o_cir_ready = ready_r;
 
-  // Find the shift that brings the largest component into [2^(H_W-2), 2^(H_W-1))
+  // Find the shift that brings each set's largest component into [2^(H_W-2), 2^(H_W-1))
   always_comb begin
-    logic [LEAD_W-1:0] lead;
-    lead = '0;
-    for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
-      if (peak_bits_r[bit_index]) lead = LEAD_W'(bit_index);
+    for (int bank = 0; bank < SETS; bank++) begin
+      logic [LEAD_W-1:0] lead;
+      lead = '0;
+      for (int bit_index = 0; bit_index < MAG_W; bit_index++) begin
+        if (peak_bits_r[bank][bit_index]) lead = LEAD_W'(bit_index);
+      end
+      if (int'(lead) + 2 > H_W) shift[bank] = CIR_SHIFT_W'(int'(lead) + 2 - H_W);
+      else shift[bank] = '0;
     end
-    if (int'(lead) + 2 > H_W) shift = CIR_SHIFT_W'(int'(lead) + 2 - H_W);
-    else shift = '0;
   end
 
-  // Register the scale, steady from the last estimate tap on, long before the first burst tap
+  // Register each set's scale, steady from its last tap on, at least a cycle before it is used
   always_ff @(posedge i_clk) begin
-    shift_less_r <= shift - 1'b1;
-    shift_zero_r <= shift == '0;
+    for (int bank = 0; bank < SETS; bank++) begin
+      shift_less_r[bank] <= shift[bank] - 1'b1;
+      shift_zero_r[bank] <= shift[bank] == '0;
+    end
   end
 
-  // Stage 1: take the burst taps, read the three template taps and shift them
-  assign take = i_bank_valid && (i_bank.kind != BANK_PREAMBLE) && !i_abort;
-  assign tap  = i_bank.tap[CIR_TAP_W-1:0];
+  // Stage 1: read the three template taps of the set in use and shift them
+  assign read_set = use_r;
+  assign read_shift_zero = shift_zero_r[read_set];
+  assign read_shift_less = shift_less_r[read_set];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) s1_valid_r <= 1'b0;
     else s1_valid_r <= take;
   end
 
+  // Mark every tap of the first symbol on a new set
   always_ff @(posedge i_clk) begin
+    if (symbol_start) symbol_fresh_r <= fresh_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_fresh_r <= symbol_start ? fresh_r : symbol_fresh_r;
+    s1_shift_zero_r <= read_shift_zero;
     s1_first_r <= (i_bank.tap == '0);
     s1_last_r <= i_bank.last;
     s1_half_r <= (i_bank.kind == BANK_HALF1);
     s1_number_r <= i_bank.symbol;
     s1_re_r <= i_bank.re;
     s1_im_r <= i_bank.im;
-    s1_taps_r[T_ON].re <= pre_shift(cir_r[tap].re);
-    s1_taps_r[T_ON].im <= pre_shift(cir_r[tap].im);
-    s1_taps_r[T_EARLY].re <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[tap+1'b1].re);
-    s1_taps_r[T_EARLY].im <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[tap+1'b1].im);
-    s1_taps_r[T_LATE].re <= (tap == '0) ? '0 : pre_shift(cir_r[tap-1'b1].re);
-    s1_taps_r[T_LATE].im <= (tap == '0) ? '0 : pre_shift(cir_r[tap-1'b1].im);
+    s1_taps_r[T_ON].re <= pre_shift(cir_r[read_set][tap].re);
+    s1_taps_r[T_ON].im <= pre_shift(cir_r[read_set][tap].im);
+    s1_taps_r[T_EARLY].re <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[read_set][tap+1'b1].re);
+    s1_taps_r[T_EARLY].im <= (tap == TAP_LAST) ? '0 : pre_shift(cir_r[read_set][tap+1'b1].im);
+    s1_taps_r[T_LATE].re <= (tap == '0) ? '0 : pre_shift(cir_r[read_set][tap-1'b1].re);
+    s1_taps_r[T_LATE].im <= (tap == '0) ? '0 : pre_shift(cir_r[read_set][tap-1'b1].im);
   end
 
   // Stage 2: normalise the template taps
@@ -225,6 +295,7 @@ module al_rx_demod_rake
   end
 
   always_ff @(posedge i_clk) begin
+    s2_fresh_r <= s1_fresh_r;
     s2_first_r <= s1_first_r;
     s2_last_r <= s1_last_r;
     s2_half_r <= s1_half_r;
@@ -241,6 +312,7 @@ module al_rx_demod_rake
   end
 
   always_ff @(posedge i_clk) begin
+    s3_fresh_r  <= s2_fresh_r;
     s3_first_r  <= s2_first_r;
     s3_last_r   <= s2_last_r;
     s3_half_r   <= s2_half_r;
@@ -260,6 +332,7 @@ module al_rx_demod_rake
   end
 
   always_ff @(posedge i_clk) begin
+    s4_fresh_r  <= s3_fresh_r;
     s4_first_r  <= s3_first_r;
     s4_last_r   <= s3_last_r;
     s4_half_r   <= s3_half_r;
@@ -289,6 +362,7 @@ module al_rx_demod_rake
         end
       end
       out_half_r   <= s4_half_r;
+      out_fresh_r  <= s4_fresh_r;
       out_number_r <= s4_number_r;
     end
   end
@@ -297,6 +371,7 @@ module al_rx_demod_rake
   assign o_half = out_half_r;
   assign o_number = out_number_r;
   assign o_sums = acc_r;
+  assign o_fresh = out_fresh_r;
   assign o_unready = take && !o_cir_ready;
 
 `ifndef SYNTHESIS
@@ -320,9 +395,16 @@ module al_rx_demod_rake
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_cir_ready);
   a_shift_steady :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   take |-> shift_zero_r == (shift == '0) && shift_less_r == shift - 1'b1);
-  a_cir_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) o_cir_ready |-> !i_cir_valid);
+                   take |-> read_shift_zero == (shift[read_set] == '0)
+                   && read_shift_less == shift[read_set] - 1'b1);
+
+  // The set in use changes only between symbols, and each tap of a set is loaded once
+  a_swap_between :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   swap |-> !in_symbol_r && !take);
+  a_tap_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   i_cir_valid && !(&filled_r) |-> !filled_r[i_cir_tap]);
 `endif
 
 endmodule
