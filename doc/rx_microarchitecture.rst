@@ -1569,14 +1569,14 @@ The rake takes one tap a cycle. The per-symbol stage is busy 64 cycles per
 symbol, against at least 102 cycles between symbols at 128 chips, and the pair
 leaves 69 cycles after the second half's last tap, within about 110 cycles of
 the word that holds the second half's last sample. The rake uses three complex
-multipliers (twelve 14 x 8 bit products a cycle). Each product is formed from
-the sample's low and high halves, which are joined in the stage that adds each
-template's products, ahead of the sums.
+multipliers (twelve 14 x 8 bit products a cycle), each in the receiver's
+two-stage split multiplier ``al_rx_mul_split`` from the sample's low and high
+halves. The stage after it adds each template's products to its sums.
 
-The per-symbol stage's multiplier forms each product from the four products of
-the halves of its operands (16 x 7 bits and smaller), joins them by the halves
-of ``a``, and adds them to its running sum in two halves, the high half a
-cycle after the low half with its carry. A product issued in step ``s`` is
+The per-symbol stage's multiplier forms each product in ``al_rx_mul_split``
+from the four products of the halves of its operands (16 x 7 bits and
+smaller), and adds it to its running sum in two halves, the high half a cycle
+after the low half with its carry. A product issued in step ``s`` is
 readable in step ``s + 6``. The products of one sum are issued in consecutive
 steps, the first loaded and the others added, and a subtracted product is
 issued with its factor negated. The carrier and timing advances, the burst

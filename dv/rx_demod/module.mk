@@ -8,7 +8,7 @@ RX_DEMOD_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+31
 RX_DEMOD_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/rx/al_rx_demod_pkg.sv \
 	rtl/rx/al_rx_rs_pkg.sv rtl/al_ram_sp.sv \
 	$(filter-out rtl/rx/al_rx_corr_bank_pkg.sv,$(sort $(wildcard rtl/rx/al_rx_corr_bank*.sv))) \
-	rtl/rx/al_rx_demod_bursts.sv rtl/rx/al_rx_demod_rake.sv rtl/rx/al_rx_demod_mac.sv \
+	rtl/rx/al_rx_mul_split.sv rtl/rx/al_rx_demod_bursts.sv rtl/rx/al_rx_demod_rake.sv rtl/rx/al_rx_demod_mac.sv \
 	rtl/rx/al_rx_demod_post.sv rtl/rx/al_rx_demod.sv \
 	rtl/rx/al_rx_rs_bm.sv rtl/rx/al_rx_rs_chien.sv rtl/rx/al_rx_rs_dec.sv \
 	rtl/rx/al_rx_viterbi_trellis.sv rtl/rx/al_rx_viterbi.sv \
@@ -43,7 +43,7 @@ TESTS += test-rx-demod-sweep
 
 # Design read of the demodulator as synthesis sees it, outside the test list
 RX_DEMOD_UNIT := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/rx/al_rx_demod_pkg.sv \
-	rtl/rx/al_rx_demod_bursts.sv rtl/rx/al_rx_demod_rake.sv rtl/rx/al_rx_demod_mac.sv \
+	rtl/rx/al_rx_mul_split.sv rtl/rx/al_rx_demod_bursts.sv rtl/rx/al_rx_demod_rake.sv rtl/rx/al_rx_demod_mac.sv \
 	rtl/rx/al_rx_demod_post.sv rtl/rx/al_rx_demod.sv
 
 .PHONY: elab-rx-demod

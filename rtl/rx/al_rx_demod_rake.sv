@@ -41,25 +41,9 @@ module al_rx_demod_rake
   localparam int SETS = 2;
 
   typedef logic signed [BANK_ACC_W-1:0] despread_t;
+  typedef logic signed [PROD_W-1:0] product_t;
   localparam int SAMPLE_LOW_W = BANK_ACC_W / 2;
-  localparam int PART_W = H_W + SAMPLE_LOW_W + 1;
 
-  typedef logic signed [PART_W-1:0] part_t;
-
-  // Products of a tap with the low and the high half of a sample
-  typedef struct packed {
-    part_t low;
-    part_t high;
-  } split_t;
-
-  function automatic split_t split_product(logic signed [H_W-1:0] tap, despread_t sample);
-    split_product.low  = tap * $signed({1'b0, sample[SAMPLE_LOW_W-1:0]});
-    split_product.high = tap * $signed(sample[BANK_ACC_W-1:SAMPLE_LOW_W]);
-  endfunction
-
-  function automatic logic signed [Y_W-1:0] join_product(split_t parts);
-    return (Y_W'(parts.high) <<< SAMPLE_LOW_W) + Y_W'(parts.low);
-  endfunction
   typedef logic signed [CIR_W:0] wide_t;
 
   localparam wide_t WIDE_ONE = wide_t'(1);
@@ -106,26 +90,24 @@ module al_rx_demod_rake
   despread_t s2_im_r;
   tap_t s2_taps_r[TEMPLATES];
 
-  // Stage 3: products
+  // Stages 3 and 4: products, from the sample's low and high halves
   logic s3_valid_r;
   logic s3_fresh_r;
   logic s3_first_r;
   logic s3_last_r;
   logic s3_half_r;
   logic [BANK_SYMBOL_W-1:0] s3_number_r;
-  split_t s3_rr_r[TEMPLATES];
-  split_t s3_ii_r[TEMPLATES];
-  split_t s3_ri_r[TEMPLATES];
-  split_t s3_ir_r[TEMPLATES];
+  product_t p_rr[TEMPLATES];
+  product_t p_ii[TEMPLATES];
+  product_t p_ri[TEMPLATES];
+  product_t p_ir[TEMPLATES];
 
-  // Stage 4: terms
   logic s4_valid_r;
   logic s4_fresh_r;
   logic s4_first_r;
   logic s4_last_r;
   logic s4_half_r;
   logic [BANK_SYMBOL_W-1:0] s4_number_r;
-  rake_sums_t s4_terms_r;
 
   // Stage 5: sums
   rake_sums_t acc_r;
@@ -305,7 +287,7 @@ module al_rx_demod_rake
     s2_taps_r <= taps_norm;
   end
 
-  // Stage 3: multiply conj(h) d for every template, by the sample's low and high halves
+  // Stages 3 and 4: multiply conj(h) d for every template, by the sample's low and high halves
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) s3_valid_r <= 1'b0;
     else s3_valid_r <= s2_valid_r;
@@ -317,15 +299,62 @@ module al_rx_demod_rake
     s3_last_r   <= s2_last_r;
     s3_half_r   <= s2_half_r;
     s3_number_r <= s2_number_r;
-    for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-      s3_rr_r[template_index] <= split_product(s2_taps_r[template_index].re, s2_re_r);
-      s3_ii_r[template_index] <= split_product(s2_taps_r[template_index].im, s2_im_r);
-      s3_ri_r[template_index] <= split_product(s2_taps_r[template_index].re, s2_im_r);
-      s3_ir_r[template_index] <= split_product(s2_taps_r[template_index].im, s2_re_r);
-    end
   end
 
-  // Stage 4: one term of each sum, from the halves' products
+  for (genvar template_index = 0; template_index < TEMPLATES; template_index++) begin : g_products
+    al_rx_mul_split #(
+        .A_W    (BANK_ACC_W),
+        .B_W    (H_W),
+        .A_LOW_W(SAMPLE_LOW_W),
+        .B_LOW_W(0)
+    ) u_rr (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_a      (s2_re_r),
+        .i_b      (s2_taps_r[template_index].re),
+        .o_product(p_rr[template_index])
+    );
+
+    al_rx_mul_split #(
+        .A_W    (BANK_ACC_W),
+        .B_W    (H_W),
+        .A_LOW_W(SAMPLE_LOW_W),
+        .B_LOW_W(0)
+    ) u_ii (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_a      (s2_im_r),
+        .i_b      (s2_taps_r[template_index].im),
+        .o_product(p_ii[template_index])
+    );
+
+    al_rx_mul_split #(
+        .A_W    (BANK_ACC_W),
+        .B_W    (H_W),
+        .A_LOW_W(SAMPLE_LOW_W),
+        .B_LOW_W(0)
+    ) u_ri (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_a      (s2_im_r),
+        .i_b      (s2_taps_r[template_index].re),
+        .o_product(p_ri[template_index])
+    );
+
+    al_rx_mul_split #(
+        .A_W    (BANK_ACC_W),
+        .B_W    (H_W),
+        .A_LOW_W(SAMPLE_LOW_W),
+        .B_LOW_W(0)
+    ) u_ir (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_a      (s2_re_r),
+        .i_b      (s2_taps_r[template_index].im),
+        .o_product(p_ir[template_index])
+    );
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) s4_valid_r <= 1'b0;
     else s4_valid_r <= s3_valid_r;
@@ -337,15 +366,9 @@ module al_rx_demod_rake
     s4_last_r   <= s3_last_r;
     s4_half_r   <= s3_half_r;
     s4_number_r <= s3_number_r;
-    for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-      s4_terms_r[template_index].re <= join_product(s3_rr_r[template_index])
-          + join_product(s3_ii_r[template_index]);
-      s4_terms_r[template_index].im <= join_product(s3_ri_r[template_index])
-          - join_product(s3_ir_r[template_index]);
-    end
   end
 
-  // Stage 5: accumulate over the half's 32 taps, loading the first term
+  // Stage 5: accumulate each template's term over the half's 32 taps, loading the first
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) out_valid_r <= 1'b0;
     else out_valid_r <= s4_valid_r && s4_last_r;
@@ -354,12 +377,10 @@ module al_rx_demod_rake
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
       for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-        if (s4_first_r) begin
-          acc_r[template_index] <= s4_terms_r[template_index];
-        end else begin
-          acc_r[template_index].re <= acc_r[template_index].re + s4_terms_r[template_index].re;
-          acc_r[template_index].im <= acc_r[template_index].im + s4_terms_r[template_index].im;
-        end
+        acc_r[template_index].re <= (s4_first_r ? Y_W'(0) : acc_r[template_index].re)
+            + Y_W'(p_rr[template_index]) + Y_W'(p_ii[template_index]);
+        acc_r[template_index].im <= (s4_first_r ? Y_W'(0) : acc_r[template_index].im)
+            + Y_W'(p_ri[template_index]) - Y_W'(p_ir[template_index]);
       end
       out_half_r   <= s4_half_r;
       out_fresh_r  <= s4_fresh_r;
