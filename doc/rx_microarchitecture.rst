@@ -1571,12 +1571,16 @@ leaves 69 cycles after the second half's last tap, within about 110 cycles of
 the word that holds the second half's last sample. The rake uses three complex
 multipliers (twelve 14 x 8 bit products a cycle), each in the receiver's
 two-stage split multiplier ``al_rx_mul_split`` from the sample's low and high
-halves. The stage after it adds each template's products to its sums.
+halves. Each of the four products of a template is summed over the half on
+its own, so that a sum adds one product a cycle, and the template's sums are
+joined from them at the output.
 
-The per-symbol stage's multiplier forms each product in ``al_rx_mul_split``
-from the four products of the halves of its operands (16 x 7 bits and
-smaller), and adds it to its running sum in two halves, the high half a cycle
-after the low half with its carry. A product issued in step ``s`` is
+The per-symbol stage's multiplier forms each product in two
+``al_rx_mul_split``, one for each half of ``a``, from the products of that
+half with the halves of ``b`` (16 x 7 bits and smaller). The half of ``a``
+above the low one reads its own copy of ``b``, so each copy drives half the
+rows. The stage adds the product to its running sum in two halves, the high
+half a cycle after the low half with its carry. A product issued in step ``s`` is
 readable in step ``s + 6``. The products of one sum are issued in consecutive
 steps, the first loaded and the others added, and a subtracted product is
 issued with its factor negated. The carrier and timing advances, the burst

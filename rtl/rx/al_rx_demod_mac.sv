@@ -19,12 +19,15 @@ module al_rx_demod_mac
     output mac_results_t o_results
 );
 
-  // Halves of a and b, and the halves of the running sum
+  // Halves of a and b, the products of each half of a with b, and the halves of the running sum
   localparam int A_LOW_W = MUL_A_W / 2;
+  localparam int A_HIGH_W = MUL_A_W - A_LOW_W;
   localparam int B_LOW_W = MUL_B_W / 2 + 1;
+  localparam int LOW_PRODUCT_W = A_LOW_W + 1 + MUL_B_W;
+  localparam int HIGH_PRODUCT_W = A_HIGH_W + MUL_B_W;
+  localparam int CARRY_W = LOW_PRODUCT_W - A_LOW_W;
   localparam int SUM_LOW_W = A_LOW_W;
   localparam int SUM_HIGH_W = MAC_ACC_W - SUM_LOW_W;
-  localparam int SPILL_W = MUL_W - SUM_LOW_W;
 
   typedef logic signed [MAC_ACC_W-1:0] acc_t;
   typedef logic signed [NORM_W-1:0] norm_t;
@@ -33,20 +36,23 @@ module al_rx_demod_mac
   // Stage a: operands
   logic signed [MUL_A_W-1:0] a_r;
   logic signed [MUL_B_W-1:0] b_r;
+  logic signed [MUL_B_W-1:0] b_copy_r;
   mac_dest_e a_dest_r;
   mac_mode_e a_mode_r;
 
-  // Stages q and p: products of the halves of a and b, then their sum
-  logic signed [MUL_W-1:0] product;
+  // Stages q and p: products of the halves of a with the halves of b, then with b
+  logic signed [LOW_PRODUCT_W-1:0] p_low;
+  logic signed [HIGH_PRODUCT_W-1:0] p_high;
   mac_dest_e q_dest_r;
   mac_mode_e q_mode_r;
   mac_dest_e p_dest_r;
   mac_mode_e p_mode_r;
 
-  // Stage l: low half of the sum, and the product's high part
+  // Stage l: low half of the sum, and the parts of the high half's terms
   logic [SUM_LOW_W-1:0] sum_low_r;
   logic carry_r;
-  logic signed [SPILL_W-1:0] l_spill_r;
+  logic signed [CARRY_W-1:0] l_spill_r;
+  logic signed [HIGH_PRODUCT_W-1:0] l_high_r;
   mac_dest_e l_dest_r;
   mac_mode_e l_mode_r;
 
@@ -79,43 +85,62 @@ module al_rx_demod_mac
     end
   end
 
-  // Register the operands, then multiply them by their halves
+  // Register the operands, then multiply each half of a by b. The high half of a reads a copy of
+  // b that loads only with a product, so synthesis keeps the two registers apart and each drives
+  // half the rows.
   always_ff @(posedge i_clk) begin
     a_r <= i_a;
     b_r <= i_b;
+    if (i_dest != MAC_NONE) begin
+      b_copy_r <= i_b;
+    end
     a_mode_r <= i_mode;
     q_mode_r <= a_mode_r;
     p_mode_r <= q_mode_r;
   end
 
   al_rx_mul_split #(
-      .A_W    (MUL_A_W),
+      .A_W    (A_LOW_W + 1),
       .B_W    (MUL_B_W),
-      .A_LOW_W(A_LOW_W),
+      .A_LOW_W(0),
       .B_LOW_W(B_LOW_W)
-  ) u_product (
+  ) u_low (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_a      (a_r),
+      .i_a      ($signed({1'b0, a_r[A_LOW_W-1:0]})),
       .i_b      (b_r),
-      .o_product(product)
+      .o_product(p_low)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (A_HIGH_W),
+      .B_W    (MUL_B_W),
+      .A_LOW_W(0),
+      .B_LOW_W(B_LOW_W)
+  ) u_high (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (a_r[MUL_A_W-1:A_LOW_W]),
+      .i_b      (b_copy_r),
+      .o_product(p_high)
   );
 
   // Add the low half, loading it on the first product of a sum, and keep its carry
   assign low_next = {1'b0, (p_mode_r == MAC_ADD) ? sum_low_r : SUM_LOW_W'(0)}
-      + {1'b0, product[SUM_LOW_W-1:0]};
+      + {1'b0, p_low[SUM_LOW_W-1:0]};
 
   always_ff @(posedge i_clk) begin
     sum_low_r <= low_next[SUM_LOW_W-1:0];
     carry_r   <= low_next[SUM_LOW_W];
-    l_spill_r <= product[MUL_W-1:SUM_LOW_W];
+    l_spill_r <= p_low[LOW_PRODUCT_W-1:SUM_LOW_W];
+    l_high_r  <= p_high;
     l_mode_r  <= p_mode_r;
   end
 
   // Add the high half a cycle later, with the low half's carry
   always_ff @(posedge i_clk) begin
-    sum_high_r <= ((l_mode_r == MAC_ADD) ? sum_high_r : high_t'(0)) + high_t'(l_spill_r)
-        + high_t'(carry_r);
+    sum_high_r <= ((l_mode_r == MAC_ADD) ? sum_high_r : high_t'(0)) + high_t'(l_high_r)
+        + high_t'(l_spill_r) + high_t'(carry_r);
     h_low_r <= sum_low_r;
     h_mode_r <= l_mode_r;
   end

@@ -109,8 +109,12 @@ module al_rx_demod_rake
   logic s4_half_r;
   logic [BANK_SYMBOL_W-1:0] s4_number_r;
 
-  // Stage 5: sums
-  rake_sums_t acc_r;
+  // Stage 5: sums of each product, joined into the templates' sums at the output
+  logic signed [Y_W-1:0] acc_rr_r[TEMPLATES];
+  logic signed [Y_W-1:0] acc_ii_r[TEMPLATES];
+  logic signed [Y_W-1:0] acc_ri_r[TEMPLATES];
+  logic signed [Y_W-1:0] acc_ir_r[TEMPLATES];
+  rake_sums_t sums;
   logic out_valid_r;
   logic out_half_r;
   logic out_fresh_r;
@@ -368,7 +372,8 @@ module al_rx_demod_rake
     s4_number_r <= s3_number_r;
   end
 
-  // Stage 5: accumulate each template's term over the half's 32 taps, loading the first
+  // Stage 5: accumulate each product over the half's 32 taps, loading the first. Each sum adds
+  // one product a cycle, so the products' sums are joined only at the output.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) out_valid_r <= 1'b0;
     else out_valid_r <= s4_valid_r && s4_last_r;
@@ -377,10 +382,14 @@ module al_rx_demod_rake
   always_ff @(posedge i_clk) begin
     if (s4_valid_r) begin
       for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
-        acc_r[template_index].re <= (s4_first_r ? Y_W'(0) : acc_r[template_index].re)
-            + Y_W'(p_rr[template_index]) + Y_W'(p_ii[template_index]);
-        acc_r[template_index].im <= (s4_first_r ? Y_W'(0) : acc_r[template_index].im)
-            + Y_W'(p_ri[template_index]) - Y_W'(p_ir[template_index]);
+        acc_rr_r[template_index] <= (s4_first_r ? Y_W'(0) : acc_rr_r[template_index])
+            + Y_W'(p_rr[template_index]);
+        acc_ii_r[template_index] <= (s4_first_r ? Y_W'(0) : acc_ii_r[template_index])
+            + Y_W'(p_ii[template_index]);
+        acc_ri_r[template_index] <= (s4_first_r ? Y_W'(0) : acc_ri_r[template_index])
+            + Y_W'(p_ri[template_index]);
+        acc_ir_r[template_index] <= (s4_first_r ? Y_W'(0) : acc_ir_r[template_index])
+            + Y_W'(p_ir[template_index]);
       end
       out_half_r   <= s4_half_r;
       out_fresh_r  <= s4_fresh_r;
@@ -388,10 +397,18 @@ module al_rx_demod_rake
     end
   end
 
+  // Join the products' sums into each template's sums
+  always_comb begin
+    for (int template_index = 0; template_index < TEMPLATES; template_index++) begin
+      sums[template_index].re = acc_rr_r[template_index] + acc_ii_r[template_index];
+      sums[template_index].im = acc_ri_r[template_index] - acc_ir_r[template_index];
+    end
+  end
+
   assign o_valid = out_valid_r;
   assign o_half = out_half_r;
   assign o_number = out_number_r;
-  assign o_sums = acc_r;
+  assign o_sums = sums;
   assign o_fresh = out_fresh_r;
   assign o_unready = take && !o_cir_ready;
 
