@@ -98,12 +98,14 @@
 #define AL_RX_W_ACQ_VERIFY_SHIFT     16
 #define AL_RX_W_ACQ_RESET            0x00081818u
 
-/* W_CIR, the first-path fraction in units of 1/256 */
+/* W_CIR, the first-path fraction in units of 1/256 and the noise multiple in units of 1/16 */
 #define AL_RX_W_CIR_SYMBOLS_MASK     0x0000003Fu
 #define AL_RX_W_CIR_SYMBOLS_SHIFT    0
 #define AL_RX_W_CIR_FP_MASK          0x0000FF00u
 #define AL_RX_W_CIR_FP_SHIFT         8
-#define AL_RX_W_CIR_RESET            0x00008010u
+#define AL_RX_W_CIR_NOISE_MASK       0x00FF0000u
+#define AL_RX_W_CIR_NOISE_SHIFT      16
+#define AL_RX_W_CIR_RESET            0x00308010u
 
 /* W_LEAD, in cycles */
 #define AL_RX_W_LEAD_MASK            0x00000FFFu

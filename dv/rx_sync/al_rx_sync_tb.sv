@@ -21,6 +21,7 @@ module al_rx_sync_tb
     input logic [  THRESHOLD_W-1:0] i_threshold,
     input logic [ACQ_SYMBOLS_W-1:0] i_cir_symbols,
     input logic [  THRESHOLD_W-1:0] i_fp_threshold,
+    input logic [      NOISE_W-1:0] i_noise_multiple,
     input logic [  SFD_SYMBOLS-1:0] i_sfd_pol,
 
     // Window gate and ADC bus
@@ -91,6 +92,18 @@ module al_rx_sync_tb
     output logic [               15:0] o_sfd_phase,
     output logic [               15:0] o_sfd_timing,
     output logic [               23:0] o_sfd_drift,
+
+    // Weight loads of the SFD unit and its final first path
+    output logic                       o_weights_valid,
+    output logic                       o_weights_final,
+    output logic [         RAKE_W-1:0] o_weights_tap,
+    output logic [               15:0] o_weights_re,
+    output logic [               15:0] o_weights_im,
+    output logic [                5:0] o_final_frac,
+    output logic [               11:0] o_final_count,
+    input  logic [         RAKE_W-1:0] i_probe_tap,
+    output logic [               25:0] o_probe_mag,
+    output logic [               25:0] o_probe_floor,
 
     // Per-symbol trace of the SFD unit
     output logic        o_trace_valid,
@@ -288,16 +301,15 @@ module al_rx_sync_tb
       .i_rst_n       (i_rst_n),
       .i_abort       (i_abort),
       .i_sfd_pol     (i_sfd_pol),
+      .i_fp_threshold(i_fp_threshold),
+      .i_noise_multiple(i_noise_multiple),
       .i_origin_time (o_origin_time),
       .i_est_done    (est_done),
       .i_cfo         (cfo),
       .i_rake_symbol (rake_symbol),
       .i_rake_phase  (rake_phase),
       .i_rake_base   (rake_base),
-      .i_fp_tap      (fp_tap),
-      .i_fp_rake     (fp_rake),
-      .i_fp_frac     (fp_frac),
-      .i_fp_peak     (fp_peak),
+      .i_window      (o_window),
       .i_rake_h_re   (rake_h_re),
       .i_rake_h_im   (rake_h_im),
       .i_rake_d_re   (rake_d_re),
@@ -320,7 +332,12 @@ module al_rx_sync_tb
       .o_sfd_fp_rake (o_sfd_fp_rake),
       .o_sfd_phase   (o_sfd_phase),
       .o_sfd_timing  (o_sfd_timing),
-      .o_sfd_drift   (o_sfd_drift)
+      .o_sfd_drift   (o_sfd_drift),
+      .o_cir_valid   (o_weights_valid),
+      .o_cir_final   (o_weights_final),
+      .o_cir_tap     (o_weights_tap),
+      .o_cir_re      (o_weights_re),
+      .o_cir_im      (o_weights_im)
   );
 
   // Flat copies for the harness
@@ -357,5 +374,9 @@ module al_rx_sync_tb
   assign o_trace_detect = 16'(u_sfd.detect_r);
   assign o_trace_offset = u_sfd.offset_r;
   assign o_trace_tau = u_sfd.tau_r;
+  assign o_final_frac = u_sfd.final_fp_frac;
+  assign o_final_count = u_sfd.u_window.count_r;
+  assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];
+  assign o_probe_floor = u_sfd.u_window.floor_r;
 
 endmodule

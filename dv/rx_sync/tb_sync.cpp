@@ -57,9 +57,10 @@ struct Case {
   double silent_after = -1.0;  // frame symbols after which the samples are zero, for a lost preamble
   int cir_symbols = 16;
   int fp_threshold = 0x40;
+  int noise_multiple = 0x30;
   std::vector<al_channel::Path> paths{al_channel::Path{}};
   double ebn0_db = -1.0;       // noise at this Eb/N0 when not negative
-  enum class Stop { kNone, kAbortInEstimate, kResetInEstimate } stop = Stop::kNone;
+  enum class Stop { kNone, kAbortInEstimate, kResetInEstimate, kAbortInSearch, kResetInSearch } stop = Stop::kNone;
 };
 
 // One decided symbol of the SFD unit
@@ -109,6 +110,14 @@ struct Observed {
   int sfd_phase = 0;
   int sfd_timing = 0;
   int sfd_drift = 0;
+  int final_frac = 0;
+  int final_count = 0;
+  int weight_loads = 0;
+  int final_loads = 0;
+  int weight_beats = 0;
+  std::vector<std::complex<double>> final_weights;
+  std::vector<double> final_magnitudes;
+  double noise_floor = 0.0;
   int lost_count = 0;
   bool bank_error = false;
   int events_after_stop = 0;
@@ -185,6 +194,7 @@ class Bench {
     dut_->i_threshold = 0x18;
     dut_->i_cir_symbols = static_cast<uint8_t>(k.cir_symbols);
     dut_->i_fp_threshold = static_cast<uint8_t>(k.fp_threshold);
+    dut_->i_noise_multiple = static_cast<uint8_t>(k.noise_multiple);
     dut_->i_sfd_pol = k.sfd;
     dut_->i_open_time = static_cast<uint64_t>((open_time + k.time_offset) & kTimeMask);
     dut_->i_time = static_cast<uint64_t>((config.adc_start - 4 * 80 - 80 + k.time_offset) & kTimeMask);
@@ -236,6 +246,16 @@ class Bench {
     }
     dut_->i_arm = 0;
     for (int i = 0; i < 200; i++) step(&obs, stopped);
+
+    // Read the window sum's magnitudes and noise floor as the final decision left them
+    if (obs.sfd_count == 1) {
+      for (int t = 0; t < kRakeTaps; t++) {
+        dut_->i_probe_tap = static_cast<uint8_t>(t);
+        dut_->eval();
+        obs.final_magnitudes.push_back(static_cast<double>(dut_->o_probe_mag));
+      }
+      obs.noise_floor = static_cast<double>(dut_->o_probe_floor);
+    }
     obs.grid_stops = grid_stops_;
     obs.stray_stops = stray_stops_;
     return obs;
@@ -253,18 +273,19 @@ class Bench {
     dut_->i_adc_q = 0;
     dut_->i_time = 0;
     dut_->i_open_time = 0;
+    dut_->i_probe_tap = 0;
   }
 
   void advance_time() { dut_->i_time = (dut_->i_time + 80) & static_cast<uint64_t>(kTimeMask); }
 
   void apply_stop(const Case& k, Observed& obs) {
     // Outputs may still change in the cycle of the abort or the first reset cycle, never after
-    if (k.stop == Case::Stop::kAbortInEstimate) {
+    if (k.stop == Case::Stop::kAbortInEstimate || k.stop == Case::Stop::kAbortInSearch) {
       dut_->i_abort = 1;
       step(nullptr);
       dut_->i_abort = 0;
       dut_->i_arm = 0;
-    } else if (k.stop == Case::Stop::kResetInEstimate) {
+    } else if (k.stop == Case::Stop::kResetInEstimate || k.stop == Case::Stop::kResetInSearch) {
       dut_->i_rst_n = 0;
       step(nullptr);
       for (int i = 0; i < 2; i++) step(&obs, true);
@@ -324,6 +345,16 @@ class Bench {
       obs.cir[dut_->o_cir_tap % kRakeTaps] = {static_cast<double>(sign_extend(dut_->o_cir_re, 16)),
                                               static_cast<double>(sign_extend(dut_->o_cir_im, 16))};
     }
+    if (dut_->o_weights_valid) {
+      obs.weight_beats++;
+      if (dut_->o_weights_tap == 0) (dut_->o_weights_final ? obs.final_loads : obs.weight_loads)++;
+      if (dut_->o_weights_final) {
+        obs.final_weights.resize(kRakeTaps);
+        obs.final_weights[dut_->o_weights_tap % kRakeTaps] = {
+            static_cast<double>(sign_extend(dut_->o_weights_re, 16)),
+            static_cast<double>(sign_extend(dut_->o_weights_im, 16))};
+      }
+    }
     if (dut_->o_step_valid) (dut_->o_step_late ? obs.steps_late : obs.steps_early)++;
     if (dut_->o_cand_valid) {
       obs.candidates++;
@@ -363,6 +394,8 @@ class Bench {
       obs.sfd_phase = static_cast<int>(sign_extend(dut_->o_sfd_phase, 16));
       obs.sfd_timing = static_cast<int>(sign_extend(dut_->o_sfd_timing, 16));
       obs.sfd_drift = static_cast<int>(sign_extend(dut_->o_sfd_drift, 24));
+      obs.final_frac = static_cast<int>(sign_extend(dut_->o_final_frac, 6));
+      obs.final_count = dut_->o_final_count;
     }
     if (dut_->o_lost) obs.lost_count++;
   }
@@ -444,6 +477,7 @@ struct Outcome {
   double noise_ratio = 0.0;  // largest rake tap 4 or more taps after the first path, against the first path's
   bool estimated = false;
   double cfo_error = 0.0;
+  double floor_ratio = -1.0;  // largest tap of the sum 4 or more taps from a single path, against the noise floor
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -459,8 +493,12 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   if (k.silent_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.silent_after + 80) * kSymbolUnits);
   int64_t stop_time = -1;
   if (k.stop != Case::Stop::kNone) {
-    end_time = static_cast<int64_t>(first_rx + std::max(0.0, k.open_symbols) * kSymbolUnits) + 90 * kSymbolUnits;
-    stop_time = static_cast<int64_t>(first_rx + std::max(0.0, k.open_symbols) * kSymbolUnits) + 50 * kSymbolUnits;
+    // A stop in the estimate comes 50 symbols into the preamble, one in the SFD search 90 symbols in,
+    // when the window sum holds about 32 symbols and its first reload is due
+    const bool in_search = k.stop == Case::Stop::kAbortInSearch || k.stop == Case::Stop::kResetInSearch;
+    const int64_t first = static_cast<int64_t>(first_rx + std::max(0.0, k.open_symbols) * kSymbolUnits);
+    stop_time = first + (in_search ? 90 : 50) * int64_t{kSymbolUnits};
+    end_time = stop_time + 40 * int64_t{kSymbolUnits};
   }
 
   Observed obs = bench.run(k, channel, open_time, end_time, stop_time);
@@ -529,25 +567,39 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       const double origin = static_cast<double>(time_difference(obs.origin - k.time_offset, 0));
       const double peak_index = (truth.arrival_rx + kPeakUnits - origin) / 32.0;
       const double path_index =
-          static_cast<double>(obs.sfd_start) + obs.sfd_fp_rake + obs.fp_frac / 32.0 + obs.sfd_timing / 4096.0;
+          static_cast<double>(obs.sfd_start) + obs.sfd_fp_rake + obs.final_frac / 32.0 + obs.sfd_timing / 4096.0;
       start_error = path_index - peak_index;
       if (std::fabs(start_error) > kStartLimit)
         fail("PHR start and first-path position off by " + std::to_string(start_error) + " samples");
-      if (obs.sfd_fp_index != obs.fp_tap || obs.sfd_fp_rake != obs.fp_rake)
-        fail("first-path fields differ between estimate and SFD");
+      if (obs.sfd_fp_index != obs.window + obs.sfd_fp_rake)
+        fail("first-path index " + std::to_string(obs.sfd_fp_index) + " is not the window start plus its rake tap");
 
-      // Peak field against the strongest tap, from the paths' gains. Sampling keeps 0.87 to 1 of a
-      // pulse's peak and the magnitude is within 3 percent, hence the margins.
+      // Every rake symbol up to the SFD's last is summed. The weights are loaded at the estimate, when
+      // the count reaches 32 and 64 and at every further multiple of 64 before the SFD, and once more
+      // after the first-path decision.
+      const int summed = static_cast<int>(obs.trace.size());
+      int reloads = 0;
+      for (int c = 32; c < summed; c += (c < 64 ? 32 : 64)) reloads++;
+      if (obs.final_count != summed)
+        fail(std::to_string(obs.final_count) + " symbols in the window sum for " + std::to_string(summed) +
+             " rake symbols");
+      if (obs.weight_loads != 1 + reloads || obs.final_loads != 1 || obs.weight_beats != kRakeTaps * (2 + reloads))
+        fail(std::to_string(obs.weight_loads) + " weight loads and " + std::to_string(obs.final_loads) +
+             " final loads in " + std::to_string(obs.weight_beats) + " beats, for " + std::to_string(summed) +
+             " summed symbols");
+
+      // Peak field, the mean first-path magnitude per summed symbol, against the estimate's strongest tap
+      // per symbol, from the paths' gains. Sampling keeps 0.87 to 1 of a pulse's peak, the magnitude is
+      // within 3 percent and the path moves by up to half a sample within the sum, hence the margins.
       double first_gain = std::abs(k.paths.front().gain);
       double strongest_gain = 0.0;
       for (const al_channel::Path& path : k.paths) strongest_gain = std::max(strongest_gain, std::abs(path.gain));
       const double expected_ratio = first_gain / strongest_gain;
-      const double ratio = obs.peak > 0 ? static_cast<double>(obs.sfd_peak) / obs.peak : 0.0;
-      const bool single = k.paths.size() == 1;
-      if (single ? obs.sfd_peak != obs.peak
-                 : (ratio < 0.8 * expected_ratio || ratio > std::min(1.0, 1.2 * expected_ratio)))
-        fail("peak field " + std::to_string(obs.sfd_peak) + " against the strongest " + std::to_string(obs.peak) +
-             ", paths' ratio " + std::to_string(expected_ratio));
+      const double per_symbol = static_cast<double>(obs.peak) * 16.0 / k.cir_symbols;
+      const double ratio = per_symbol > 0 ? static_cast<double>(obs.sfd_peak) / per_symbol : 0.0;
+      if (ratio < 0.8 * expected_ratio || ratio > std::min(1.1, 1.25 * expected_ratio))
+        fail("peak field " + std::to_string(obs.sfd_peak) + " against the strongest " + std::to_string(per_symbol) +
+             " a symbol, paths' ratio " + std::to_string(expected_ratio));
 
       // Carrier offset and phase handed on, the phase against the first estimate symbol's
       sfd_cfo_error = turn_difference(obs.sfd_cfo / 4096.0, cfo_true);
@@ -604,17 +656,23 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
            name.c_str(), lock_symbols, cfo_error, obs.fp_tap, obs.peak_tap, obs.window,
            outcome.sfd ? "SFD" : (obs.lost_count ? "lost" : "no SFD"), outcome.arrival_error,
            outcome.eligible ? "eligible" : "not eligible", outcome.noise_ratio);
+    if (outcome.sfd && k.paths.size() == 1 && obs.final_magnitudes.size() == kRakeTaps && obs.noise_floor > 0) {
+      double largest = 0.0;
+      for (int t = 0; t < kRakeTaps; t++)
+        if (std::abs(t - obs.sfd_fp_rake) >= 4) largest = std::max(largest, obs.final_magnitudes[t]);
+      outcome.floor_ratio = largest / obs.noise_floor;
+    }
     outcome.ok = outcome.sfd;
     if (!outcome.sfd || std::fabs(outcome.arrival_error) > 64.0) print_trace(obs);
     return outcome;
   }
 
-  char figures[320];
+  char figures[400];
   snprintf(figures, sizeof figures,
-           " | lock %.1f, rake %.1f symbols; CFO %+.5f turns; fp tap %d %+d/32, window %d, peak %d; "
-           "steps +%d -%d; RMARKER %+.1f units, start %+.2f samples, phase %+.4f",
-           lock_symbols, rake_symbols, cfo_error, obs.fp_tap, obs.fp_frac, obs.window, obs.peak, obs.steps_late,
-           obs.steps_early, arrival_error, start_error, phase_error);
+           " | lock %.1f, rake %.1f symbols; CFO %+.5f turns; placed on tap %d, window %d; first path %d %+d/32 "
+           "over %d symbols, peak %d; steps +%d -%d; RMARKER %+.1f units, start %+.2f samples, phase %+.4f",
+           lock_symbols, rake_symbols, cfo_error, obs.fp_tap, obs.window, obs.sfd_fp_index, obs.final_frac,
+           obs.final_count, obs.sfd_peak, obs.steps_late, obs.steps_early, arrival_error, start_error, phase_error);
   tally.record(name + figures + (ok ? "" : ": " + why), ok);
   if (!ok) print_trace(obs);
   summary.windows++;
@@ -640,6 +698,7 @@ int main(int argc, char** argv) {
   double noise_ebn0 = 8.0;
   int noise_fp = 0x60;
   int noise_preamble = 128;
+  bool one_crystal = false;
   for (int a = 1; a < argc; a++) {
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
@@ -648,6 +707,7 @@ int main(int argc, char** argv) {
     }
     if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--preamble") == 0 && a + 1 < argc) noise_preamble = std::atoi(argv[a + 1]);
+    if (std::strcmp(argv[a], "--one-crystal") == 0) one_crystal = true;
   }
   Tally tally;
   Summary summary;
@@ -757,11 +817,65 @@ int main(int argc, char** argv) {
     run_and_check(bench, k, tally, summary);
   }
 
-  // Abort and reset in the estimate, each followed by a clean window
-  for (Case::Stop stop : {Case::Stop::kAbortInEstimate, Case::Stop::kResetInEstimate}) {
+  // Long preambles from one crystal, carrier and clock offsets alike, so the timing loop starts from the
+  // drift the carrier estimate gives
+  for (double ppm : {40.0, -40.0}) {
     Case k;
-    k.name = stop == Case::Stop::kAbortInEstimate ? "abort in the estimate" : "reset in the estimate";
+    k.name = "long preamble, one crystal";
+    k.code = ppm > 0 ? 2 : 15;
+    k.preamble = 1024;
+    k.sfd = ppm > 0 ? 0x81 : 0x3C;
+    k.shape = ppm > 0 ? 0 : 1;
+    k.tau = 1234.0;
+    k.carrier_ppm = ppm;
+    k.clock_ppm = ppm;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -1.0;
+    run_and_check(bench, k, tally, summary);
+  }
+
+  // Two paths, the first at 0.5 of a later one 10 samples behind it, at Eb/N0 10 dB: the window placed on
+  // the estimate must keep the first path, and the decision on the whole sum must find it. Every window
+  // that finds the SFD must time the first path within two samples, and 7 of 8 must find the SFD.
+  {
+    std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+    int found = 0;
+    int within_two = 0;
+    const int windows = 8;
+    for (int i = 0; i < windows; i++) {
+      Case k;
+      k.name = "two paths in noise " + std::to_string(i);
+      k.code = (5 * i + 3) % 18;
+      k.sfd = static_cast<uint8_t>(1 + bench.rng()() % 255);
+      k.shape = i % 2;
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = k.carrier_ppm;
+      k.carrier_phase = phase(bench.rng());
+      k.ebn0_db = 10.0;
+      k.fp_threshold = 0x60;
+      k.paths = {al_channel::Path{0.0, {0.5, 0.0}}, al_channel::Path{320.0, {0.0, 1.0}}};
+      Outcome outcome = run_and_check(bench, k, tally, summary);
+      if (outcome.sfd) found++;
+      if (outcome.sfd && std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+    }
+    char text[200];
+    snprintf(text, sizeof text,
+             "two paths at Eb/N0 10 dB, first at 0.5: SFD in %d of %d windows, first path within two samples in %d",
+             found, windows, within_two);
+    tally.record(text, found >= windows - 1 && within_two == found);
+  }
+
+  // Abort and reset in the estimate and in the SFD search, each followed by a clean window
+  for (Case::Stop stop : {Case::Stop::kAbortInEstimate, Case::Stop::kResetInEstimate, Case::Stop::kAbortInSearch,
+                          Case::Stop::kResetInSearch}) {
+    Case k;
+    k.name = stop == Case::Stop::kAbortInEstimate  ? "abort in the estimate"
+             : stop == Case::Stop::kResetInEstimate ? "reset in the estimate"
+             : stop == Case::Stop::kAbortInSearch   ? "abort in the SFD search"
+                                                    : "reset in the SFD search";
     k.code = 7;
+    k.preamble = 256;
     k.stop = stop;
     run_and_check(bench, k, tally, summary);
     Case after;
@@ -835,6 +949,7 @@ int main(int argc, char** argv) {
     int eligible_found = 0;
     int eligible_misplaced = 0;
     int eligible_within_two = 0;
+    std::vector<double> floor_ratios;
     for (int i = 0; i < noisy_windows; i++) {
       Case k;
       k.name = "noise " + std::to_string(i);
@@ -844,6 +959,7 @@ int main(int argc, char** argv) {
       k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
       k.carrier_ppm = ppm(bench.rng());
       k.clock_ppm = ppm(bench.rng());
+      if (one_crystal) k.clock_ppm = k.carrier_ppm;
       k.carrier_phase = phase(bench.rng());
       k.open_symbols = -4.0;
       k.ebn0_db = noise_ebn0;
@@ -851,6 +967,7 @@ int main(int argc, char** argv) {
       k.preamble = noise_preamble;
       Outcome outcome = run_and_check(bench, k, tally, summary);
       if (outcome.sfd) found++;
+      if (outcome.floor_ratio >= 0) floor_ratios.push_back(outcome.floor_ratio);
       if (outcome.sfd && std::fabs(outcome.arrival_error) <= 64.0) within_two++;
       if (outcome.eligible) {
         eligible++;
@@ -865,6 +982,13 @@ int main(int argc, char** argv) {
            eligible_within_two);
     printf("noise at Eb/N0 %.1f dB: SFD found in %d of %d windows, RMARKER within two samples in %d\n", noise_ebn0,
            found, noisy_windows, within_two);
+    std::sort(floor_ratios.begin(), floor_ratios.end());
+    if (!floor_ratios.empty()) {
+      auto at = [&](double q) { return floor_ratios[static_cast<size_t>(q * (floor_ratios.size() - 1))]; };
+      printf("largest tap away from the path against the noise floor over %zu windows: median %.2f, 90%% %.2f, "
+             "largest %.2f\n",
+             floor_ratios.size(), at(0.5), at(0.9), floor_ratios.back());
+    }
   }
 
   printf("figures over %d windows: RMARKER within %.1f units, CFO within %.5f turns, phase within %.4f turns, "

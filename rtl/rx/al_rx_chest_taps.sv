@@ -60,7 +60,8 @@ module al_rx_chest_taps
   localparam int QUOTIENT_W = GAIN_W;
   localparam int DIFF_W = MAG_W + 2;
   localparam int UNITS_SHIFT = 5;
-  localparam int THRESHOLD_SHIFT = THRESHOLD_W;
+  // The placement takes half the first-path fraction, so a weak first path still opens the window
+  localparam int THRESHOLD_SHIFT = THRESHOLD_W + 1;
   localparam int FRACTION_LOW_W = THRESHOLD_W / 2;
   localparam int FRACTION_PART_W = MAG_W + FRACTION_LOW_W;
   localparam int POWER_LOW_W = 16;
@@ -272,9 +273,14 @@ module al_rx_chest_taps
   assign scan_first = ($signed({2'b00, i_max_tap}) >= SPAN) ? $signed({2'b00, i_max_tap}) - SPAN - 1'b1 : -POS_W'(1);
   assign issue_inside = issue_pos_r >= 0 && issue_pos_r <= LAST_TAP;
 
+  // Start the window 4 taps before the placement path, but late enough to leave the strongest path
+  // 4 taps of room at the window's end for its pulse and its drift
   always_comb begin
     logic signed [POS_W-1:0] start;
     start = $signed({2'b00, fp_tap_r}) - LEAD;
+    if (start < $signed({2'b00, max_tap_r}) - SPAN) begin
+      start = $signed({2'b00, max_tap_r}) - SPAN;
+    end
     if (start < 0) begin
       start = '0;
     end else if (start > LAST_WINDOW) begin

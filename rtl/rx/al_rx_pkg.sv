@@ -39,6 +39,8 @@ package al_rx_pkg;
   localparam int BANK_ACC_W = ADC_W + 8;
   localparam int RAKE_TAPS = 32;
   localparam int CIR_SYMBOLS_RESET = 16;
+  localparam int NOISE_W = 8;
+  localparam int NOISE_FRAC = 4;
   localparam int CARRIER_PHASE_W = 12;
   localparam int PULSE_PEAK_UNITS = 240;
   localparam int SFD_LIMIT_SYMBOLS = 1040;
@@ -128,6 +130,7 @@ package al_rx_pkg;
     logic [ACQ_SYMBOLS_W-1:0] verify_symbols;
     logic [ACQ_SYMBOLS_W-1:0] cir_symbols;
     logic [THRESHOLD_W-1:0]  fp_threshold;
+    logic [NOISE_W-1:0]      noise_multiple;
     logic [RX_LEAD_W-1:0]    rx_lead;
   } rx_cfg_t;
 

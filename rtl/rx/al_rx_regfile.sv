@@ -130,8 +130,10 @@ module al_rx_regfile
   localparam int ACQ_VERIFY_LSB = 16;
   localparam int CIR_SYMBOLS_LSB = 0;
   localparam int CIR_FP_LSB = 8;
+  localparam int CIR_NOISE_LSB = 16;
   localparam logic [THRESHOLD_W-1:0] ACQ_THRESHOLD_RESET = 8'h18;
   localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h80;
+  localparam logic [NOISE_W-1:0] NOISE_MULTIPLE_RESET = 8'h30;
   localparam logic [CODE_INDEX_W-1:0] CODE_LIMIT = CODE_INDEX_W'(unsigned'(CODE_COUNT));
   localparam rx_cfg_t CFG_RESET = '{
       acq_threshold: ACQ_THRESHOLD_RESET,
@@ -139,6 +141,7 @@ module al_rx_regfile
       verify_symbols: ACQ_SYMBOLS_W'(unsigned'(VERIFY_SYMBOLS_RESET)),
       cir_symbols: ACQ_SYMBOLS_W'(unsigned'(CIR_SYMBOLS_RESET)),
       fp_threshold: FP_THRESHOLD_RESET,
+      noise_multiple: NOISE_MULTIPLE_RESET,
       sym_len: SYM_512,
       burst_mode: BURST_PRF62,
       default: '0
@@ -268,6 +271,7 @@ module al_rx_regfile
         ADDR_W_CIR: begin
           cfg_nxt.cir_symbols  = i_wdata[CIR_SYMBOLS_LSB+:ACQ_SYMBOLS_W];
           cfg_nxt.fp_threshold = i_wdata[CIR_FP_LSB+:THRESHOLD_W];
+          cfg_nxt.noise_multiple = i_wdata[CIR_NOISE_LSB+:NOISE_W];
         end
         ADDR_W_LEAD: cfg_nxt.rx_lead = i_wdata[RX_LEAD_W-1:0];
         default: ;
@@ -344,6 +348,7 @@ module al_rx_regfile
       ADDR_W_CIR: begin
         o_rdata[CIR_SYMBOLS_LSB+:ACQ_SYMBOLS_W] = cfg_r.cir_symbols;
         o_rdata[CIR_FP_LSB+:THRESHOLD_W] = cfg_r.fp_threshold;
+        o_rdata[CIR_NOISE_LSB+:NOISE_W] = cfg_r.noise_multiple;
       end
       ADDR_W_LEAD: o_rdata[RX_LEAD_W-1:0] = cfg_r.rx_lead;
       ADDR_REC_STATUS: begin

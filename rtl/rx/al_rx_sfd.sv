@@ -13,7 +13,8 @@ module al_rx_sfd
     localparam int PEAK_W        = 16,
     localparam int RAKE_W        = $clog2(RAKE_TAPS),
     localparam int TIMING_W      = 16,
-    localparam int DRIFT_W       = 24
+    localparam int DRIFT_W       = 24,
+    localparam int CIR_STREAM_W  = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -21,6 +22,8 @@ module al_rx_sfd
 
     // Window settings and the time of window sample 0
     input logic [SFD_SYMBOLS-1:0] i_sfd_pol,
+    input logic [THRESHOLD_W-1:0] i_fp_threshold,
+    input logic [    NOISE_W-1:0] i_noise_multiple,
     input logic [     TIME_W-1:0] i_origin_time,
 
     // Estimate of the channel unit
@@ -29,10 +32,7 @@ module al_rx_sfd
     input logic        [   BANK_SYMBOL_W-1:0]         i_rake_symbol,
     input logic signed [         ANGLE_W-1:0]         i_rake_phase,
     input logic        [  SAMPLE_INDEX_W-1:0]         i_rake_base,
-    input logic        [      BANK_TAP_W-1:0]         i_fp_tap,
-    input logic        [          RAKE_W-1:0]         i_fp_rake,
-    input logic signed [          FRAC_W-1:0]         i_fp_frac,
-    input logic        [          PEAK_W-1:0]         i_fp_peak,
+    input logic        [      BANK_TAP_W-1:0]         i_window,
     input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_re,
     input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_im,
     input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_re,
@@ -65,7 +65,14 @@ module al_rx_sfd
     output logic        [        RAKE_W-1:0] o_sfd_fp_rake,
     output logic signed [       ANGLE_W-1:0] o_sfd_phase,
     output logic signed [      TIMING_W-1:0] o_sfd_timing,
-    output logic signed [       DRIFT_W-1:0] o_sfd_drift
+    output logic signed [       DRIFT_W-1:0] o_sfd_drift,
+
+    // Rake weights at every load, the last one after the SFD flagged final
+    output logic                             o_cir_valid,
+    output logic                             o_cir_final,
+    output logic        [        RAKE_W-1:0] o_cir_tap,
+    output logic signed [  CIR_STREAM_W-1:0] o_cir_re,
+    output logic signed [  CIR_STREAM_W-1:0] o_cir_im
 );
 
   // Loop gains as shifts: phase 1/4 and 1/64, timing 1/4 and 1/64 a symbol
@@ -89,6 +96,8 @@ module al_rx_sfd
   localparam int DETECT_W = DETECT_FRAC + 4;
   localparam int UNITS_SHIFT = DETECT_FRAC - 5;
   localparam int HALF_W = TIME_W / 2;
+  localparam int SUM_OFFSET_W = 18;
+  localparam int WINDOW_COUNT_W = 12;
 
   // Rake and CORDIC widths
   localparam int Y_W = D_W + BANK_ACC_W + 1 + RAKE_W + 1;
@@ -130,6 +139,8 @@ module al_rx_sfd
   localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic signed [ERROR_W-1:0] UNITS_HALF = ERROR_W'(1 << (UNITS_SHIFT - 1));
   localparam int CFO_DROP = PHASE_ACC_W - CARRIER_PHASE_W;
+  localparam int DRIFT_PER_TURN_SHIFT = TAU_FRAC - ANGLE_W - 3;
+  localparam logic signed [ERROR_W-1:0] SUM_OFFSET_MAX = ERROR_W'((1 << (SUM_OFFSET_W - 1)) - 1);
   localparam logic signed [PHASE_ACC_W-1:0] CFO_HALF = PHASE_ACC_W'(1 << (CFO_DROP - 1));
 
   typedef enum logic [4:0] {
@@ -147,11 +158,12 @@ module al_rx_sfd
     SQ_TARGET    = 5'd11,
     SQ_CORRELATE = 5'd12,
     SQ_DECIDE    = 5'd13,
-    SQ_TIME      = 5'd14,
-    SQ_UNITS     = 5'd15,
-    SQ_LOW       = 5'd16,
-    SQ_REPORT    = 5'd17,
-    SQ_DONE      = 5'd18
+    SQ_FINAL     = 5'd14,
+    SQ_TIME      = 5'd15,
+    SQ_UNITS     = 5'd16,
+    SQ_LOW       = 5'd17,
+    SQ_REPORT    = 5'd18,
+    SQ_DONE      = 5'd19
   } seq_e;
 
   seq_e                                      seq_r;
@@ -181,10 +193,7 @@ module al_rx_sfd
   logic        [            MAG_W-1:0]       y_mag_r;
   logic        [    TIMING_GAIN_W-1:0]       gain_r;
   logic        [           TIME_W-1:0]       origin_r;
-  logic        [       BANK_TAP_W-1:0]       fp_tap_r;
-  logic        [           RAKE_W-1:0]       fp_rake_r;
-  logic signed [           FRAC_W-1:0]       fp_frac_r;
-  logic        [           PEAK_W-1:0]       peak_r;
+  logic        [       BANK_TAP_W-1:0]       window_r;
   logic        [   SAMPLE_INDEX_W-1:0]       start_r;
   logic                                      norm_fits;
 
@@ -226,6 +235,25 @@ module al_rx_sfd
   // Phase loop
   logic signed [      PHASE_ACC_W-1:0]       phase_acc_r;
   logic signed [      PHASE_ACC_W-1:0]       step_acc_r;
+
+  // Window accumulation and its weights
+  logic        [RAKE_TAPS-1:0][H_W-1:0]      weight_h_re;
+  logic        [RAKE_TAPS-1:0][H_W-1:0]      weight_h_im;
+  logic        [RAKE_TAPS-1:0][D_W-1:0]      weight_d_re;
+  logic        [RAKE_TAPS-1:0][D_W-1:0]      weight_d_im;
+  logic        [    TIMING_GAIN_W-1:0]       weight_gain;
+  logic        [    TIMING_GAIN_W-1:0]       group_gain_r;
+  logic                                      group_open_r;
+  logic                                      reloading;
+  logic                                      final_done;
+  logic        [           RAKE_W-1:0]       final_fp_rake;
+  logic signed [           FRAC_W-1:0]       final_fp_frac;
+  logic        [           PEAK_W-1:0]       final_fp_peak;
+  logic signed [    SUM_OFFSET_W-1:0]        final_mean;
+  logic signed [    SUM_OFFSET_W-1:0]        symbol_offset;
+  logic signed [          ERROR_W-1:0]       symbol_offset_wide;
+  logic        [     WINDOW_COUNT_W-1:0]     unused_count;
+  logic        [     WINDOW_COUNT_W-1:0]     unused_reloads;
 
   // Timing loop
   logic signed [          ERROR_W-1:0]       timing_error_r;
@@ -339,10 +367,10 @@ module al_rx_sfd
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_abort (i_abort),
-      .i_h_re  (i_rake_h_re),
-      .i_h_im  (i_rake_h_im),
-      .i_d_re  (i_rake_d_re),
-      .i_d_im  (i_rake_d_im),
+      .i_h_re  (weight_h_re),
+      .i_h_im  (weight_h_im),
+      .i_d_re  (weight_d_re),
+      .i_d_im  (weight_d_im),
       .i_valid (accept),
       .i_result(i_bank_result),
       .o_valid (rake_valid),
@@ -353,6 +381,73 @@ module al_rx_sfd
       .o_symbol(rake_symbol),
       .o_start (rake_start)
   );
+
+  // Offset of this symbol's path on its own grid, for the mean over the summed symbols
+  assign symbol_offset_wide = ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(offset_r) <<< DETECT_FRAC);
+  assign symbol_offset = (symbol_offset_wide > SUM_OFFSET_MAX) ? SUM_OFFSET_W'(SUM_OFFSET_MAX)
+      : (symbol_offset_wide < -SUM_OFFSET_MAX) ? -SUM_OFFSET_W'(SUM_OFFSET_MAX) : SUM_OFFSET_W'(symbol_offset_wide);
+
+  // Window sum over every rake symbol, the weights in use and the final first path
+  al_rx_sfd_window #(
+      .H_W(H_W)
+  ) u_window (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_abort         (i_abort),
+      .i_fp_threshold  (i_fp_threshold),
+      .i_noise_multiple(i_noise_multiple),
+      .i_load          (seq_r == SQ_IDLE && i_est_done),
+      .i_h_re          (i_rake_h_re),
+      .i_h_im          (i_rake_h_im),
+      .i_d_re          (i_rake_d_re),
+      .i_d_im          (i_rake_d_im),
+      .i_gain          (i_gain),
+      .i_beat_valid    (accept),
+      .i_beat_tap      (RAKE_W'(i_bank_result.tap)),
+      .i_beat_re       (i_bank_result.re),
+      .i_beat_im       (i_bank_result.im),
+      .i_phase_valid   (seq_r == SQ_WAIT && rake_valid),
+      .i_phase         (ANGLE_W'(phase_acc_r >>> PHASE_EXTRA)),
+      .i_add           (seq_r == SQ_ERROR),
+      .i_add_negative  (!positive),
+      .i_add_offset    (symbol_offset),
+      .i_final         (match),
+      .o_h_re          (weight_h_re),
+      .o_h_im          (weight_h_im),
+      .o_d_re          (weight_d_re),
+      .o_d_im          (weight_d_im),
+      .o_gain          (weight_gain),
+      .o_reloading     (reloading),
+      .o_cir_valid     (o_cir_valid),
+      .o_cir_final     (o_cir_final),
+      .o_cir_tap       (o_cir_tap),
+      .o_cir_re        (o_cir_re),
+      .o_cir_im        (o_cir_im),
+      .o_final_done    (final_done),
+      .o_fp_rake       (final_fp_rake),
+      .o_fp_frac       (final_fp_frac),
+      .o_fp_peak       (final_fp_peak),
+      .o_mean_offset   (final_mean),
+      .o_count         (unused_count),
+      .o_reloads       (unused_reloads)
+  );
+
+  // Take each symbol's gain with its weights, at the first beat of its group
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      group_open_r <= 1'b0;
+    end else if (accept && i_bank_result.tap == '0) begin
+      group_open_r <= 1'b1;
+    end else if (rake_valid) begin
+      group_open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept && i_bank_result.tap == '0) begin
+      group_gain_r <= weight_gain;
+    end
+  end
 
   // Next step of the symbol sequence
   assign carry_on = !lost_now && !match;
@@ -373,7 +468,8 @@ module al_rx_sfd
       SQ_LOOPS:     seq_nxt = SQ_TARGET;
       SQ_TARGET:    seq_nxt = SQ_CORRELATE;
       SQ_CORRELATE: if (corr_done_r) seq_nxt = SQ_DECIDE;
-      SQ_DECIDE:    seq_nxt = lost_now ? SQ_DONE : (match ? SQ_TIME : SQ_WAIT);
+      SQ_DECIDE:    seq_nxt = lost_now ? SQ_DONE : (match ? SQ_FINAL : SQ_WAIT);
+      SQ_FINAL:     if (final_done) seq_nxt = SQ_TIME;
       SQ_TIME:      seq_nxt = SQ_UNITS;
       SQ_UNITS:     seq_nxt = SQ_LOW;
       SQ_LOW:       seq_nxt = SQ_REPORT;
@@ -421,6 +517,9 @@ module al_rx_sfd
   always_ff @(posedge i_clk) begin
     y_mag_r  <= magnitude(y_abs_re_r, y_abs_im_r);
     origin_r <= i_origin_time;
+    if (seq_r == SQ_WAIT && rake_valid) begin
+      gain_r <= group_gain_r;
+    end
   end
 
   // Angle of y, then the slope sum turned by minus that angle
@@ -585,7 +684,7 @@ module al_rx_sfd
   always_ff @(posedge i_clk) begin
     if (seq_r == SQ_IDLE && i_est_done) begin
       tau_r      <= '0;
-      drift_r    <= '0;
+      drift_r    <= -(DRIFT_W'(i_cfo) <<< DRIFT_PER_TURN_SHIFT);
     end else if (seq_r == SQ_LOOPS) begin
       tau_r      <= tau_r + ((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_P_SHIFT) + TAU_W'(drift_r);
       drift_r    <= drift_r + DRIFT_W'((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_I_SHIFT);
@@ -646,11 +745,7 @@ module al_rx_sfd
   // Expected grid of each rake symbol before any step
   always_ff @(posedge i_clk) begin
     if (seq_r == SQ_IDLE && i_est_done) begin
-      gain_r        <= i_gain;
-      fp_tap_r      <= i_fp_tap;
-      fp_rake_r     <= i_fp_rake;
-      fp_frac_r     <= i_fp_frac;
-      peak_r        <= i_fp_peak;
+      window_r      <= i_window;
       rake_symbol_r <= i_rake_symbol;
       expect_r      <= i_rake_symbol;
       grid_ref_r    <= i_rake_base;
@@ -862,13 +957,13 @@ module al_rx_sfd
   // The residual reads values that are steady from the decision to the report, so it is formed
   // every cycle and read in SQ_UNITS.
   always_ff @(posedge i_clk) begin
-    residual_r <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC);
+    residual_r <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC) - ERROR_W'(final_mean);
     if (seq_r == SQ_TIME) begin
-      position_r  <= (TIME_W'(cand_start_r) + TIME_W'(fp_rake_r)) << 5;
+      position_r  <= (TIME_W'(cand_start_r) + TIME_W'(final_fp_rake)) << 5;
       sfd_phase_r <= ANGLE_W'((phase_acc_r - (step_acc_r >>> 1)) >>> PHASE_EXTRA);
     end
     if (seq_r == SQ_UNITS) begin
-      residual_units_r <= ((residual_r + UNITS_HALF) >>> UNITS_SHIFT) + ERROR_W'(fp_frac_r) - PEAK_UNITS;
+      residual_units_r <= ((residual_r + UNITS_HALF) >>> UNITS_SHIFT) + ERROR_W'(final_fp_frac) - PEAK_UNITS;
       timing_r <= TIMING_W'(residual_r);
     end
 
@@ -902,14 +997,14 @@ module al_rx_sfd
   assign o_grid_stop = grid_stop_r;
   assign o_sfd = sfd_r;
   assign o_sfd_arrival = arrival_r;
-  assign o_sfd_fp_index = fp_tap_r;
-  assign o_sfd_peak = peak_r;
+  assign o_sfd_fp_index = window_r + BANK_TAP_W'(final_fp_rake);
+  assign o_sfd_peak = final_fp_peak;
   assign o_sfd_cfo = CARRIER_PHASE_W'((step_acc_r + CFO_HALF) >>> CFO_DROP);
   assign o_lost = lost_r;
   assign o_cand_valid = cand_valid_r;
   assign o_cand_start = cand_start_r;
   assign o_sfd_start = cand_start_r;
-  assign o_sfd_fp_rake = fp_rake_r;
+  assign o_sfd_fp_rake = final_fp_rake;
   assign o_sfd_phase = sfd_phase_r;
   assign o_sfd_timing = timing_r;
   assign o_sfd_drift = drift_r;
@@ -933,6 +1028,10 @@ module al_rx_sfd
   a_symbol_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    seq_r == SQ_WAIT && rake_valid |-> rake_symbol == expect_r);
+
+  // Weights change only between rake groups
+  a_weights_steady :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) group_open_r || accept |-> !reloading);
 
   // The estimate is taken once per window
   a_est_once :

@@ -113,18 +113,14 @@ module al_uwb_rx
   logic         [       BANK_SYMBOL_W-1:0]               rake_symbol;
   logic signed  [             ANGLE_W-1:0]               rake_phase;
   logic         [      SAMPLE_INDEX_W-1:0]               rake_base;
-  logic         [          BANK_TAP_W-1:0]               fp_tap;
-  logic         [           CIR_TAP_W-1:0]               fp_rake;
-  logic signed  [              FRAC_W-1:0]               fp_frac;
-  logic         [              PEAK_W-1:0]               fp_peak;
   logic         [           RAKE_TAPS-1:0][RAKE_H_W-1:0] rake_h_re;
   logic         [           RAKE_TAPS-1:0][RAKE_H_W-1:0] rake_h_im;
   logic         [           RAKE_TAPS-1:0][RAKE_D_W-1:0] rake_d_re;
   logic         [           RAKE_TAPS-1:0][RAKE_D_W-1:0] rake_d_im;
   logic         [       TIMING_GAIN_W-1:0]               timing_gain;
-  logic                                                  cir_valid;
-  logic         [           CIR_TAP_W-1:0]               cir_tap;
-  cir_t                                                  cir;
+  logic                                                  weights_valid;
+  logic         [           CIR_TAP_W-1:0]               weights_tap;
+  cir_t                                                  weights;
 
   // SFD and timing
   logic                                                  step_valid;
@@ -179,8 +175,16 @@ module al_uwb_rx
   logic         [          BANK_TAP_W-1:0]               peak_tap;
   logic         [              PEAK_W-1:0]               cir_peak;
   logic signed  [            TIMING_W-1:0]               sfd_timing;
+  logic                                                  weights_final;
+  logic                                                  cir_valid;
+  logic         [           CIR_TAP_W-1:0]               cir_tap;
+  cir_t                                                  cir;
   logic         [   PHR_CORRECTIONS_W-1:0]               phr_corrections;
   logic         [          PSDU_LEN_W-1:0]               done_bytes;
+  logic         [          BANK_TAP_W-1:0]               fp_tap;
+  logic         [           CIR_TAP_W-1:0]               fp_rake;
+  logic signed  [              FRAC_W-1:0]               fp_frac;
+  logic         [              PEAK_W-1:0]               fp_peak;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Host port, registers, records and RX buffers
@@ -411,16 +415,15 @@ module al_uwb_rx
       .i_rst_n       (i_rst_n),
       .i_abort       (unit_abort),
       .i_sfd_pol     (cfg.sfd_pol),
+      .i_fp_threshold(cfg.fp_threshold),
+      .i_noise_multiple(cfg.noise_multiple),
       .i_origin_time (origin_time),
       .i_est_done    (est_done),
       .i_cfo         (est_cfo),
       .i_rake_symbol (rake_symbol),
       .i_rake_phase  (rake_phase),
       .i_rake_base   (rake_base),
-      .i_fp_tap      (fp_tap),
-      .i_fp_rake     (fp_rake),
-      .i_fp_frac     (fp_frac),
-      .i_fp_peak     (fp_peak),
+      .i_window      (rake_window),
       .i_rake_h_re   (rake_h_re),
       .i_rake_h_im   (rake_h_im),
       .i_rake_d_re   (rake_d_re),
@@ -443,7 +446,12 @@ module al_uwb_rx
       .o_sfd_fp_rake (sfd_fp_rake),
       .o_sfd_phase   (sfd_phase),
       .o_sfd_timing  (sfd_timing),
-      .o_sfd_drift   (sfd_drift)
+      .o_sfd_drift   (sfd_drift),
+      .o_cir_valid   (weights_valid),
+      .o_cir_final   (weights_final),
+      .o_cir_tap     (weights_tap),
+      .o_cir_re      (weights.re),
+      .o_cir_im      (weights.im)
   );
 
   // Data symbols into soft pairs
@@ -458,9 +466,9 @@ module al_uwb_rx
       .i_burst_mode      (cfg.burst_mode),
       .i_word_valid      (word_valid),
       .i_word_index      (word.index),
-      .i_cir_valid       (cir_valid),
-      .i_cir_tap         (cir_tap),
-      .i_cir             (cir),
+      .i_cir_valid       (weights_valid),
+      .i_cir_tap         (weights_tap),
+      .i_cir             (weights),
       .i_cand_valid      (cand_valid),
       .i_cand_start      (cand_start),
       .i_sfd_valid       (sfd),
