@@ -230,9 +230,9 @@ registers are ignored.
    * - 0x11C
      - ``W_CIR``
      - RW
-     - 0x00008010
+     - 0x00308010
      - 5:0 ``SYMBOLS`` (``E``), 15:8 ``FP`` (first-path fraction in units
-       of 1/256)
+       of 1/256), 23:16 ``NOISE`` (noise multiple in units of 1/16)
    * - 0x120
      - ``W_LEAD``
      - RW
@@ -308,8 +308,9 @@ all of them together, so a write during a window reaches only the next one.
      - acquisition threshold (a multiple of the mean hypothesis energy),
        integration ``N`` and verify integration ``N_v`` in preamble symbols
    * - ``W_CIR``
-     - ``E``, the preamble symbols of the channel estimate, and the first-path
-       fraction of the strongest tap
+     - ``E``, the preamble symbols of the channel estimate, the first-path
+       fraction of the strongest tap, and the multiple of the noise floor
+       that a first path must also reach
    * - ``W_LEAD``, ``W_OPEN``, ``W_TIMEOUT``
      - the window's timing (section Windows)
 
@@ -317,6 +318,16 @@ A start is refused with ``CONFIG_INVALID`` when ``CODE`` is above 17,
 ``SYMLEN`` is 2 or 3, ``SFD`` is 0, ``W_SCRAMBLER`` is 0, or ``N``, ``N_v``
 or ``E`` is 0. How the acquisition, channel-estimate and first-path fields
 are used is given in the receiver's microarchitecture document.
+
+``NOISE`` resets to 0x30, three times the noise floor, which is the mean
+magnitude of a noise tap of the window sum. In the preamble testbench at
+Eb/N0 8 dB in the 512-chip, 124.8 MHz mode, the largest tap of the sum at
+least 4 taps from a single path reached 2.20 times the floor in half of 53
+windows, 2.53 times in one of ten and 3.97 times at most. A noise tap of
+Rayleigh magnitude passes three times its mean with a chance of about 1 in
+1,200, so one of the 27 taps before a path does so in about 2% of windows,
+and must then also beat ``FP`` times the strongest tap. A higher value costs
+weak first paths, which must reach it too.
 
 Commands
 --------
@@ -457,9 +468,15 @@ holds the frame's last chip.
 Timestamp
 ~~~~~~~~~
 
-The RMARKER's arrival is the time of the end of the SFD's last symbol at the
-peak tap of the first path, on the ADC sample grid, less
-``PULSE_PEAK_UNITS``. The timestamp is that arrival less ``W_ANTD``, modulo
+The first path is decided once the SFD is found, on the rake window's channel
+estimate summed over every preamble symbol from the first rake symbol to the
+SFD's last. It is the earliest local peak of that sum that reaches both
+``FP`` times its strongest tap and ``NOISE`` times its noise floor. The
+RMARKER's arrival is the time of the end of the SFD's last symbol at the
+peak tap of that first path, on the ADC sample grid, less
+``PULSE_PEAK_UNITS``. Because the sum places the path where it lay on average
+over its symbols, the arrival adds the path's timing offset at the SFD less
+its mean over the summed symbols. The timestamp is that arrival less ``W_ANTD``, modulo
 2^40. The transmitter's ``T_r`` is tap 0 of the RMARKER chip and both pulse
 shapes peak 240 units later, so a beacon whose RMARKER left the anchor at
 ``T_r`` and reached this tag's ADC through a delay ``t + W_ANTD`` reads
@@ -496,10 +513,10 @@ Records
      - tap of the first path in the correlator window, once the SFD is found, else 0
    * - peak magnitude
      - 16
-     - magnitude of the channel estimate at the first path's peak tap, once the SFD is found, else 0:
-       unsigned, ``max(L, L - floor(L / 8) + floor(S / 2))`` of the larger and smaller part
-       (``L``, ``S``) of that tap's estimate, whose parts are 16-bit sums over the ``E``
-       estimate symbols of the derotated bank result divided by 16
+     - magnitude of the summed channel estimate at the first path's peak tap divided by the number of
+       summed symbols (rounded down), once the SFD is found, else 0: unsigned,
+       ``max(L, L - floor(L / 8) + floor(S / 2))`` of the larger and smaller part (``L``, ``S``) of
+       that tap's sum of derotated bank results, so in the units of one bank result
    * - carrier-offset estimate
      - 12
      - signed phase turn per preamble symbol in units of 2^-12 cycle, once the SFD is found, else 0

@@ -59,8 +59,11 @@ Units and modules
        ``al_rx_chest_cir``, ``al_rx_chest_taps``, ``al_rx_chest_cordic`` and
        ``al_rx_chest_divider``
    * - SFD and timing
-     - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_chest_cordic`` and
-       ``al_rx_chest_divider``
+     - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``,
+       ``al_rx_chest_cordic`` and ``al_rx_chest_divider``
+   * - shared
+     - ``al_rx_mul_split``, the two-stage multiplier of the channel
+       estimate, SFD and demodulator units
    * - demodulator
      - ``al_rx_demod`` over ``al_rx_demod_bursts``, ``al_rx_demod_rake``,
        ``al_rx_demod_post`` and ``al_rx_demod_mac``; package
@@ -198,25 +201,33 @@ reads for the whole window.
      - ``E``, 1 to 63 symbols
    * - ``W_CIR.FP``
      - ``fp_threshold``
-     - channel estimate
-     - first-path fraction of the strongest CIR magnitude, 8 fractional bits
+     - channel estimate, SFD unit
+     - first-path fraction of the strongest magnitude, 8 fractional bits.
+       The window placement takes half of it.
+   * - ``W_CIR.NOISE``
+     - ``noise_multiple``
+     - SFD unit
+     - multiple of the window sum's noise floor, 4 fractional bits, for the
+       first path and the weight reloads
    * - ``W_LEAD``
      - ``rx_lead``
      - window control
      - ``L``, the ``o_rx_en`` lead in cycles
 
-The first-path fraction must lie above the pulse's sidelobes and the CIR
-noise, and below the weakest first path you want found. Pulse shape 0 as the
-ADC samples it has sidelobes of up to 0.124 of its peak. Because a tap can sit
-half a sample from a pulse's peak, where it keeps 0.87 of it, the reset ``FP``
-of 0x80 (one half) finds a first path at every arrival phase when its
-amplitude is at least 0.6 of the strongest path's, and only at favourable
-phases down to 0.5 of it. The CIR noise leaves little room below that. With
-``E`` = 16 at Eb/N0 8 dB in the 512-chip, 124.8 MHz mode, the largest of the
-24 or so noise taps after a path reaches 0.34 of the path's magnitude in half
-of the windows and 0.51 in one of ten. A noise tap in the 27 taps before the
-path then passes a fraction of one half, and is taken for the first path, in
-about 7% of windows.
+The first-path fraction must lie above the pulse's sidelobes and below the
+weakest first path you want found. Pulse shape 0 as the ADC samples it has
+sidelobes of up to 0.124 of its peak. Because a tap can sit half a sample from
+a pulse's peak, where it keeps 0.87 of it, the reset ``FP`` of 0x80 (one half)
+finds a first path at every arrival phase when its amplitude is at least 0.6
+of the strongest path's, and only at favourable phases down to 0.5 of it.
+
+The fraction alone cannot keep noise out. With ``E`` = 16 at Eb/N0 8 dB in
+the 512-chip, 124.8 MHz mode, the largest of the 24 or so noise taps after a
+path reaches 0.34 of the path's magnitude in half of the windows and 0.51 in
+one of ten. The window placement on these ``E`` symbols therefore often starts
+the window early, which costs only taps after the strongest path. The first
+path itself is decided after the SFD on the window sum, where it must also
+reach ``NOISE`` times the sum's noise floor (section Window sum and weights).
 
 .. list-table::
    :header-rows: 1
@@ -225,14 +236,15 @@ about 7% of windows.
      - Source
      - Scale
    * - first-path index
-     - ``o_fp_tap`` of the channel estimate
-     - tap ``f`` of the 128-tap CIR, one ADC sample a tap, where tap 32 holds
-       the chip that acquisition locked on
+     - ``o_sfd_fp_index`` of the SFD unit
+     - ``w + f_r``, the final first path's rake tap ``f_r`` on the 128-tap
+       CIR, one ADC sample a tap, where tap 32 holds the chip that acquisition
+       locked on and ``w`` is the window start
    * - peak magnitude
-     - ``o_fp_peak`` of the channel estimate
-     - ``cmag(a_{E-1}[f])``, the magnitude of the accumulated CIR at the first
-       path's tap ``f`` (section Channel estimate), 16 bits unsigned in the
-       CIR's units of 1/16 of a bank result summed over ``E`` symbols
+     - ``o_sfd_peak`` of the SFD unit
+     - ``floor(cmag(S[f_r]) / n)``, the window sum's magnitude at the first
+       path over the ``n`` summed symbols, in bank-result units (section
+       Window sum and weights)
    * - carrier-offset estimate
      - ``o_sfd_cfo`` of the SFD unit
      - the phase loop's step rounded half up to turns x 2^-12 per preamble
@@ -786,17 +798,18 @@ Channel estimate (``al_rx_chest``)
 
 The channel estimate turns acquisition's lock into what the SFD unit and the
 demodulator need: a symbol grid for the bank, the carrier offset, the channel
-impulse response (CIR), the first path and the rake window. It starts the
+impulse response (CIR) and the placement of the rake window. It starts the
 bank's preamble engine so that the acquired chip lies at tap 32 of a 128-tap
 window, estimates the carrier offset from the products of successive
 symbols, accumulates the CIR coherently over ``E`` symbols with each symbol
 derotated, refines the offset from the first half of those symbols, and reads
-the CIR out once to find the first path and load the 32 rake taps. It then
+the CIR out once to place the window and load the 32 rake taps. It then
 moves the engine to the rake window and keeps the grid, taking the SFD unit's
 one-sample steps, until the SFD unit stops it. ``al_rx_chest_grid`` keeps the
 engine's grid, ``al_rx_chest_cfo`` forms the products of successive symbols,
 ``al_rx_chest_cir`` holds and accumulates the CIR, and ``al_rx_chest_taps``
-finds the first path and forms the rake taps and the timing gain.
+places the window and forms the rake taps and the timing gain. The first path
+that the record and the timestamp use is decided later by the SFD unit.
 ``al_rx_chest_divider`` is a serial restoring divider that takes two cycles a
 quotient bit (a subtraction, then the choice of the new remainder), and
 ``al_rx_chest_cordic`` a serial CORDIC of 16 iterations. The CORDIC registers
@@ -832,12 +845,12 @@ comes 35 cycles after ``i_start``.
    * - ``o_rake_symbol[15:0]``, ``o_rake_base[31:0]``, ``o_rake_phase[15:0]``
      - first rake symbol, the window index of its rake tap 0, and its phase
    * - ``o_fp_tap[6:0]``, ``o_fp_rake[4:0]``, ``o_fp_frac[5:0]``
-     - first path in the 128-tap CIR and in the rake window, and its
+     - placement path in the 128-tap CIR and in the rake window, and its
        fraction (signed, 1/32 sample, later positive)
    * - ``o_window[6:0]``, ``o_peak[15:0]``, ``o_peak_tap[6:0]``
      - rake window start in the CIR, ``M`` and its tap
    * - ``o_fp_peak[15:0]``
-     - ``cmag`` of the first path's tap
+     - ``cmag`` of the placement path's tap
    * - ``o_rake_h_re``, ``o_rake_h_im`` (32 x 12 bits)
      - rake taps ``h[0..31]``
    * - ``o_rake_d_re``, ``o_rake_d_im`` (32 x 13 bits)
@@ -846,7 +859,7 @@ comes 35 cycles after ``i_start``.
      - gain of the SFD unit's timing detector, 12 fractional bits
    * - ``o_cir_valid``, ``o_cir_tap[4:0]``, ``o_cir_re[15:0]``,
        ``o_cir_im[15:0]``
-     - the rake taps once more as a stream for the demodulator
+     - the rake taps once more as a stream, for the unit benches
 
 Grid
 ~~~~
@@ -909,22 +922,25 @@ below 2, ``f_{j+1} = f_j + D`` throughout and ``D' = D``. ``o_cfo`` is
 turns of error (rms), enough to smear the CIR over 16 symbols, and the refined
 step is within about 0.007 turns (rms).
 
-First path
-~~~~~~~~~~
+Placement
+~~~~~~~~~
 
 While the last symbol is added, the unit keeps ``M``, the largest
-``cmag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The threshold
-is ``floor(M fp_threshold / 256)``. The CIR is then read once in tap order from
+``cmag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The
+placement threshold is ``floor(M fp_threshold / 512)``, half the first-path
+fraction, with no noise term. The CIR is then read once in tap order from
 ``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to 127
-reading as zero. The first path ``f`` is the first tap ``t`` of that span with
-``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the threshold,
-where ``m`` is ``cmag``, and ``p_max`` when no tap qualifies. ``o_fp_peak`` is
-``m[f]``.
+reading as zero. The placement path ``f`` is the first tap ``t`` of that span
+with ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the
+threshold, where ``m`` is ``cmag``, and ``p_max`` when no tap qualifies.
+``o_fp_peak`` is ``m[f]``.
 
-A first path can lie up to 27 taps (27 ADC samples, 864 units) before the
-strongest path. The rake window starts 4 taps before the first path and is 32
-taps long, so 27 is the largest distance that keeps the strongest path in the
-window. The grid places the acquired chip at tap 32. Acquisition locks on the
+The rule is looser than the final first-path rule because the final decision
+sees only the window. A window placed early loses taps after the strongest
+path, but one placed late would lose the first path for good. A first path
+can lie up to 27 taps (27 ADC samples, 864 units) before the strongest path.
+The rake window starts 4 taps before the placement path and is 32 taps long,
+so the strongest path always lies in the window. The grid places the acquired chip at tap 32. Acquisition locks on the
 strongest path to within a chip, and the path drifts by at most a sample at
 40 ppm between lock and the end of the estimate, so the strongest path lies at
 tap 29 or later and the whole span stays inside the CIR.
@@ -940,7 +956,7 @@ parabola through the three magnitudes, rounded to a unit, at most 16.
 Rake window and timing gain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window starts 4 taps before the first path,
+The window starts 4 taps before the placement path,
 ``w = min(max(f - 4, 0), 96)``. Its taps are scaled so that the largest part
 lies below 2^11. With ``s`` the position of ``M``'s top bit minus 10 when
 ``M >= 2^11`` and 0 otherwise,
@@ -1014,22 +1030,28 @@ SFD and timing (``al_rx_sfd``)
 From the first rake symbol on, the SFD unit combines every preamble symbol's
 32 rake taps into one rake output, tracks the carrier phase and the path's
 timing from it, and looks for the SFD's polarity pattern in the symbols'
-soft values. When it finds the pattern it computes the RMARKER arrival and
-hands the window control its event and the demodulator the tracking state. It steers
-the bank's grid by one sample whenever the path has moved, so a preamble of
-1,024 symbols at 40 ppm keeps the path in the window, and it reports a lost
-preamble when the rake output fades. ``al_rx_sfd_rake`` forms the sums.
+soft values. Every symbol's taps also add into a running sum of the window,
+from which the rake weights are reloaded as the sum grows. When the unit finds
+the pattern it decides the first path on the whole sum, computes the RMARKER
+arrival and hands the window control its event and the demodulator the
+tracking state. It steers the bank's grid by one sample whenever the path has
+moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
+and it reports a lost preamble when the rake output fades. ``al_rx_sfd_rake``
+forms the rake sums and ``al_rx_sfd_window`` keeps the window sum, the weights
+in use and the final first path.
 
 .. list-table::
    :header-rows: 1
 
    * - Port
      - Meaning
-   * - ``i_sfd_pol[7:0]``, ``i_origin_time[39:0]``
-     - SFD polarity byte, and the front's time of window sample 0
-   * - ``i_est_done`` and the estimate fields
-     - the channel estimate's outputs of the same names, taken at
-       ``i_est_done``; the taps and differences are read while the unit runs
+   * - ``i_sfd_pol[7:0]``, ``i_fp_threshold[7:0]``, ``i_noise_multiple[7:0]``,
+       ``i_origin_time[39:0]``
+     - SFD polarity byte, first-path fraction, noise multiple, and the
+       front's time of window sample 0
+   * - ``i_est_done`` and the estimate fields, ``i_window[6:0]``
+     - the channel estimate's outputs of the same names (``o_window`` for
+       ``i_window``), taken at ``i_est_done``
    * - ``i_bank_valid``, ``i_bank_result``
      - the bank's result stream, of which the preamble groups from the first
        rake symbol on are used
@@ -1038,8 +1060,9 @@ preamble when the rake output fades. ``al_rx_sfd_rake`` forms the sums.
    * - ``o_sfd``, ``o_sfd_arrival[39:0]``, ``o_sfd_fp_index[6:0]``,
        ``o_sfd_peak[15:0]``, ``o_sfd_cfo[11:0]``
      - SFD found, with the RMARKER arrival before the antenna delay, the
-       first path's CIR tap, its ``cmag`` (``i_fp_peak``), and the carrier
-       offset per preamble symbol (signed, turns x 2^-12)
+       final first path's CIR tap and peak (section Configuration and record
+       fields), and the carrier offset per preamble symbol (signed, turns x
+       2^-12)
    * - ``o_lost``
      - the preamble faded before the SFD
    * - ``o_cand_valid``, ``o_cand_start[31:0]``
@@ -1049,12 +1072,18 @@ preamble when the rake output fades. ``al_rx_sfd_rake`` forms the sums.
        ``o_sfd_timing[15:0]``, ``o_sfd_drift[23:0]``
      - tracking state at the SFD for the demodulator, valid with ``o_sfd``
        and held
+   * - ``o_cir_valid``, ``o_cir_final``, ``o_cir_tap[4:0]``,
+       ``o_cir_re[15:0]``, ``o_cir_im[15:0]``
+     - the weights in use, ``h[0]`` to ``h[31]`` on 32 consecutive cycles
+       after every load, sign-extended, with ``o_cir_final`` set on the load
+       after the SFD
 
 Rake output and detectors
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For rake symbol ``m`` with bank results ``r[j]`` on the 32 rake taps, the unit
-forms, exact in 34 bits,
+For rake symbol ``m`` with bank results ``r[j]`` on the 32 rake taps and the
+weights ``h`` and ``d`` in use at its first beat, the unit forms, exact in 34
+bits,
 
 ``y = sum over j of conj(h[j]) r[j]`` and ``y_d = sum over j of conj(d[j]) r[j]``.
 
@@ -1069,7 +1098,7 @@ The timing detector, in samples x 2^-12 with a later path positive, is
 
 ``e_t = -sign(p) min(floor(rho G / 2^12), 2^13)``
 
-with ``G`` the estimate's gain. It is ``+-2^13`` when ``rho`` saturates and 0
+with ``G`` the gain of the weights in use. It is ``+-2^13`` when ``rho`` saturates and 0
 when ``g`` is 0. A path ``x`` samples later than at the estimate reads about
 ``x`` in a clean channel, for ``|x|`` up to one sample.
 
@@ -1095,7 +1124,12 @@ preamble's +1 symbols and coasts over the SFD's -1 symbols. The gains 1/4 and
 Symbol ``m``'s grid offset is ``o = B_m - (B_r + 1016 (m - m_r))``, from the
 base ``B_m`` of its group, the rake base ``B_r`` and the first rake symbol
 ``m_r``. The path's drift since the estimate is tracked as ``tau`` with a
-drift rate ``nu``, both in samples x 2^-20 and starting at 0:
+drift rate ``nu``, both in samples x 2^-20. ``tau`` starts at 0 and ``nu`` at
+``-2 D_e``, with ``D_e`` the estimate's ``o_cfo``, because the anchor's
+carrier and sample clock come from one crystal and a carrier cycle is 4 time
+units. A path drifts by -4 units a symbol for each turn a symbol of carrier
+offset. When the clock offset differs from the carrier offset, ``nu``
+converges to the true drift through the loop:
 
 ``err = o 2^12 + e_t - floor(tau / 2^8)``,
 
@@ -1108,6 +1142,48 @@ at the start) and moves it by one towards ``T`` when they differ, with
 ``o_step_valid`` (and ``o_step_late`` for +1). The channel estimate then hands
 the bank a held start at ``E + 1`` or ``E - 1``. At most one step is made a
 symbol, and none on the symbol that finds the SFD or loses the preamble.
+
+Window sum and weights
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every rake symbol that the sequence decides adds its 32 bank results into a
+window sum ``S`` and an alternating sum ``Q``, both zero at the estimate. With
+``phi_m`` the phase predicted for symbol ``m`` (the one its soft value uses),
+``s_m`` = +1 for a symbol decided +1 and -1 otherwise, and ``n`` the number of
+symbols added before it,
+
+``u[j] = r[j] (c + j s)``, rounded half up to the bank's scale,
+
+``S[j] <- S[j] + s_m u[j]`` and ``Q[j] <- Q[j] + (-1)^n s_m u[j]``,
+
+where ``(c, s)`` is the CORDIC rotation of ``(159188, 0)`` by ``-phi_m``, rounded
+half up to 10 fractional bits. Both sums are 25-bit two's complement per part, which holds
+2,896 symbols. The SFD's negated symbols add with their own sign, so they
+strengthen the sum. The sum is never shifted at a grid step. A step keeps the
+path on the same rake tap, so each symbol lands within half a sample of the
+earlier ones. The paths cancel in ``Q``, which holds the same noise as ``S``,
+so the noise floor is
+
+``F = floor(sum over j of cmag(Q[j]) / 32)``,
+
+the mean noise magnitude of a tap of ``S``. The count ``n``, the offset sum
+``O = sum over m of (floor(tau_m / 2^8) - o_m 2^12)`` (each term saturated to
+18 bits, ``tau_m`` the prediction for symbol ``m``) and ``M_S``, the largest
+``cmag(S[j])``, are kept beside the sums.
+
+After the add that makes ``n`` equal to 32, 64 or a multiple of 64 from 128 on,
+the weights are reloaded from ``S``. With ``s`` the position of the largest
+part's top bit minus 10 when that part is at least 2^11 and 0 otherwise,
+
+``h[j] = sat12((S[j] + 2^(s-1)) >>> s)`` when ``cmag(S[j]) >= floor(F NOISE / 16)`` or ``j`` is the
+tap of ``M_S``, else 0,
+
+and ``d[j] = h[j+1] - h[j-1]`` with ``h[-1] = h[32] = 0``. The gain follows from
+``h`` and ``d`` as in section Rake window and timing gain. The reload ends
+about 130 cycles after the symbol's decision, well before the next group, so
+every group is raked with one set of weights, and its gain goes with it. The
+first rake symbols use the estimate's weights. A 128-symbol beacon locked at
+symbol 60 reaches the SFD with about 50 symbols in the sum instead of ``E``.
 
 SFD rule and candidates
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1206,14 +1282,25 @@ the one in flight with the planned step. It comes about 120 cycles after symbol
 ``m``'s group and at least 245 cycles before the word that carries it. The last
 candidate is the start of PHR symbol 0 when the SFD is found.
 
-RMARKER
-~~~~~~~
+First path and RMARKER
+~~~~~~~~~~~~~~~~~~~~~~
+
+Once the SFD is found, its last symbol is added and the first path is decided
+on the whole sum. With ``m[j] = cmag(S[j])``, zero outside taps 0 to 31, the
+first path ``f_r`` is the earliest tap with ``m[j] > m[j-1]``,
+``m[j] >= m[j+1]``, ``m[j] >= floor(M_S fp_threshold / 256)`` and
+``m[j] >= floor(F NOISE / 16)``, and the tap of ``M_S`` when none qualifies.
+Its fraction ``f`` is formed from ``m[f_r - 1]``, ``m[f_r]`` and
+``m[f_r + 1]`` as the channel estimate forms its fraction. The final weights
+are loaded from the sum as at a reload, and ``o_cir_final`` marks their stream.
+The offset mean ``O_n = trunc(O / n)`` (rounded towards zero) is the path's
+mean offset on its grid over the summed symbols, because the sum places the
+path where it lay on average.
 
 The RMARKER is chip 0 of the symbol after the SFD. With ``S_0`` the last
-candidate, ``f_r`` and ``f`` the first path's rake tap and fraction, and
-``tau`` the timing state after the SFD's last symbol,
+candidate and ``tau`` the timing state after the SFD's last symbol,
 
-``res = floor(tau / 2^8) - P 2^12``
+``res = floor(tau / 2^8) - P 2^12 - O_n``
 
 is the path's offset from tap ``f_r`` of ``S_0`` in samples x 2^-12, and
 
@@ -1231,7 +1318,7 @@ control records this less ``W_ANTD``.
    * - ``o_sfd_start``
      - ``S_0``, the window index of rake tap 0 for PHR symbol 0
    * - ``o_sfd_fp_rake``
-     - the first path's tap in the rake window
+     - ``f_r``, the final first path's tap in the rake window
    * - ``o_sfd_phase``
      - ``(phi - D / 2) / 2^8`` after the SFD's last symbol, the phase that a
        preamble symbol centred at ``S_0`` would have, turns x 2^-16
@@ -1265,9 +1352,9 @@ serial: up to 16 normalising shifts, three CORDIC passes of 35 cycles (the
 third, for the soft value, runs beside the 28-cycle division), 10 cycles of
 correlation, one symbol a cycle into the ten sums ``S_a``, ``C`` and ``P`` at
 once, and 10 steps of
-detectors, loops and time arithmetic. ``o_sfd`` comes at most 142 cycles
-after the last beat of the SFD's last symbol (measured), well within the 406
-cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
+detectors, loops and time arithmetic. The final decision adds about 100
+cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
+SFD's last symbol (measured), within the 406 cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
 halves with the carry registered between them, as is the arrival. The product ``rho G`` is formed from the quotient's
 two halves in the cycle after the division, and the residual ``res`` every
 cycle from its steady inputs. The soft value's shift is set up while the
@@ -1279,8 +1366,26 @@ that. The terms start in the step before the correlation, when the history and
 carry chain within the 2.5 ns clock at the slow corner, and the arithmetic
 above is unchanged.
 
+The window unit adds a symbol in one pass of 32 taps, one a cycle, after the
+symbol's decision. Its phasor is formed by a CORDIC of its own while the
+sequence works on the symbol, and each tap's derotation takes four
+``al_rx_mul_split`` products in two stages, with both operands split, then a
+rounding stage, a stage that signs the term and reads the tap's sums, the
+additions into ``S`` and ``Q``, and two stages of ``cmag``. The thresholds
+``M_S fp_threshold`` and ``F NOISE`` are formed by shifts and additions, one
+bit of the setting a cycle, because their 26-bit operands leave no room for a
+product in one cycle. The sums, their
+magnitudes, the weights and the symbol's taps are flops, each well below 4,096
+bits. The reload is a second pass of 33 steps that scales a tap, forms the
+difference of its neighbours and the squares in separate stages, followed by
+the gain's division. The final decision tests all 32 taps at once and takes
+the earliest, then runs the fraction, ``O / n`` and the peak's division by
+``n`` on three serial dividers.
+
 Assertions check that rake sums arrive only while the unit waits and in
-symbol order, that a rake group is taps 0 to 31 on consecutive cycles, that
+symbol order, that the weights change only between rake groups, that a
+symbol is added after its phasor is formed and before the next group's
+beats, that the window sum cannot overflow, that a rake group is taps 0 to 31 on consecutive cycles, that
 the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
@@ -2180,14 +2285,15 @@ compile order, packages first.
      - bank preamble engine
      - start, base, width, code and stop
    * - ``al_rx_chest``
-     - ``al_rx_sfd``, ``al_rx_demod``
-     - the estimate at ``o_est_done``, and the CIR stream
+     - ``al_rx_sfd``
+     - the estimate at ``o_est_done``
    * - ``al_rx_sfd``
      - ``al_rx_chest``
      - grid steps and grid stop
    * - ``al_rx_sfd``
      - ``al_rx_demod``, ``al_rx_ctrl``
-     - candidates and the SFD hand-over, and the SFD and lost events
+     - candidates, the SFD hand-over and the stream of every weight load,
+       and the SFD and lost events
    * - ``al_rx_demod``
      - bank burst port
      - burst descriptors
