@@ -81,6 +81,7 @@ module al_rx_host_tb
     output logic [ ACQ_SYMBOLS_W-1:0]            o_cfg_verify_symbols,
     output logic [ ACQ_SYMBOLS_W-1:0]            o_cfg_cir_symbols,
     output logic [   THRESHOLD_W-1:0]            o_cfg_fp_threshold,
+    output logic [       NOISE_W-1:0]            o_cfg_noise_multiple,
     output logic [     RX_LEAD_W-1:0]            o_cfg_rx_lead
 );
 
@@ -232,6 +233,7 @@ module al_rx_host_tb
   assign o_cfg_verify_symbols = cfg.verify_symbols;
   assign o_cfg_cir_symbols = cfg.cir_symbols;
   assign o_cfg_fp_threshold = cfg.fp_threshold;
+  assign o_cfg_noise_multiple = cfg.noise_multiple;
   assign o_cfg_rx_lead = cfg.rx_lead;
 
 endmodule

@@ -74,7 +74,7 @@ constexpr uint32_t kErrBadAccess = 1u << 4;
 constexpr uint32_t kErrRecordOvf = 1u << 5;
 constexpr uint32_t kErrAll = 0x3F;
 constexpr uint32_t kAcqReset = 0x00081818;
-constexpr uint32_t kCirReset = 0x00008010;
+constexpr uint32_t kCirReset = 0x00308010;
 }  // namespace reg
 
 enum Phase { kIdle = 0, kPending = 1, kLead = 2, kSearch = 3, kSfd = 4, kData = 5, kDecode = 6 };
@@ -103,11 +103,12 @@ struct Config {
   uint32_t verify_symbols = 8;
   uint32_t cir_symbols = 16;
   uint32_t fp = 0x80;
+  uint32_t noise = 0x30;
   uint32_t lead = 0;
 
   uint32_t phy() const { return symlen | (burst ? 1u << 4 : 0) | (code << 8) | (sfd << 16); }
   uint32_t acq() const { return threshold | (acq_symbols << 8) | (verify_symbols << 16); }
-  uint32_t cir() const { return cir_symbols | (fp << 8); }
+  uint32_t cir() const { return cir_symbols | (fp << 8) | (noise << 16); }
 };
 
 // What the signal-processing units report, each at a bench cycle, -1 for never

@@ -66,6 +66,7 @@ Config random_config(Bench& b) {
   c.verify_symbols = static_cast<uint32_t>(1 + b.rand_int(63));
   c.cir_symbols = static_cast<uint32_t>(1 + b.rand_int(63));
   c.fp = b.rand32() & 0xFF;
+  c.noise = b.rand32() & 0xFF;
   c.lead = static_cast<uint32_t>(b.rand_int(64));
   c.timeout = 2000000;
   return c;
@@ -159,7 +160,7 @@ void test_registers(Bench& b) {
   };
   const Field fields[] = {{reg::kOpenLo, 0xFFFFFFFF}, {reg::kOpenHi, 0xFF},   {reg::kTimeout, 0xFFFFFFFF},
                           {reg::kPhy, 0x00FF1F13},    {reg::kScrambler, 0x7FFF}, {reg::kAntd, 0xFFFF},
-                          {reg::kAcq, 0x003F3FFF},    {reg::kCir, 0xFF3F},   {reg::kLead, 0xFFF},
+                          {reg::kAcq, 0x003F3FFF},    {reg::kCir, 0xFFFF3F}, {reg::kLead, 0xFFF},
                           {reg::kIrqEnable, 0x3}};
   for (int round = 0; round < 6; round++) {
     for (const auto& f : fields) {
@@ -1169,7 +1170,8 @@ void test_config_latch(Bench& b) {
                 t.o_cfg_sym_len == want.symlen && t.o_cfg_burst_mode == want.burst && t.o_cfg_antd == want.antd &&
                 t.o_cfg_acq_threshold == want.threshold && t.o_cfg_acq_symbols == want.acq_symbols &&
                 t.o_cfg_verify_symbols == want.verify_symbols && t.o_cfg_cir_symbols == want.cir_symbols &&
-                t.o_cfg_fp_threshold == want.fp && t.o_cfg_rx_lead == want.lead;
+                t.o_cfg_fp_threshold == want.fp && t.o_cfg_noise_multiple == want.noise &&
+                t.o_cfg_rx_lead == want.lead;
     if (!same) b.fail("configuration seen by the units differs from the one taken (%s)", when);
   };
   b.idle(3);
