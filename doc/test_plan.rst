@@ -991,15 +991,16 @@ Receiver top-level cases
        contents outside the PSDU being written. A beacon is then received.
    * - sync_noise_tap
      - four single-path beacons of pulse shape 1 at 10 dB with a first-path
-       fraction of 1/16, so that noise taps before the path stand above the
-       fraction in the window sum and only the noise multiple keeps them out
-       (timestamps within two samples)
+       fraction of 1/16 and ``NOISE`` at its reset value, so that noise taps
+       before the path stand above the fraction in the window sum but below
+       the noise multiple (timestamps within two samples)
    * - sync_first_path_full_sum
-     - four two-path beacons at 10 dB with 512-symbol preambles, the first
-       path at 0.5 of the later one and 10 samples earlier, and a fraction of
-       0x70. In the ideal sums the first path falls below the fraction over
-       the ``E`` estimate symbols of at least one beacon and stands above it
-       over the full sum (timestamps within two samples).
+     - four two-path beacons with 512-symbol preambles, two clean and two at
+       10 dB, the first path 10 samples before the later one at 0.375 of it
+       until two symbols into the window sum and at 0.6 from then on. It lies
+       below the reset fraction of one half in the first estimate and above
+       it in the full sum, which the ideal sums confirm for every beacon
+       (timestamps within one sample clean, two samples at 10 dB).
    * - sync_1024_plus_40, sync_1024_minus_40
      - a 1,024-symbol preamble in a clean channel at +40 ppm (512 chips,
        124.8 MHz) and at -40 ppm (128 chips, 62.4 MHz), about 41 grid steps
@@ -1015,8 +1016,8 @@ Receiver top-level cases
        ``1016 (N + 1040)``
    * - sync_reload_in_sfd, sync_reload_in_sfd_noise
      - four beacons each, clean and at 10 dB, with the SFD's first symbol
-       three symbols before a weight reload at count 64 or 128, counted from
-       the first raked symbol or with the ``E`` estimate symbols
+       three symbols before the weight reload at a count of 32, 64, 128 and
+       192 raked symbols
    * - sync_sfd_inverted_low_snr
      - SFD bytes 0xFF, 0x7E, 0xDB and 0xA5 at 8 dB in the 512-chip, 124.8 MHz
        mode (timestamps within two samples)

@@ -23,6 +23,9 @@ constexpr int kSfdSymbols = 8;
 constexpr int64_t kAcqSymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_SYMBOLS_MASK) >> AL_RX_W_ACQ_SYMBOLS_SHIFT;
 constexpr int64_t kVerifySymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_VERIFY_MASK) >> AL_RX_W_ACQ_VERIFY_SHIFT;
 constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >> AL_RX_W_CIR_SYMBOLS_SHIFT;
+constexpr int kFpReset = static_cast<int>((AL_RX_W_CIR_RESET & AL_RX_W_CIR_FP_MASK) >> AL_RX_W_CIR_FP_SHIFT);
+constexpr double kNoiseMultiple =
+    static_cast<double>((AL_RX_W_CIR_RESET & AL_RX_W_CIR_NOISE_MASK) >> AL_RX_W_CIR_NOISE_SHIFT) / 16.0;
 
 // Lock follows the word that completes the verify integration by about 355 cycles (0.87 symbol)
 constexpr double kLockDelaySymbols = 0.87;
@@ -285,9 +288,10 @@ void long_preamble_offset(Bench& b, double ppm, int chips, int burst) {
 
 // Cases: first-path rules
 
-// Single path, shape 1 (no sidelobes), a first-path fraction of 1/16: noise taps before the path
-// stand above the fraction in the window sum, and only the noise multiple keeps them out. A noise
-// tap taken for the first path moves the timestamp by several samples.
+// Single path, shape 1 (no sidelobes), a first-path fraction of 1/16 and the noise multiple at its
+// reset value: noise taps before the path stand above the fraction in the window sum but below the
+// multiple of the noise floor. A noise tap taken for the first path moves the timestamp by several
+// samples.
 void noise_tap(Bench& b) {
   Host h(b);
   h.init();
@@ -309,7 +313,7 @@ void noise_tap(Bench& b) {
     x.open_to_first = open_at(2.0 + 4.0 * fraction(b));
     x.cir = cir_with_fraction(fp);
     x.tolerance = 64.0;
-    b.note("beacon %d: first-path fraction %d/256, noise multiple at its reset value", k, fp);
+    b.note("beacon %d: first-path fraction %d/256, noise multiple %.2f", k, fp, kNoiseMultiple);
     Seen s = shoot(h, x, "noise tap");
     if (s.lock < 0) continue;
 
@@ -329,77 +333,93 @@ void noise_tap(Bench& b) {
     b.note("beacon %d: %d symbols summed, %d of 25 noise taps before the path above %d/256 of it, largest %.3f of the "
            "path and %.2f times the mean noise tap",
            k, end - first, above, fp, largest / path, largest / mean);
-    if (above > 0) premises++;
+    if (above > 0 && largest < kNoiseMultiple * mean) premises++;
   }
-  b.note("%d of %d beacons had a noise tap above the fraction", premises, beacons);
-  if (premises == 0) b.fail("no beacon had a noise tap above the fraction, so the case tested nothing");
+  b.note("%d of %d beacons had a noise tap above the fraction and every noise tap below the noise multiple", premises,
+         beacons);
+  if (premises == 0) b.fail("no beacon had a noise tap between the two rules, so the case tested nothing");
   if (h.figures().received != beacons) b.fail("%d of %d beacons received", h.figures().received, beacons);
 }
 
-// Two paths, the first 0.5 of the later one and 10 samples earlier, at 10 dB: the first estimate
-// over E symbols often puts the first path below the fraction, the full sum above it
+// Two paths, the first 10 samples before the later one. The first path stands at 0.375 of the
+// later one until two symbols into the window sum and at 0.6 from then on, as when an obstruction
+// clears: below the reset fraction of one half in the first estimate, above it in the full sum,
+// and above the placement fraction throughout. Two beacons are clean and two at 10 dB.
 void first_path_full_sum(Bench& b) {
   Host h(b);
   h.init();
   const int beacons = 4;
-  const double gain = 0.5;
+  const double early = 0.375;
+  const double late = 0.6;
   const double separation = 320.0;
-  const int fp = 0x70;
+  const double fp = kFpReset / 256.0;
   watchdog_for(b, beacons * 560);
   int premises = 0;
   for (int k = 0; k < beacons; k++) {
+    bool noise = k >= 2;
     Shot x;
-    x.desc = pick(b, 512, 1, 512, 20, sfd_of(b), 1);
+    x.desc = pick(b, 512, k % 2, 512, 20, sfd_of(b), 1);
     x.air.tau = 64.0 * fraction(b);
     x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
     x.air.clock_ppm = x.air.carrier_ppm;
     x.air.carrier_phase = kTwoPi * fraction(b);
+    x.open_to_first = open_at(1.0 + 5.0 * fraction(b));
+    double first_at = static_cast<double>(x.open_to_first) / kSym;
+    int64_t clears = kAcqSymbols + kVerifySymbols + kLockToRake + 2;
     double angle = kTwoPi * fraction(b);
-    x.air.paths = {al_channel::Path{0.0, {gain * std::cos(angle), gain * std::sin(angle)}},
-                   al_channel::Path{separation, {1.0, 0.0}}};
-    x.air.noise = true;
+    al_channel::Path first{0.0, {late * std::cos(angle), late * std::sin(angle)}};
+    first.early_chips = static_cast<size_t>(kChipsPerSymbol) * static_cast<size_t>(std::ceil(clears - first_at));
+    first.early_scale = early / late;
+    x.air.paths = {first, al_channel::Path{separation, {1.0, 0.0}}};
+    x.air.noise = noise;
     x.air.ebn0_db = 10.0;
     x.air.seed = b.random();
     x.payload_seed = b.random();
-    x.open_to_first = open_at(1.0 + 6.0 * fraction(b));
-    x.cir = cir_with_fraction(fp);
-    x.tolerance = 64.0;
-    b.note("beacon %d: first path %.2f of the later one, %.0f units earlier, fraction %d/256", k, gain, separation, fp);
+    x.tolerance = noise ? 64.0 : 32.0;
+    b.note("beacon %d: first path %.3f of the later one until window symbol %" PRId64 ", then %.3f, %.0f units "
+           "earlier, fraction %.3f",
+           k, early, clears, late, separation, fp);
     Seen s = shoot(h, x, "first path");
     if (s.lock < 0) continue;
 
-    // The first estimate's E symbols and the full sum to the SFD, in the ideal model
-    int first = preamble_symbol_at(s, s.lock + 1 + 9);
+    // The first estimate's E symbols and the full sum to the SFD, in the ideal model, each path at
+    // its largest tap of three
+    int estimate = preamble_symbol_at(s, s.lock + 1 + 9);
+    int rake = preamble_symbol_at(s, s.lock + kLockToRake);
     int end = x.desc.preamble_len;
-    auto ratio = [&](int from, int to) {
-      return std::abs(ideal_tap(*s.source, from, to, 0.0, 0, false)) /
-             std::abs(ideal_tap(*s.source, from, to, separation, 0, false));
+    auto peak = [&](double delay, int from, int to) {
+      double m = 0.0;
+      for (int delta = -1; delta <= 1; delta++)
+        m = std::max(m, std::abs(ideal_tap(*s.source, from, to, delay, delta, false)));
+      return m;
     };
-    double at_e = ratio(first, first + static_cast<int>(kCirSymbols));
-    double full = ratio(first, end);
+    double at_e = peak(0.0, estimate, estimate + static_cast<int>(kCirSymbols)) /
+                  peak(separation, estimate, estimate + static_cast<int>(kCirSymbols));
+    double full = peak(0.0, rake, end) / peak(separation, rake, end);
     b.note("beacon %d: first path %.3f of the later one over the %" PRId64 " estimate symbols, %.3f over the %d "
-           "symbols to the SFD, fraction %.3f",
-           k, at_e, kCirSymbols, full, end - first, fp / 256.0);
-    if (at_e < fp / 256.0 && full > fp / 256.0) premises++;
+           "symbols of the window sum, fraction %.3f",
+           k, at_e, kCirSymbols, full, end - rake, fp);
+    if (!noise && at_e < fp && full > fp) premises++;
   }
-  b.note("%d of %d beacons had the first path below the fraction in the first estimate only", premises, beacons);
-  if (premises == 0) b.fail("no beacon had the first path below the fraction at E symbols, so the case tested nothing");
+
+  // Noise moves the first estimate of the beacons at 10 dB, so only the clean ones must meet it
+  b.note("%d of 2 clean beacons had the first path below the fraction in the first estimate only", premises);
+  if (premises < 2) b.fail("%d of 2 clean beacons met the case's premise", premises);
   if (h.figures().received != beacons) b.fail("%d of %d beacons received", h.figures().received, beacons);
 }
 
 // Cases: the window sum and the SFD
 
-// The SFD's first symbol placed three symbols before a reload of the weights, for each reload
-// count (32, 64, then every 64) and both readings of where the count starts: with the E symbols of
-// the first estimate or from the first raked symbol
+// The SFD's first symbol placed three symbols before a reload of the weights, which comes after
+// the add that brings the window sum's count (raked symbols) to 32, 64, then every 64
 void reload_in_sfd(Bench& b, bool noise) {
   Host h(b);
   h.init();
   struct Target {
-    int64_t rake;  // raked symbols before the reload
+    int64_t count;
     int preamble;
   };
-  const Target targets[] = {{64 - kCirSymbols, 128}, {64, 128}, {128 - kCirSymbols, 256}, {128, 256}};
+  const Target targets[] = {{32, 128}, {64, 128}, {128, 256}, {192, 256}};
   watchdog_for(b, 4 * 300);
   int inside = 0;
   for (const Target& t : targets) {
@@ -415,27 +435,23 @@ void reload_in_sfd(Bench& b, bool noise) {
     x.payload_seed = b.random();
     if (noise) x.tolerance = 64.0;
     int64_t lock = kAcqSymbols + kVerifySymbols;
-    double sfd_at = static_cast<double>(lock + kLockToRake + t.rake - 3) - 0.4;
+    double sfd_at = static_cast<double>(lock + kLockToRake + t.count - 3) - 0.4;
     x.open_to_first = open_for_sfd(t.preamble, sfd_at);
-    b.note("reload after %" PRId64 " raked symbols: window opened %.1f symbols into the preamble, SFD from window "
-           "symbol %.1f against a nominal reload at symbol %" PRId64,
-           t.rake, t.preamble - sfd_at, sfd_at, lock + kLockToRake + t.rake);
+    b.note("reload at count %" PRId64 ": window opened %.1f symbols into the preamble, SFD from window symbol %.1f "
+           "against a nominal reload at symbol %" PRId64,
+           t.count, t.preamble - sfd_at, sfd_at, lock + kLockToRake + t.count);
     Seen s = shoot(h, x, "reload");
     if (s.lock < 0) continue;
 
-    // Where the reloads fell against the SFD, for both readings of the count
+    // Where the reloads fell against the SFD
     int64_t rake = s.lock + kLockToRake;
     double sfd_first = s.first + t.preamble;
-    for (int64_t origin : {kCirSymbols, int64_t{0}}) {
-      for (int64_t count : reload_counts(256)) {
-        int64_t symbol = rake + count - origin;
-        if (static_cast<double>(symbol) > sfd_first && static_cast<double>(symbol) < sfd_first + kSfdSymbols - 0.5) {
-          b.note("counting from %s, the reload at count %" PRId64 " takes effect at window symbol %" PRId64
-                 ", inside the SFD (%.1f to %.1f)",
-                 origin ? "the estimate" : "the first raked symbol", count, symbol, sfd_first,
-                 sfd_first + kSfdSymbols);
-          inside++;
-        }
+    for (int64_t count : reload_counts(256)) {
+      int64_t symbol = rake + count;
+      if (static_cast<double>(symbol) > sfd_first && static_cast<double>(symbol) < sfd_first + kSfdSymbols - 0.5) {
+        b.note("the reload at count %" PRId64 " takes effect at window symbol %" PRId64 ", inside the SFD (%.1f to %.1f)",
+               count, symbol, sfd_first, sfd_first + kSfdSymbols);
+        inside++;
       }
     }
   }
