@@ -59,8 +59,9 @@ Units and modules
        ``al_rx_chest_cir``, ``al_rx_chest_taps``, ``al_rx_chest_cordic`` and
        ``al_rx_chest_divider``
    * - SFD and timing
-     - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``,
-       ``al_rx_chest_cordic`` and ``al_rx_chest_divider``
+     - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``
+       (``al_rx_sfd_window_sum``), ``al_rx_chest_cordic`` and
+       ``al_rx_chest_divider``
    * - shared
      - ``al_rx_mul_split``, the two-stage multiplier of the channel
        estimate, SFD and demodulator units
@@ -1043,8 +1044,9 @@ arrival and hands the window control its event and the demodulator the
 tracking state. It steers the bank's grid by one sample whenever the path has
 moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
 and it reports a lost preamble when the rake output fades. ``al_rx_sfd_rake``
-forms the rake sums and ``al_rx_sfd_window`` keeps the window sum, the weights
-in use and the final first path.
+forms the rake sums, ``al_rx_sfd_window_sum`` keeps the window sum and forms
+its magnitudes, and ``al_rx_sfd_window`` holds the weights in use and
+decides the final first path.
 
 .. list-table::
    :header-rows: 1
@@ -1372,12 +1374,16 @@ that. The terms start in the step before the correlation, when the history and
 carry chain within the 2.5 ns clock at the slow corner, and the arithmetic
 above is unchanged.
 
-The window unit adds a symbol in one pass of 32 taps, one a cycle, after the
-symbol's decision. Its phasor is formed by a CORDIC of its own while the
-sequence works on the symbol, and each tap's derotation takes four
-``al_rx_mul_split`` products in two stages, with both operands split, then a
-rounding stage, a stage that signs the term and reads the tap's sums, the
-additions into ``S`` and ``Q``, and two stages of ``cmag``. The thresholds
+The window sum unit (``al_rx_sfd_window_sum``) adds a symbol in one pass of
+32 taps, one a cycle, after the symbol's decision. Its phasor is formed by a
+CORDIC of its own while the sequence works on the symbol, and each tap's
+derotation takes four ``al_rx_mul_split`` products in two stages, with both
+operands split, then a rounding stage, a stage that signs the term and reads
+the tap's sums, the additions into ``S`` and ``Q``, and two stages of
+``cmag``. The window unit
+(``al_rx_sfd_window``) keeps each tap's magnitude as the pass forms it, takes
+the strongest tap and the floor's sum at the end of the pass, and reads the
+sums of one tap a cycle during a reload. The thresholds
 ``M_S fp_threshold`` and ``F NOISE`` are formed by shifts and additions, one
 bit of the setting a cycle, because their 26-bit operands leave no room for a
 product in one cycle. The sums, their

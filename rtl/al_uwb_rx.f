@@ -30,6 +30,7 @@ rtl/rx/al_rx_chest_taps.sv
 rtl/rx/al_rx_chest_grid.sv
 rtl/rx/al_rx_chest.sv
 rtl/rx/al_rx_sfd_rake.sv
+rtl/rx/al_rx_sfd_window_sum.sv
 rtl/rx/al_rx_sfd_window.sv
 rtl/rx/al_rx_sfd.sv
 rtl/rx/al_rx_demod_bursts.sv

@@ -1,4 +1,4 @@
-// Rake window accumulation, weight reloads and final first path
+// Rake window weight reloads and final first path
 
 module al_rx_sfd_window
   import al_rx_pkg::*;
@@ -74,14 +74,7 @@ module al_rx_sfd_window
     output logic        [ COUNT_W-1:0] o_reloads
 );
 
-  // Formats: phasor with 10 fractional bits, terms at the bank's scale, sums over up to 2,800 symbols
-  localparam int TRIG_W = 12;
-  localparam int TRIG_FRAC = 10;
-  localparam int XY_W = 20;
-  localparam int CORDIC_OUT_W = XY_W + 2;
-  localparam int TRIG_DROP = XY_W - 2 - TRIG_FRAC;
-  localparam int PRODUCT_W = TRIG_W + BANK_ACC_W;
-  localparam int ROT_W = BANK_ACC_W;
+  // Sums over up to 2,800 symbols
   localparam int SUM_W = 25;
   localparam int MAG_W = SUM_W + 1;
   localparam int FLOOR_SUM_W = MAG_W + RAKE_W;
@@ -98,17 +91,11 @@ module al_rx_sfd_window
   localparam logic [3:0] THRESHOLD_READY = 4'(THRESHOLD_W);
   localparam logic [3:0] SETTLE_LAST = THRESHOLD_READY + 4'd1;
 
-  localparam logic signed [XY_W-1:0] UNIT_X = XY_W'(159188);
-  localparam logic signed [CORDIC_OUT_W-1:0] TRIG_HALF = CORDIC_OUT_W'(1 << (TRIG_DROP - 1));
-  localparam logic signed [PRODUCT_W:0] TERM_HALF = (PRODUCT_W + 1)'(1 << (TRIG_FRAC - 1));
   localparam logic signed [H_W-1:0] H_MAX = {1'b0, {(H_W - 1) {1'b1}}};
   localparam logic signed [H_W-1:0] H_MIN = {1'b1, {(H_W - 1) {1'b0}}};
   localparam logic [RAKE_W-1:0] LAST_TAP = RAKE_W'(RAKE_TAPS - 1);
 
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [TRIG_W-1:0] trig_t;
-  typedef logic signed [PRODUCT_W-1:0] product_t;
-  typedef logic signed [ROT_W-1:0] term_t;
 
   typedef enum logic [3:0] {
     ST_IDLE   = 4'd0,
@@ -123,17 +110,6 @@ module al_rx_sfd_window
     ST_FINAL  = 4'd9,
     ST_DONE   = 4'd10
   } state_e;
-
-  // Magnitude within 3 percent, as the channel estimate forms it
-  function automatic logic [MAG_W-1:0] magnitude(logic [SUM_W-1:0] larger, logic [SUM_W-1:0] smaller);
-    logic [MAG_W-1:0] blend;
-    blend = MAG_W'(larger) - MAG_W'(larger >> 3) + MAG_W'(smaller >> 1);
-    magnitude = ((smaller >> 1) > (larger >> 3)) ? blend : MAG_W'(larger);
-  endfunction
-
-  function automatic logic [SUM_W-1:0] absolute(sum_t value);
-    absolute = value[SUM_W-1] ? SUM_W'(-value) : SUM_W'(value);
-  endfunction
 
   // Scale a sum to a weight: add the rounding half in one stage, shift and saturate in the next
   function automatic logic signed [SUM_W:0] round_half(sum_t value, logic [SHIFT_W-1:0] shift);
@@ -159,81 +135,26 @@ module al_rx_sfd_window
   logic        [  THRESHOLD_W-1:0]        fp_threshold_r;
   logic        [      NOISE_W-1:0]        noise_multiple_r;
 
-  // Symbol buffer and phasor
-  logic signed [   BANK_ACC_W-1:0]        buf_re_r      [RAKE_TAPS];
-  logic signed [   BANK_ACC_W-1:0]        buf_im_r      [RAKE_TAPS];
-  logic                                   cordic_busy;
-  logic                                   cordic_done;
-  logic signed [ CORDIC_OUT_W-1:0]        cordic_x;
-  logic signed [ CORDIC_OUT_W-1:0]        cordic_y;
-  logic signed [      ANGLE_W-1:0]        unused_cordic_angle;
-  trig_t                                  cos_r;
-  trig_t                                  sin_r;
-
-  // Running sums, their count and the offsets of the summed symbols
-  sum_t                                   sum_re_r      [RAKE_TAPS];
-  sum_t                                   sum_im_r      [RAKE_TAPS];
-  sum_t                                   alt_re_r      [RAKE_TAPS];
-  sum_t                                   alt_im_r      [RAKE_TAPS];
-  logic        [        MAG_W-1:0]        mag_r         [RAKE_TAPS];
+  // Count and offsets of the summed symbols
   logic        [      COUNT_W-1:0]        count_r;
-  logic        [      COUNT_W-1:0]        reloads_r;
   logic signed [ OFFSET_SUM_W-1:0]        offset_sum_r;
-  logic                                   negative_r;
   logic signed [     OFFSET_W-1:0]        add_offset_r;
   logic                                   add_first_r;
-  logic                                   alternate_r;
   logic                                   final_r;
 
-  // Add pass: issue, products, terms, new sums, part sizes, magnitudes
-  logic        [       RAKE_W:0]          issue_r;
-  logic                                   a_valid_r;
-  logic        [       RAKE_W-1:0]        a_tap_r;
-  logic signed [   BANK_ACC_W-1:0]        a_re_r;
-  logic signed [   BANK_ACC_W-1:0]        a_im_r;
-  logic        [              1:0]        m_valid_r;
-  logic        [       RAKE_W-1:0]        m_tap_r       [2];
-  product_t                               p_rc;
-  product_t                               p_is;
-  product_t                               p_rs;
-  product_t                               p_ic;
-  logic signed [      PRODUCT_W:0]        rot_re;
-  logic signed [      PRODUCT_W:0]        rot_im;
-  logic                                   t_valid_r;
-  logic        [       RAKE_W-1:0]        t_tap_r;
-  term_t                                  t_re_r;
-  term_t                                  t_im_r;
-  logic                                   v_valid_r;
-  logic        [       RAKE_W-1:0]        v_tap_r;
-  term_t                                  v_sum_re_r;
-  term_t                                  v_sum_im_r;
-  term_t                                  v_alt_re_r;
-  term_t                                  v_alt_im_r;
-  sum_t                                   v_old_re_r;
-  sum_t                                   v_old_im_r;
-  sum_t                                   v_old_alt_re_r;
-  sum_t                                   v_old_alt_im_r;
-  logic                                   n_valid_r;
-  logic        [       RAKE_W-1:0]        n_tap_r;
-  sum_t                                   n_sum_re_r;
-  sum_t                                   n_sum_im_r;
-  sum_t                                   n_alt_re_r;
-  sum_t                                   n_alt_im_r;
-  logic                                   g_valid_r;
-  logic        [       RAKE_W-1:0]        g_tap_r;
-  logic        [        SUM_W-1:0]        g_larger_r;
-  logic        [        SUM_W-1:0]        g_smaller_r;
-  logic        [        SUM_W-1:0]        g_alt_larger_r;
-  logic        [        SUM_W-1:0]        g_alt_smaller_r;
-  logic                                   h_valid_r;
-  logic        [       RAKE_W-1:0]        h_tap_r;
-  logic        [        MAG_W-1:0]        h_mag_r;
-  logic        [        MAG_W-1:0]        h_alt_mag_r;
-  logic        [        SUM_W-1:0]        largest_r;
-  logic        [        MAG_W-1:0]        max_r;
-  logic        [       RAKE_W-1:0]        max_tap_r;
-  logic        [  FLOOR_SUM_W-1:0]        floor_sum_r;
+  // Window sum results and the magnitudes
+  logic                                   mag_valid;
+  logic        [       RAKE_W-1:0]        mag_tap;
+  logic        [        MAG_W-1:0]        mag_new;
+  logic        [        MAG_W-1:0]        mag_r         [RAKE_TAPS];
   logic                                   pass_done;
+  logic        [        MAG_W-1:0]        max_mag;
+  logic        [       RAKE_W-1:0]        max_tap;
+  logic        [        SUM_W-1:0]        largest;
+  logic        [  FLOOR_SUM_W-1:0]        floor_sum;
+  sum_t                                   read_re;
+  sum_t                                   read_im;
+  logic        [      COUNT_W-1:0]        reloads_r;
 
   // Thresholds and the weights' scale
   logic        [        MAG_W-1:0]        floor_r;
@@ -382,41 +303,7 @@ module al_rx_sfd_window
     end
   end
 
-  // Keep the beats of the symbol until it is added
-  always_ff @(posedge i_clk) begin
-    if (i_beat_valid) begin
-      buf_re_r[i_beat_tap] <= i_beat_re;
-      buf_im_r[i_beat_tap] <= i_beat_im;
-    end
-  end
-
-  // Form the phasor of minus the predicted phase while the SFD unit works on the symbol
-  al_rx_chest_cordic #(
-      .XY_W(XY_W)
-  ) u_cordic (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_abort (i_abort),
-      .i_start (i_phase_valid),
-      .i_vector(1'b0),
-      .i_x     (UNIT_X),
-      .i_y     ('0),
-      .i_angle (-i_phase),
-      .o_busy  (cordic_busy),
-      .o_done  (cordic_done),
-      .o_x     (cordic_x),
-      .o_y     (cordic_y),
-      .o_angle (unused_cordic_angle)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (cordic_done) begin
-      cos_r <= TRIG_W'((cordic_x + TRIG_HALF) >>> TRIG_DROP);
-      sin_r <= TRIG_W'((cordic_y + TRIG_HALF) >>> TRIG_DROP);
-    end
-  end
-
-  // Take the symbol's sign, count and offset at the add
+  // Take the symbol's count and offset at the add
   always_ff @(posedge i_clk) begin
     if (i_load) begin
       count_r      <= '0;
@@ -425,8 +312,6 @@ module al_rx_sfd_window
     end else if (state_r == ST_RUN && i_add) begin
       count_r      <= count_r + 1'b1;
       add_offset_r <= i_add_offset;
-      negative_r   <= i_add_negative;
-      alternate_r  <= count_r[0];
     end else if (add_first_r) begin
       offset_sum_r <= offset_sum_r + OFFSET_SUM_W'(add_offset_r);
     end
@@ -439,214 +324,52 @@ module al_rx_sfd_window
     add_first_r <= state_r == ST_RUN && i_add && !i_load;
   end
 
-  // Issue the 32 taps of the add pass
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      issue_r   <= '0;
-      a_valid_r <= 1'b0;
-    end else begin
-      a_valid_r <= 1'b0;
-      if (state_r == ST_RUN && i_add) begin
-        issue_r <= '0;
-        a_valid_r <= 1'b0;
-      end
-      if (state_r == ST_ADD && issue_r != (RAKE_W + 1)'(RAKE_TAPS)) begin
-        a_valid_r <= 1'b1;
-        issue_r   <= issue_r + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    a_tap_r <= RAKE_W'(issue_r);
-    a_re_r  <= buf_re_r[RAKE_W'(issue_r)];
-    a_im_r  <= buf_im_r[RAKE_W'(issue_r)];
-  end
-
-  // Derotate by the phasor in two stages, both operands split to keep the partial products short
-  al_rx_mul_split #(
-      .A_W    (BANK_ACC_W),
-      .B_W    (TRIG_W),
-      .A_LOW_W(BANK_ACC_W / 2),
-      .B_LOW_W(TRIG_W / 2)
-  ) u_mul_rc (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_a      (a_re_r),
-      .i_b      (cos_r),
-      .o_product(p_rc)
+  // Add each symbol into the window sum
+  al_rx_sfd_window_sum #(
+      .ANGLE_W(ANGLE_W),
+      .SUM_W  (SUM_W)
+  ) u_sum (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_abort       (i_abort),
+      .i_load        (i_load),
+      .i_beat_valid  (i_beat_valid),
+      .i_beat_tap    (i_beat_tap),
+      .i_beat_re     (i_beat_re),
+      .i_beat_im     (i_beat_im),
+      .i_phase_valid (i_phase_valid),
+      .i_phase       (i_phase),
+      .i_add         (state_r == ST_RUN && i_add),
+      .i_add_negative(i_add_negative),
+      .i_alternate   (count_r[0]),
+      .i_pass        (state_r == ST_ADD),
+      .i_read_tap    (RAKE_W'(q_issue_r)),
+      .o_read_re     (read_re),
+      .o_read_im     (read_im),
+      .o_mag_valid   (mag_valid),
+      .o_mag_tap     (mag_tap),
+      .o_mag         (mag_new),
+      .o_pass_done   (pass_done),
+      .o_max         (max_mag),
+      .o_max_tap     (max_tap),
+      .o_largest     (largest),
+      .o_floor_sum   (floor_sum)
   );
 
-  al_rx_mul_split #(
-      .A_W    (BANK_ACC_W),
-      .B_W    (TRIG_W),
-      .A_LOW_W(BANK_ACC_W / 2),
-      .B_LOW_W(TRIG_W / 2)
-  ) u_mul_is (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_a      (a_im_r),
-      .i_b      (sin_r),
-      .o_product(p_is)
-  );
-
-  al_rx_mul_split #(
-      .A_W    (BANK_ACC_W),
-      .B_W    (TRIG_W),
-      .A_LOW_W(BANK_ACC_W / 2),
-      .B_LOW_W(TRIG_W / 2)
-  ) u_mul_rs (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_a      (a_re_r),
-      .i_b      (sin_r),
-      .o_product(p_rs)
-  );
-
-  al_rx_mul_split #(
-      .A_W    (BANK_ACC_W),
-      .B_W    (TRIG_W),
-      .A_LOW_W(BANK_ACC_W / 2),
-      .B_LOW_W(TRIG_W / 2)
-  ) u_mul_ic (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_a      (a_im_r),
-      .i_b      (cos_r),
-      .o_product(p_ic)
-  );
-
+  // Keep every tap's magnitude
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      m_valid_r <= '0;
-      t_valid_r <= 1'b0;
-      v_valid_r <= 1'b0;
-      n_valid_r <= 1'b0;
-      g_valid_r <= 1'b0;
-      h_valid_r <= 1'b0;
-    end else begin
-      m_valid_r <= {m_valid_r[0], a_valid_r};
-      t_valid_r <= m_valid_r[1];
-      v_valid_r <= t_valid_r;
-      n_valid_r <= v_valid_r;
-      g_valid_r <= n_valid_r;
-      h_valid_r <= g_valid_r;
+    if (mag_valid) begin
+      mag_r[mag_tap] <= mag_new;
     end
   end
-
-  // Round the derotated term to the bank's scale and give it the symbol's sign
-  assign rot_re = (PRODUCT_W + 1)'(p_rc) - (PRODUCT_W + 1)'(p_is) + TERM_HALF;
-  assign rot_im = (PRODUCT_W + 1)'(p_rs) + (PRODUCT_W + 1)'(p_ic) + TERM_HALF;
-
-  always_ff @(posedge i_clk) begin
-    m_tap_r[0] <= a_tap_r;
-    m_tap_r[1] <= m_tap_r[0];
-    t_tap_r    <= m_tap_r[1];
-    t_re_r     <= ROT_W'(rot_re >>> TRIG_FRAC);
-    t_im_r     <= ROT_W'(rot_im >>> TRIG_FRAC);
-  end
-
-  // Sign the term for the sum and for the alternating sum that cancels the paths, and read the tap's
-  // sums a cycle ahead of the addition. A pass visits each tap once, so no read meets an earlier
-  // write of its own tap. The rounded term is at most 5,793 in size, so its negation fits.
-  always_ff @(posedge i_clk) begin
-    v_tap_r        <= t_tap_r;
-    v_old_re_r     <= sum_re_r[t_tap_r];
-    v_old_im_r     <= sum_im_r[t_tap_r];
-    v_old_alt_re_r <= alt_re_r[t_tap_r];
-    v_old_alt_im_r <= alt_im_r[t_tap_r];
-    v_sum_re_r <= negative_r ? -t_re_r : t_re_r;
-    v_sum_im_r <= negative_r ? -t_im_r : t_im_r;
-    v_alt_re_r <= (negative_r ^ alternate_r) ? -t_re_r : t_re_r;
-    v_alt_im_r <= (negative_r ^ alternate_r) ? -t_im_r : t_im_r;
-  end
-
-  // Add into both sums
-  always_ff @(posedge i_clk) begin
-    logic signed [SUM_W-1:0] sum_re;
-    logic signed [SUM_W-1:0] sum_im;
-    logic signed [SUM_W-1:0] alt_re;
-    logic signed [SUM_W-1:0] alt_im;
-    sum_re = v_old_re_r + SUM_W'(v_sum_re_r);
-    sum_im = v_old_im_r + SUM_W'(v_sum_im_r);
-    alt_re = v_old_alt_re_r + SUM_W'(v_alt_re_r);
-    alt_im = v_old_alt_im_r + SUM_W'(v_alt_im_r);
-    if (i_load) begin
-      for (int k = 0; k < RAKE_TAPS; k++) begin
-        sum_re_r[k] <= '0;
-        sum_im_r[k] <= '0;
-        alt_re_r[k] <= '0;
-        alt_im_r[k] <= '0;
-      end
-    end else if (v_valid_r) begin
-      sum_re_r[v_tap_r] <= sum_re;
-      sum_im_r[v_tap_r] <= sum_im;
-      alt_re_r[v_tap_r] <= alt_re;
-      alt_im_r[v_tap_r] <= alt_im;
-    end
-    n_tap_r    <= v_tap_r;
-    n_sum_re_r <= sum_re;
-    n_sum_im_r <= sum_im;
-    n_alt_re_r <= alt_re;
-    n_alt_im_r <= alt_im;
-  end
-
-  // Order the part sizes, then form the magnitudes
-  always_ff @(posedge i_clk) begin
-    logic [SUM_W-1:0] abs_re;
-    logic [SUM_W-1:0] abs_im;
-    logic [SUM_W-1:0] alt_abs_re;
-    logic [SUM_W-1:0] alt_abs_im;
-    abs_re = absolute(n_sum_re_r);
-    abs_im = absolute(n_sum_im_r);
-    alt_abs_re = absolute(n_alt_re_r);
-    alt_abs_im = absolute(n_alt_im_r);
-    g_tap_r         <= n_tap_r;
-    g_larger_r      <= (abs_re > abs_im) ? abs_re : abs_im;
-    g_smaller_r     <= (abs_re > abs_im) ? abs_im : abs_re;
-    g_alt_larger_r  <= (alt_abs_re > alt_abs_im) ? alt_abs_re : alt_abs_im;
-    g_alt_smaller_r <= (alt_abs_re > alt_abs_im) ? alt_abs_im : alt_abs_re;
-    h_tap_r         <= g_tap_r;
-    h_mag_r         <= magnitude(g_larger_r, g_smaller_r);
-    h_alt_mag_r     <= magnitude(g_alt_larger_r, g_alt_smaller_r);
-  end
-
-  // Keep every tap's magnitude, the strongest tap, the largest part and the noise floor's sum
-  always_ff @(posedge i_clk) begin
-    if (h_valid_r) begin
-      mag_r[h_tap_r] <= h_mag_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (state_r == ST_RUN && i_add) begin
-      largest_r   <= '0;
-      max_r       <= '0;
-      max_tap_r   <= '0;
-      floor_sum_r <= '0;
-    end else begin
-      if (g_valid_r && g_larger_r > largest_r) begin
-        largest_r <= g_larger_r;
-      end
-      if (h_valid_r && h_mag_r > max_r) begin
-        max_r     <= h_mag_r;
-        max_tap_r <= h_tap_r;
-      end
-      if (h_valid_r) begin
-        floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(h_alt_mag_r);
-      end
-    end
-  end
-
-  assign pass_done = h_valid_r && h_tap_r == LAST_TAP;
 
   // Noise floor, scale and thresholds. The products take two cycles from the settled inputs.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_SETTLE) begin
-      floor_r <= MAG_W'(floor_sum_r >> RAKE_W);
+      floor_r <= MAG_W'(floor_sum >> RAKE_W);
       shift_r <= '0;
       for (int b = 0; b < SUM_W; b++) begin
-        if (largest_r[b] && b >= H_W - 1) begin
+        if (largest[b] && b >= H_W - 1) begin
           shift_r <= SHIFT_W'(b - (H_W - 2));
         end
       end
@@ -669,7 +392,7 @@ module al_rx_sfd_window
       noise_acc_r    <= '0;
     end else if (settle_r < THRESHOLD_READY) begin
       fraction_acc_r <= (fraction_acc_r << 1)
-          + (fp_threshold_r[3'(THRESHOLD_W - 1 - settle_r)] ? (MAG_W + THRESHOLD_W)'(max_r) : '0);
+          + (fp_threshold_r[3'(THRESHOLD_W - 1 - settle_r)] ? (MAG_W + THRESHOLD_W)'(max_mag) : '0);
       noise_acc_r    <= (noise_acc_r << 1)
           + (noise_multiple_r[3'(NOISE_W - 1 - settle_r)] ? (MAG_W + NOISE_W)'(floor_r) : '0);
     end
@@ -732,10 +455,10 @@ module al_rx_sfd_window
     logic in_window;
     in_window = !q_issue_r[RAKE_W];
     q1_pos_r  <= q_issue_r;
-    q1_re_r   <= in_window ? round_half(sum_re_r[RAKE_W'(q_issue_r)], shift_r) : '0;
-    q1_im_r   <= in_window ? round_half(sum_im_r[RAKE_W'(q_issue_r)], shift_r) : '0;
+    q1_re_r   <= in_window ? round_half(read_re, shift_r) : '0;
+    q1_im_r   <= in_window ? round_half(read_im, shift_r) : '0;
     q1_keep_r <= in_window && (NOISE_T_W'(mag_r[RAKE_W'(q_issue_r)]) >= noise_t_r
-        || RAKE_W'(q_issue_r) == max_tap_r);
+        || RAKE_W'(q_issue_r) == max_tap);
   end
 
   // Weight of the tap, then the difference of its neighbours and the squares
@@ -867,7 +590,7 @@ module al_rx_sfd_window
   end
 
   always_comb begin
-    first = max_tap_r;
+    first = max_tap;
     for (int k = RAKE_TAPS - 1; k >= 0; k--) begin
       if (qualify_r[k]) begin
         first = RAKE_W'(k);
@@ -1020,11 +743,9 @@ module al_rx_sfd_window
   assign o_reloads = reloads_r;
 
 `ifndef SYNTHESIS
-  // A symbol is added only after its phasor is formed, and one add at a time
+  // One add at a time
   a_add_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_add |-> state_r == ST_RUN && !cordic_busy);
-  a_phase_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_phase_valid |-> !cordic_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_add |-> state_r == ST_RUN);
 
   // No beat of the next symbol arrives before the add and the reload have read the buffer and written
   // the weights
