@@ -365,9 +365,11 @@ The window then runs as follows.
    and the samples after it follow without a gap.
 #. The receiver acquires the preamble, estimates the carrier offset and the
    channel, finds the SFD and fixes the RMARKER time.
-#. It demodulates the PHR and the payload. ``o_rx_en`` falls after the
-   frame's last chip while the decoders finish. For a frame without payload
-   it falls when the PHR is decided.
+#. It demodulates the PHR and the payload, with its tracking loops started
+   from the carrier phase, carrier offset, timing offset and drift that the
+   preamble left. ``o_rx_en`` falls after the frame's last chip while the
+   decoders finish. For a frame without payload it falls when the PHR is
+   decided.
 #. It writes the PSDU into its RX buffer and ends with a record.
 
 ``STATUS.PHASE`` gives the window's phase.

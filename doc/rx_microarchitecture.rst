@@ -1447,7 +1447,8 @@ multiplier ``al_rx_demod_mac``.
    * - ``i_cand_valid``, ``i_cand_start[31:0]``
      - candidate PHR symbol 0 at window sample ``i_cand_start``
    * - ``i_sfd_valid``, ``i_sfd_start[31:0]``, ``i_sfd_phase[15:0]``,
-       ``i_sfd_cfo[11:0]``, ``i_sfd_fp_tap[4:0]``, ``i_sfd_drift[23:0]``
+       ``i_sfd_cfo[11:0]``, ``i_sfd_fp_tap[4:0]``, ``i_sfd_drift[23:0]``,
+       ``i_sfd_timing[15:0]``
      - SFD found, with the fields below
    * - ``o_burst_valid``, ``i_burst_ready``, ``o_burst`` (``bank_burst_t``)
      - burst descriptors to the bank
@@ -1512,11 +1513,16 @@ the one that the SFD claims.
    * - ``i_sfd_drift``
      - signed, samples x 2^-20 per preamble symbol
      - path drift on the sample grid, positive when the path moves later
+   * - ``i_sfd_timing``
+     - signed, samples x 2^-12
+     - the path's offset from tap ``p`` of ``S_0``, positive when the path
+       is later
 
 The SFD event may come before or after the claimed candidate's results. The
 decode path must be started no later than the SFD event, because pair 0 can
 follow it within 65 cycles. A drift of 0 also works, with a larger timing
-error in about the first 30 PHR symbols.
+error in about the first 30 PHR symbols, and so does a timing offset of 0,
+which the loop then pulls in over the first PHR symbols.
 
 Symbol grid and descriptors
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1610,7 +1616,7 @@ Tracking loops
        symbols
    * - timing offset ``tau``
      - signed, samples x 2^-24
-     - 0
+     - ``i_sfd_timing << 12``, limited to -2^24..2^24
      - ``tau_{j+1} = tau_j + v (2 Ls_j / 256) + E_tau x 2^13 - s_{j+1} x 2^24``
    * - drift ``v``
      - signed, samples x 2^-24 per 256 samples

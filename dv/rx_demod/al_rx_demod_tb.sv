@@ -34,6 +34,7 @@ module al_rx_demod_tb
     input logic [CARRIER_PHASE_W-1:0] i_sfd_cfo,
     input logic [      CIR_TAP_W-1:0] i_sfd_fp_tap,
     input logic [     DRIFT_IN_W-1:0] i_sfd_drift,
+    input logic [    TIMING_IN_W-1:0] i_sfd_timing,
 
     // Decode path start
     input  logic i_decode_start,
@@ -139,6 +140,7 @@ module al_rx_demod_tb
       .i_sfd_cfo         (i_sfd_cfo),
       .i_sfd_fp_tap      (i_sfd_fp_tap),
       .i_sfd_drift       (i_sfd_drift),
+      .i_sfd_timing      (i_sfd_timing),
       .o_burst_valid     (burst_valid),
       .i_burst_ready     (burst_ready),
       .o_burst           (burst),

@@ -44,6 +44,8 @@ constexpr int kTauW = 28;
 constexpr int kTauFrac = 24;
 constexpr int kDriftW = 24;
 constexpr int kDriftFrac = 20;
+constexpr int kTimingW = 16;
+constexpr int kTimingFrac = 12;
 constexpr double kTwoPi = 6.283185307179586;
 constexpr int kPulseSpanSamples = 16;
 
@@ -69,6 +71,7 @@ struct Case {
   int sfd_delay = 300;
   int candidates = 3;
   bool drift_known = true;
+  bool timing_known = true;  // the SFD hands over the path's offset from the estimate's peak
   double drift_given = 0.0;
   bool drift_forced = false;
   double grid_limit = kGridLimit;
@@ -345,6 +348,9 @@ Result Bench::run(const Case& c) {
   if (c.drift_forced) drift_samples = c.drift_given;
   int drift = static_cast<int>(std::lround(drift_samples * (1 << kDriftFrac)));
 
+  // Timing offset of PHR symbol 0's path from the estimate's peak, as the SFD unit's loop leaves it
+  int timing = c.timing_known ? static_cast<int>(std::lround(c.cir_offset * (1 << kTimingFrac))) : 0;
+
   // Expected end of the last symbol: one chip after the last chip's tap 0, less the half sample the grid rounds off
   double end_expected = (truth.last_chip_rx + kChipUnits - kSampleUnits / 2 - static_cast<double>(config.adc_start)) /
                         kSampleUnits;
@@ -473,6 +479,7 @@ Result Bench::run(const Case& c) {
       top_->i_sfd_cfo = static_cast<uint32_t>(cfo) & ((1u << kCfoW) - 1);
       top_->i_sfd_fp_tap = c.fp_tap;
       top_->i_sfd_drift = static_cast<uint32_t>(drift) & ((1u << kDriftW) - 1);
+      top_->i_sfd_timing = static_cast<uint32_t>(timing) & ((1u << kTimingW) - 1);
       top_->i_decode_start = 1;
       sfd_given = true;
     }
@@ -722,6 +729,15 @@ Result Bench::run(const Case& c) {
     }
   }
   result.timing_error_rms = timing_count ? std::sqrt(timing_square / timing_count) : 0.0;
+
+  // PHR symbol 0 starts from the offset handed over, within its 2^-12 sample
+  if (!pair_tau.empty() && !needed.empty()) {
+    double handed = static_cast<double>(timing) / (1 << kTimingFrac);
+    std::printf("  timing offset at PHR symbol 0: %+.4f samples, handed over %+.4f, path %+.4f\n", pair_tau[0],
+                handed, needed[0]);
+    check(std::fabs(pair_tau[0] - handed) <= 1.0 / (1 << kTimingFrac),
+          c.name + ": timing loop starts from the offset handed over");
+  }
   if (trace_) {
     for (size_t j = 0; j + data_first < grid.size() && j < frame_symbols; j++) {
       std::printf("    symbol %zu start %lld offset needed %+.3f loop %+.3f soft %d %d coded %d %d\n", j,
@@ -808,6 +824,7 @@ std::vector<Case> ci_cases() {
   c.clock_ppm = -40.0;
   c.cir_offset = 0.4;
   c.drift_known = false;
+  c.timing_known = false;
   cases.push_back(c);
 
   // Every sample phase of the arrival, quarter units apart in the sixteenths
@@ -819,6 +836,7 @@ std::vector<Case> ci_cases() {
     c.clock_ppm = ((phase + 1) % 3 - 1) * 40.0;
     c.cir_offset = (phase % 4 - 1.5) * 0.25;
     c.drift_known = (phase % 2 == 0);
+    c.timing_known = (phase % 4 < 2);
     cases.push_back(c);
   }
 
@@ -955,6 +973,7 @@ std::vector<Case> sweep_cases(int count, uint64_t seed) {
 
     // New weights in the search or after the SFD in two frames of three, from a generator of
     // their own so the frames stay those of earlier sweeps
+    c.timing_known = weights_rng() % 3 != 0;
     int load = static_cast<int>(weights_rng() % 3);
     if (load > 0) {
       c.reload = load == 1 ? Case::Reload::kSearch : Case::Reload::kData;

@@ -35,6 +35,7 @@ module al_rx_demod
     input logic signed [CARRIER_PHASE_W-1:0] i_sfd_cfo,
     input logic        [      CIR_TAP_W-1:0] i_sfd_fp_tap,
     input logic signed [     DRIFT_IN_W-1:0] i_sfd_drift,
+    input logic signed [    TIMING_IN_W-1:0] i_sfd_timing,
 
     // Correlator bank
     output logic         o_burst_valid,
@@ -100,6 +101,8 @@ module al_rx_demod
   logic [PHASE_IN_W-1:0] init_phase_r;
   logic signed [CARRIER_PHASE_W-1:0] init_cfo_r;
   logic signed [DRIFT_IN_W-1:0] init_drift_r;
+  logic signed [TIMING_IN_W-1:0] init_timing_r;
+  logic signed [TIMING_IN_W-1:0] timing_limited;
   index_t end_long_r;
   index_t phr_hold_r;
   index_t end_short_r;
@@ -256,6 +259,7 @@ module al_rx_demod
       .i_init_phase   (init_phase_r),
       .i_init_cfo     (init_cfo_r),
       .i_init_drift   (init_drift_r),
+      .i_init_timing  (init_timing_r),
       .o_busy         (post_busy),
       .o_pair_valid   (post_pair_valid),
       .o_g0           (post_g0),
@@ -476,6 +480,13 @@ module al_rx_demod
     else if (req_fire) desc_number_r <= desc_number_r + 1'b1;
   end
 
+  // Limit the handed-over timing offset to one sample
+  always_comb begin
+    timing_limited = i_sfd_timing;
+    if (i_sfd_timing > TIMING_IN_ONE) timing_limited = TIMING_IN_ONE;
+    if (i_sfd_timing < -TIMING_IN_ONE) timing_limited = -TIMING_IN_ONE;
+  end
+
   // Keep the grid of the symbols issued, and the SFD's values
   always_ff @(posedge i_clk) begin
     if (req_fire) begin
@@ -490,6 +501,7 @@ module al_rx_demod
       init_phase_r <= i_sfd_phase;
       init_cfo_r <= i_sfd_cfo;
       init_drift_r <= i_sfd_drift;
+      init_timing_r <= timing_limited;
       end_long_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;
       phr_hold_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET - HOLD_LEAD;
       end_short_r <= SHORT_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;

@@ -66,6 +66,11 @@ package al_rx_demod_pkg;
   localparam int DRIFT_IN_W = 24;
   localparam int DRIFT_IN_FRAC = 20;
 
+  // Timing offset handed over at the SFD, in samples at 2^-12, limited to one sample
+  localparam int TIMING_IN_W = 16;
+  localparam int TIMING_IN_FRAC = 12;
+  localparam logic signed [TIMING_IN_W-1:0] TIMING_IN_ONE = TIMING_IN_W'(1) <<< TIMING_IN_FRAC;
+
   // Frame layout
   localparam int PHR_DATA_SYMBOLS = PHR_CODED_BITS;
   localparam int LONG_SYMBOL_SAMPLES = 1024;

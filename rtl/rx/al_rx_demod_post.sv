@@ -26,6 +26,7 @@ module al_rx_demod_post
     input  logic        [     PHASE_IN_W-1:0] i_init_phase,
     input  logic signed [CARRIER_PHASE_W-1:0] i_init_cfo,
     input  logic signed [     DRIFT_IN_W-1:0] i_init_drift,
+    input  logic signed [    TIMING_IN_W-1:0] i_init_timing,
     output logic                              o_busy,
 
     // Soft pair
@@ -173,6 +174,7 @@ module al_rx_demod_post
   factor_t tau2;
   freq_t freq_init;
   tau_t drift_init;
+  tau_t tau_init;
   logic [CENTRE_SHIFT_W-1:0] log_nb;
   logic [CENTRE_SHIFT_W-1:0] log_half;
   freq_t centre_base;
@@ -245,6 +247,9 @@ module al_rx_demod_post
   // Convert the drift per preamble symbol to 256 samples, 2^4 256 / 1016 = 2^2 + 2^-5 + 2^-12
   assign drift_init = (tau_t'(i_init_drift) <<< 2) + (tau_t'(i_init_drift) >>> 5)
       + (tau_t'(i_init_drift) >>> 12);
+
+  // Start the timing offset where the preamble left it
+  assign tau_init = tau_t'(i_init_timing) <<< (TAU_FRAC - TIMING_IN_FRAC);
 
   // Advance the carrier and the timing from the previous symbol's start, the slip's carrier term
   // as an addend and a carry
@@ -596,7 +601,7 @@ module al_rx_demod_post
             theta_r <= {i_init_phase, (TURN_W - PHASE_IN_W)'(0)};
             freq_r <= freq_init;
             corr_r <= '0;
-            tau_r <= '0;
+            tau_r <= tau_init;
             drift_r <= drift_init;
             tau_corr_r <= '0;
           end

@@ -477,6 +477,7 @@ module al_uwb_rx
       .i_sfd_cfo         (sfd_cfo),
       .i_sfd_fp_tap      (sfd_fp_rake),
       .i_sfd_drift       (sfd_drift),
+      .i_sfd_timing      (sfd_timing),
       .o_burst_valid     (burst_valid),
       .i_burst_ready     (burst_ready),
       .o_burst           (burst),
