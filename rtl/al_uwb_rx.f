@@ -21,6 +21,7 @@ rtl/rx/al_rx_corr_bank_taps.sv
 rtl/rx/al_rx_corr_bank_preamble.sv
 rtl/rx/al_rx_corr_bank_burst.sv
 rtl/rx/al_rx_corr_bank.sv
+rtl/rx/al_rx_mul_split.sv
 rtl/rx/al_rx_chest_cordic.sv
 rtl/rx/al_rx_chest_divider.sv
 rtl/rx/al_rx_chest_cfo.sv
@@ -29,6 +30,8 @@ rtl/rx/al_rx_chest_taps.sv
 rtl/rx/al_rx_chest_grid.sv
 rtl/rx/al_rx_chest.sv
 rtl/rx/al_rx_sfd_rake.sv
+rtl/rx/al_rx_sfd_window_sum.sv
+rtl/rx/al_rx_sfd_window.sv
 rtl/rx/al_rx_sfd.sv
 rtl/rx/al_rx_demod_bursts.sv
 rtl/rx/al_rx_demod_rake.sv

@@ -36,7 +36,6 @@ constexpr int kCirLoadCycle = 10;
 constexpr int kCandidateLead = 250;
 constexpr int kEndWordSlack = 1;
 constexpr int kPhrEndLatency = 4;
-constexpr double kPhrHoldLead = 8.0;  // samples before the PHR's end at which the PHR end event is told
 constexpr int kDrainCycles = 400;
 constexpr double kCirScale = 64.0;
 constexpr double kGridLimit = 1.5;
@@ -45,6 +44,8 @@ constexpr int kTauW = 28;
 constexpr int kTauFrac = 24;
 constexpr int kDriftW = 24;
 constexpr int kDriftFrac = 20;
+constexpr int kTimingW = 16;
+constexpr int kTimingFrac = 12;
 constexpr double kTwoPi = 6.283185307179586;
 constexpr int kPulseSpanSamples = 16;
 
@@ -70,11 +71,20 @@ struct Case {
   int sfd_delay = 300;
   int candidates = 3;
   bool drift_known = true;
+  bool timing_known = true;  // the SFD hands over the path's offset from the estimate's peak
   double drift_given = 0.0;
   bool drift_forced = false;
   double grid_limit = kGridLimit;
   bool pull_in = false;
   int abort_after_pairs = -1;
+
+  // Second weight set, loaded during the SFD search (after the first candidate) or after the SFD
+  // event (into PHR symbol 0), its largest part scaled to a multiple of a power of two
+  enum class Reload { kNone, kSearch, kData } reload = Reload::kNone;
+  double first_peak = 0.0;   // largest part of the first set over a power of two, 0 for as built
+  double reload_peak = 1.5;  // the same for the second set
+  int reload_lead = 600;     // samples into PHR symbol 0 for a load after the SFD
+  bool soft_range = true;    // a clean frame's soft magnitudes stay within 3 to 5 across the load
   bool expect_clean = true;
   bool expect_psdu = true;
   double loss_db = 1.0;
@@ -95,6 +105,7 @@ struct Result {
   double timing_error_rms = 0.0;
   int slips = 0;
   int min_soft = 99;
+  int max_soft = 0;
   int64_t cycles = 0;
 };
 
@@ -304,6 +315,24 @@ Result Bench::run(const Case& c) {
     cir_im[t] = static_cast<int>(std::lround(h.imag()));
   }
 
+  // Scale a set so its largest part is the given multiple of a power of two. The rake keeps only
+  // the leading bits, so sets that differ in that multiple give outputs of different amplitude.
+  auto scaled_set = [&](double peak, std::vector<int>& re, std::vector<int>& im) {
+    re = cir_re;
+    im = cir_im;
+    if (peak <= 0.0) return;
+    int largest = 1;
+    for (int t = 0; t < kRakeTaps; t++) largest = std::max({largest, std::abs(cir_re[t]), std::abs(cir_im[t])});
+    double factor = peak * 4096.0 / largest;
+    for (int t = 0; t < kRakeTaps; t++) {
+      re[t] = static_cast<int>(std::lround(cir_re[t] * factor));
+      im[t] = static_cast<int>(std::lround(cir_im[t] * factor));
+    }
+  };
+  std::vector<int> first_re, first_im, second_re, second_im;
+  scaled_set(c.first_peak, first_re, first_im);
+  scaled_set(c.reload_peak, second_re, second_im);
+
   // Carrier phase at the grid start and its step per preamble symbol
   double rate = c.carrier_ppm * 1e-6 * al_channel::kCarrierCyclesPerUnit;
   double when0 = static_cast<double>(config.adc_start) + kSampleUnits * static_cast<double>(s0 + c.fp_tap) * (1.0 + eps);
@@ -319,13 +348,27 @@ Result Bench::run(const Case& c) {
   if (c.drift_forced) drift_samples = c.drift_given;
   int drift = static_cast<int>(std::lround(drift_samples * (1 << kDriftFrac)));
 
+  // Timing offset of PHR symbol 0's path from the estimate's peak, as the SFD unit's loop leaves it
+  int timing = c.timing_known ? static_cast<int>(std::lround(c.cir_offset * (1 << kTimingFrac))) : 0;
+
   // Expected end of the last symbol: one chip after the last chip's tap 0, less the half sample the grid rounds off
   double end_expected = (truth.last_chip_rx + kChipUnits - kSampleUnits / 2 - static_cast<double>(config.adc_start)) /
                         kSampleUnits;
   double phr_end_expected = symbol_peak(kPhrPairs) - 8.0;
   if (c.psdu_len == 0) end_expected = phr_end_expected;
-  // The PHR end event comes four chips before the PHR's end, inside the last symbol's guard chips
-  double phr_hold_expected = phr_end_expected - kPhrHoldLead;
+
+  // The PHR's last chip, and the end of the last pulse of its last burst on the latest path
+  double latest = c.paths[0].delay;
+  for (const auto& p : c.paths) latest = std::max(latest, p.delay);
+  size_t phr_last_chip = truth.rmarker_chip + size_t{kPhrPairs} * kPhrChips - 1;
+  size_t burst_last_chip = phr_last_chip;
+  while (truth.chips[burst_last_chip] == 0) burst_last_chip--;
+  auto chip_sample = [&](size_t chip, double after) {
+    double tap0 = static_cast<double>(truth.t_first) + kChipUnits * static_cast<double>(chip) + c.tau + after;
+    return (channel.to_rx(tap0) - static_cast<double>(config.adc_start)) / kSampleUnits;
+  };
+  double phr_last_chip_sample = chip_sample(phr_last_chip, earliest);
+  double burst_end_sample = chip_sample(burst_last_chip, latest + al_channel::kPulseEndUnits);
 
   // Window from a few preamble symbols before the data grid
   int64_t first_word = (s0 - int64_t{c.candidates + 1} * kPreambleSymbolSamples) / kLanes - 10;
@@ -359,6 +402,8 @@ Result Bench::run(const Case& c) {
   int64_t last_word_index = -1;
   bool word_now = false;
   int cir_beat = 0;
+  int reload_beat = 0;
+  int64_t reload_word = -1;
   bool sfd_given = false;
   bool phr_seen = false;
   bool phr_ok = false;
@@ -419,8 +464,8 @@ Result Bench::run(const Case& c) {
       int tap = (cir_beat * 13) % kRakeTaps;
       top_->i_cir_valid = 1;
       top_->i_cir_tap = tap;
-      top_->i_cir_re = static_cast<uint32_t>(cir_re[tap]) & 0xFFFF;
-      top_->i_cir_im = static_cast<uint32_t>(cir_im[tap]) & 0xFFFF;
+      top_->i_cir_re = static_cast<uint32_t>(first_re[tap]) & 0xFFFF;
+      top_->i_cir_im = static_cast<uint32_t>(first_im[tap]) & 0xFFFF;
       cir_beat++;
     } else if (cir_beat == kRakeTaps && next_cand < cand_starts.size() &&
                last_word_index >= cand_starts[next_cand] - kPreambleSymbolSamples + kCandidateLead) {
@@ -434,8 +479,22 @@ Result Bench::run(const Case& c) {
       top_->i_sfd_cfo = static_cast<uint32_t>(cfo) & ((1u << kCfoW) - 1);
       top_->i_sfd_fp_tap = c.fp_tap;
       top_->i_sfd_drift = static_cast<uint32_t>(drift) & ((1u << kDriftW) - 1);
+      top_->i_sfd_timing = static_cast<uint32_t>(timing) & ((1u << kTimingW) - 1);
       top_->i_decode_start = 1;
       sfd_given = true;
+    }
+
+    // Load the second set once its point is passed, one tap a beat in the bench's own order
+    bool reload_due = (c.reload == Case::Reload::kSearch && next_cand >= 2) ||
+                      (c.reload == Case::Reload::kData && sfd_given && last_word_index >= s0 + c.reload_lead);
+    if (reload_due && reload_beat < kRakeTaps && !top_->i_cir_valid) {
+      int tap = (reload_beat * 7 + 3) % kRakeTaps;
+      top_->i_cir_valid = 1;
+      top_->i_cir_tap = tap;
+      top_->i_cir_re = static_cast<uint32_t>(second_re[tap]) & 0xFFFF;
+      top_->i_cir_im = static_cast<uint32_t>(second_im[tap]) & 0xFFFF;
+      if (reload_beat == 0) reload_word = last_word_index;
+      reload_beat++;
     }
 
     // Sample the outputs of this cycle
@@ -563,6 +622,7 @@ Result Bench::run(const Case& c) {
         result.payload_erasures += erased;
       }
       result.min_soft = std::min(result.min_soft, std::abs(values[k]));
+      result.max_soft = std::max(result.max_soft, std::abs(values[k]));
     }
   }
   result.pairs = static_cast<int>(pair_g0.size());
@@ -610,14 +670,19 @@ Result Bench::run(const Case& c) {
     check(writes == (c.psdu_len + 3) / 4, c.name + ": one write per buffer word");
   }
 
-  // PHR end told once, with the word that holds the point four chips before the PHR's end
+  // The window takes the PHR's last chip after the last burst and at most 4 cycles after the ADC
+  // word that holds the chip. The front passes a sample on 3 or 5 cycles after its ADC word,
+  // depending on the window's lane alignment, so the event must come with a word before the one
+  // that holds the chip's tap 0, and with or after the word that takes the burst's last sample.
   check(phr_end_seen, c.name + ": end of the PHR's last symbol told");
   if (phr_end_seen) {
-    bool in_word = phr_hold_expected >= static_cast<double>(phr_end_word) - kEndWordSlack &&
-                   phr_hold_expected <= static_cast<double>(phr_end_word + kLanes - 1 + kEndWordSlack);
-    std::printf("  PHR end event with word %lld, four chips before the PHR's end expected at sample %.2f\n",
-                static_cast<long long>(phr_end_word), phr_hold_expected);
-    check(in_word, c.name + ": PHR end event with the word that holds the point four chips before the PHR's end");
+    double after_burst = static_cast<double>(phr_end_word + kLanes) - burst_end_sample;
+    double before_chip = std::floor(phr_last_chip_sample) - static_cast<double>(phr_end_word + kLanes);
+    std::printf("  PHR end event with word %lld, %.2f samples after the last burst, %.0f samples before the word "
+                "of the PHR's last chip at sample %.2f\n",
+                static_cast<long long>(phr_end_word), after_burst, before_chip, phr_last_chip_sample);
+    check(after_burst >= 0.0, c.name + ": PHR end event after the PHR's last burst");
+    check(before_chip >= 0.0, c.name + ": PHR end event with a word before the one of the PHR's last chip");
   }
 
   // Frame end told at the end of the last symbol
@@ -664,6 +729,15 @@ Result Bench::run(const Case& c) {
     }
   }
   result.timing_error_rms = timing_count ? std::sqrt(timing_square / timing_count) : 0.0;
+
+  // PHR symbol 0 starts from the offset handed over, within its 2^-12 sample
+  if (!pair_tau.empty() && !needed.empty()) {
+    double handed = static_cast<double>(timing) / (1 << kTimingFrac);
+    std::printf("  timing offset at PHR symbol 0: %+.4f samples, handed over %+.4f, path %+.4f\n", pair_tau[0],
+                handed, needed[0]);
+    check(std::fabs(pair_tau[0] - handed) <= 1.0 / (1 << kTimingFrac),
+          c.name + ": timing loop starts from the offset handed over");
+  }
   if (trace_) {
     for (size_t j = 0; j + data_first < grid.size() && j < frame_symbols; j++) {
       std::printf("    symbol %zu start %lld offset needed %+.3f loop %+.3f soft %d %d coded %d %d\n", j,
@@ -687,8 +761,20 @@ Result Bench::run(const Case& c) {
               static_cast<long long>(least_margin));
   check(early_pairs == 0, c.name + ": no pair before its symbol's second half arrives (" +
                               std::to_string(early_pairs) + " early)");
-  std::printf("  %d pairs, %d hard errors, smallest soft magnitude %d, %lld cycles\n", result.pairs, result.bit_errors,
-              result.min_soft, static_cast<long long>(result.cycles));
+  std::printf("  %d pairs, %d hard errors, soft magnitudes %d to %d, %lld cycles\n", result.pairs, result.bit_errors,
+              result.min_soft, result.max_soft, static_cast<long long>(result.cycles));
+
+  // A symbol at the amplitude reference gives a soft magnitude of 4, and the reference is taken
+  // on the weights each symbol is raked with, so a clean frame stays near 4 across a new set
+  if (c.reload != Case::Reload::kNone) {
+    std::printf("  second weight set loaded from word %lld, %d beats\n", static_cast<long long>(reload_word),
+                reload_beat);
+    check(reload_beat == kRakeTaps, c.name + ": second weight set loaded");
+    if (c.expect_clean && c.soft_range) {
+      check(result.min_soft >= 3 && result.max_soft <= 5,
+            c.name + ": soft magnitudes of the clean frame within 3 to 5 across the new weights");
+    }
+  }
   std::printf("  grid within %.2f samples of the path with %d slips, timing offset within %.3f (rms %.3f) samples\n",
               result.grid_error_max, result.slips, result.timing_error_max, result.timing_error_rms);
   char grid_text[64];
@@ -738,6 +824,7 @@ std::vector<Case> ci_cases() {
   c.clock_ppm = -40.0;
   c.cir_offset = 0.4;
   c.drift_known = false;
+  c.timing_known = false;
   cases.push_back(c);
 
   // Every sample phase of the arrival, quarter units apart in the sixteenths
@@ -749,6 +836,7 @@ std::vector<Case> ci_cases() {
     c.clock_ppm = ((phase + 1) % 3 - 1) * 40.0;
     c.cir_offset = (phase % 4 - 1.5) * 0.25;
     c.drift_known = (phase % 2 == 0);
+    c.timing_known = (phase % 4 < 2);
     cases.push_back(c);
   }
 
@@ -827,6 +915,31 @@ std::vector<Case> ci_cases() {
     cases.push_back(c);
   }
 
+  // New weights in the SFD search and into PHR symbol 0, at about twice and half the
+  // amplitude of the set before them
+  c = base_case("weights-search", 20, al::kSym128, al::kPrf124, 821);
+  c.carrier_ppm = 25.0;
+  c.clock_ppm = 25.0;
+  c.reload = Case::Reload::kSearch;
+  c.first_peak = 1.05;
+  c.reload_peak = 1.95;
+  cases.push_back(c);
+  c = base_case("weights-final-up", 20, al::kSym512, al::kPrf62, 822);
+  c.carrier_ppm = -30.0;
+  c.clock_ppm = -30.0;
+  c.reload = Case::Reload::kData;
+  c.first_peak = 1.05;
+  c.reload_peak = 1.95;
+  cases.push_back(c);
+  c = base_case("weights-final-down", 0, al::kSym128, al::kPrf124, 823);
+  c.carrier_ppm = 10.0;
+  c.clock_ppm = -35.0;
+  c.reload = Case::Reload::kData;
+  c.reload_lead = 200;
+  c.first_peak = 1.95;
+  c.reload_peak = 1.05;
+  cases.push_back(c);
+
   // A lone candidate claimed before its results, in two windows running, so the second one
   // gets the candidate number that the first one held when it was aborted
   for (int n = 0; n < 2; n++) {
@@ -842,6 +955,7 @@ std::vector<Case> ci_cases() {
 std::vector<Case> sweep_cases(int count, uint64_t seed) {
   std::vector<Case> cases;
   std::mt19937_64 rng(seed);
+  std::mt19937_64 weights_rng(seed * 7 + 3);
   for (int n = 0; n < count; n++) {
     int sym_len = rng() % 2 ? al::kSym512 : al::kSym128;
     int burst = rng() % 2 ? al::kPrf124 : al::kPrf62;
@@ -855,6 +969,18 @@ std::vector<Case> sweep_cases(int count, uint64_t seed) {
       c.noise = true;
       c.ebn0_db = 8.0;
       c.expect_clean = false;
+    }
+
+    // New weights in the search or after the SFD in two frames of three, from a generator of
+    // their own so the frames stay those of earlier sweeps
+    c.timing_known = weights_rng() % 3 != 0;
+    int load = static_cast<int>(weights_rng() % 3);
+    if (load > 0) {
+      c.reload = load == 1 ? Case::Reload::kSearch : Case::Reload::kData;
+      c.first_peak = std::uniform_real_distribution<double>(1.0, 2.0)(weights_rng);
+      c.reload_peak = std::uniform_real_distribution<double>(1.0, 2.0)(weights_rng);
+      c.reload_lead = 100 + static_cast<int>(weights_rng() % 900);
+      c.soft_range = false;
     }
     cases.push_back(c);
   }
@@ -872,11 +998,21 @@ int main(int argc, char** argv) {
   uint64_t sweep_seed = 1;
   bool trace = false;
   const char* only = nullptr;
+  int shard = 0;
+  int shards = 1;
   for (int n = 1; n < argc; n++) {
     if (std::strcmp(argv[n], "--sweep") == 0 && n + 1 < argc) sweep = std::atoi(argv[++n]);
     if (std::strcmp(argv[n], "--seed") == 0 && n + 1 < argc) sweep_seed = std::strtoull(argv[++n], nullptr, 0);
     if (std::strcmp(argv[n], "--case") == 0 && n + 1 < argc) only = argv[++n];
     if (std::strcmp(argv[n], "--trace") == 0) trace = true;
+    if (std::strcmp(argv[n], "--shard") == 0 && n + 2 < argc) {
+      shard = std::atoi(argv[++n]);
+      shards = std::atoi(argv[++n]);
+    }
+  }
+  if (shards < 1 || shard < 0 || shard >= shards) {
+    std::printf("shard %d of %d is not a shard\n0 passed, 1 failed\n", shard, shards);
+    return 1;
   }
 
   std::vector<Case> cases = sweep > 0 ? sweep_cases(sweep, sweep_seed) : ci_cases();
@@ -886,6 +1022,16 @@ int main(int argc, char** argv) {
       if (c.name == only) chosen.push_back(c);
     }
     cases = chosen;
+  }
+
+  // Keep every shards-th case from the shard's own, so a case is the same frame in any split
+  if (shards > 1) {
+    std::vector<Case> mine;
+    for (size_t n = static_cast<size_t>(shard); n < cases.size(); n += static_cast<size_t>(shards)) {
+      mine.push_back(cases[n]);
+    }
+    cases = mine;
+    std::printf("shard %d of %d: %zu cases\n", shard, shards, cases.size());
   }
   int frames_ok = 0;
   {

@@ -81,6 +81,7 @@ module al_rx_host_tb
     output logic [ ACQ_SYMBOLS_W-1:0]            o_cfg_verify_symbols,
     output logic [ ACQ_SYMBOLS_W-1:0]            o_cfg_cir_symbols,
     output logic [   THRESHOLD_W-1:0]            o_cfg_fp_threshold,
+    output logic [       NOISE_W-1:0]            o_cfg_noise_multiple,
     output logic [     RX_LEAD_W-1:0]            o_cfg_rx_lead
 );
 
@@ -159,6 +160,7 @@ module al_rx_host_tb
       .i_lead              (cfg.rx_lead),
       .i_antd              (cfg.antd),
       .i_buffer            (o_buffer),
+      .i_acq_symbols       (cfg.acq_symbols),
       .i_stop              (stop),
       .o_busy              (window_busy),
       .o_phase             (o_phase),
@@ -231,6 +233,7 @@ module al_rx_host_tb
   assign o_cfg_verify_symbols = cfg.verify_symbols;
   assign o_cfg_cir_symbols = cfg.cir_symbols;
   assign o_cfg_fp_threshold = cfg.fp_threshold;
+  assign o_cfg_noise_multiple = cfg.noise_multiple;
   assign o_cfg_rx_lead = cfg.rx_lead;
 
 endmodule

@@ -35,6 +35,7 @@ module al_rx_demod
     input logic signed [CARRIER_PHASE_W-1:0] i_sfd_cfo,
     input logic        [      CIR_TAP_W-1:0] i_sfd_fp_tap,
     input logic signed [     DRIFT_IN_W-1:0] i_sfd_drift,
+    input logic signed [    TIMING_IN_W-1:0] i_sfd_timing,
 
     // Correlator bank
     output logic         o_burst_valid,
@@ -81,7 +82,7 @@ module al_rx_demod
   localparam index_t SHORT_STEP = index_t'(SHORT_SYMBOL_SAMPLES);
   localparam index_t LAST_LANE = index_t'(ADC_LANES - 1);
   localparam index_t PEAK_OFFSET = index_t'(PULSE_PEAK_SAMPLES + 1);
-  localparam index_t HOLD_LEAD = index_t'(8);
+  localparam index_t HOLD_LEAD = index_t'(16);
 
   state_e state_r;
   state_e state_nxt;
@@ -100,6 +101,8 @@ module al_rx_demod
   logic [PHASE_IN_W-1:0] init_phase_r;
   logic signed [CARRIER_PHASE_W-1:0] init_cfo_r;
   logic signed [DRIFT_IN_W-1:0] init_drift_r;
+  logic signed [TIMING_IN_W-1:0] init_timing_r;
+  logic signed [TIMING_IN_W-1:0] timing_limited;
   index_t end_long_r;
   index_t phr_hold_r;
   index_t end_short_r;
@@ -171,6 +174,7 @@ module al_rx_demod
   logic rake_half;
   number_t rake_number;
   rake_sums_t rake_sums;
+  logic rake_fresh;
   logic rake_unready;
   logic complete;
   logic post_load;
@@ -234,6 +238,7 @@ module al_rx_demod
       .o_half      (rake_half),
       .o_number    (rake_number),
       .o_sums      (rake_sums),
+      .o_fresh     (rake_fresh),
       .o_unready   (rake_unready)
   );
 
@@ -247,12 +252,14 @@ module al_rx_demod
       .i_long         (info_head.long_symbol),
       .i_hop          (info_head.hop),
       .i_slip         (info_head.slip),
+      .i_new_weights  (rake_fresh),
       .i_go           (post_go),
       .i_first        (post_first),
       .i_payload_first(started_r == PHR_COUNT),
       .i_init_phase   (init_phase_r),
       .i_init_cfo     (init_cfo_r),
       .i_init_drift   (init_drift_r),
+      .i_init_timing  (init_timing_r),
       .o_busy         (post_busy),
       .o_pair_valid   (post_pair_valid),
       .o_g0           (post_g0),
@@ -384,9 +391,11 @@ module al_rx_demod
       end_sample_nxt = last_start_r + (last_long_r ? end_long_r : end_short_r);
     end
 
-    // Tell the control once the grid passes four chips before the end of the PHR's last symbol.
-    // Those chips are guard chips at every burst position, and the lead covers the grid's
-    // rounding, so the event never comes later than the word that holds the PHR's last chip.
+    // Tell the control once the grid passes eight chips before the end of the PHR's last symbol.
+    // Those are guard chips at every burst position. The path can sit up to two samples off the
+    // first-path tap on the grid (tap rounding and the timing offset), and the front passes a
+    // sample on up to five cycles after its ADC word, so a lead of four chips could bring the
+    // event more than four cycles after the word that holds the PHR's last chip.
     if (phr_issue_r) phr_end_armed_nxt = 1'b1;
     if (phr_end_armed_r && word_reaches_phr_end) begin
       phr_end_armed_nxt = 1'b0;
@@ -471,6 +480,13 @@ module al_rx_demod
     else if (req_fire) desc_number_r <= desc_number_r + 1'b1;
   end
 
+  // Limit the handed-over timing offset to one sample
+  always_comb begin
+    timing_limited = i_sfd_timing;
+    if (i_sfd_timing > TIMING_IN_ONE) timing_limited = TIMING_IN_ONE;
+    if (i_sfd_timing < -TIMING_IN_ONE) timing_limited = -TIMING_IN_ONE;
+  end
+
   // Keep the grid of the symbols issued, and the SFD's values
   always_ff @(posedge i_clk) begin
     if (req_fire) begin
@@ -485,6 +501,7 @@ module al_rx_demod
       init_phase_r <= i_sfd_phase;
       init_cfo_r <= i_sfd_cfo;
       init_drift_r <= i_sfd_drift;
+      init_timing_r <= timing_limited;
       end_long_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;
       phr_hold_r <= LONG_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET - HOLD_LEAD;
       end_short_r <= SHORT_STEP + index_t'(i_sfd_fp_tap) - PEAK_OFFSET;

@@ -17,6 +17,7 @@ module al_rx_demod_post
     input logic             i_long,
     input logic             i_hop,
     input slip_e            i_slip,
+    input logic             i_new_weights,
 
     // Run on the loaded symbol, the first one with the SFD's phase and carrier offset
     input  logic                              i_go,
@@ -25,6 +26,7 @@ module al_rx_demod_post
     input  logic        [     PHASE_IN_W-1:0] i_init_phase,
     input  logic signed [CARRIER_PHASE_W-1:0] i_init_cfo,
     input  logic signed [     DRIFT_IN_W-1:0] i_init_drift,
+    input  logic signed [    TIMING_IN_W-1:0] i_init_timing,
     output logic                              o_busy,
 
     // Soft pair
@@ -111,6 +113,7 @@ module al_rx_demod_post
   logic long_r;
   logic hop_r;
   slip_e slip_r;
+  logic new_weights_r;
   logic first_r;
   logic payload_first_r;
   logic prev_long_r;
@@ -171,6 +174,7 @@ module al_rx_demod_post
   factor_t tau2;
   freq_t freq_init;
   tau_t drift_init;
+  tau_t tau_init;
   logic [CENTRE_SHIFT_W-1:0] log_nb;
   logic [CENTRE_SHIFT_W-1:0] log_half;
   freq_t centre_base;
@@ -244,6 +248,9 @@ module al_rx_demod_post
   assign drift_init = (tau_t'(i_init_drift) <<< 2) + (tau_t'(i_init_drift) >>> 5)
       + (tau_t'(i_init_drift) >>> 12);
 
+  // Start the timing offset where the preamble left it
+  assign tau_init = tau_t'(i_init_timing) <<< (TAU_FRAC - TIMING_IN_FRAC);
+
   // Advance the carrier and the timing from the previous symbol's start, the slip's carrier term
   // as an addend and a carry
   always_comb begin
@@ -278,10 +285,11 @@ module al_rx_demod_post
     end
   end
 
-  // Set the amplitude from the first symbol, and scale it by Nb at the payload's first
+  // Set the amplitude from the first symbol and again from the first on new rake weights, whose
+  // scale differs, and scale it by Nb at the payload's first
   always_comb begin
     amp_start = amp_r;
-    if (first_r) amp_start = (mag1_r > mag0_r) ? amp_t'(mag1_r) : amp_t'(mag0_r);
+    if (first_r || new_weights_r) amp_start = (mag1_r > mag0_r) ? amp_t'(mag1_r) : amp_t'(mag0_r);
     else if (payload_first_r && !long_r) amp_start = amp_r >> 2;
     if (amp_start < AMP_FLOOR) amp_start = AMP_FLOOR;
   end
@@ -576,6 +584,7 @@ module al_rx_demod_post
       long_r <= i_long;
       hop_r  <= i_hop;
       slip_r <= i_slip;
+      new_weights_r <= i_new_weights;
     end
     if (i_go) begin
       first_r <= i_first;
@@ -592,7 +601,7 @@ module al_rx_demod_post
             theta_r <= {i_init_phase, (TURN_W - PHASE_IN_W)'(0)};
             freq_r <= freq_init;
             corr_r <= '0;
-            tau_r <= '0;
+            tau_r <= tau_init;
             drift_r <= drift_init;
             tau_corr_r <= '0;
           end
@@ -672,9 +681,9 @@ module al_rx_demod_post
           amp_r   <= amp_t'(value_t'(amp_r) + amp_step_r);
         end
 
-        // Limit the drift to what one slip per symbol in flight can follow. A false SFD or a
-        // noisy preamble can hand over a drift many times the clock offset, and tau would
-        // then outrun the slips.
+        // Limit the drift to what one slip per symbol in flight can follow. The drift handed
+        // over starts from the carrier estimate, but a false SFD can still give one far beyond
+        // any clock offset, and tau would then outrun the slips.
         STEP_SLIP: begin
           if (drift_r > DRIFT_LIMIT) drift_r <= DRIFT_LIMIT;
           else if (drift_r < -DRIFT_LIMIT) drift_r <= -DRIFT_LIMIT;
