@@ -211,7 +211,8 @@ colon.
        lock, so a good beacon ends SFD_TIMEOUT.
      - major
      - The SFD limit is counted from the first symbol of the integration that
-       detected the preamble and is 1,040 symbols.
+       detected the preamble and is 1,040 symbols. This fix was itself wrong
+       and is replaced by the SFD limit of the synchronisation revision below.
      - ``test-rx-top``: preamble_1024_before, sfd_timeout_limit,
        sfd_timeout_stop; ``test-rx-host`` (the limit with no SFD, an SFD in
        the limit cycle, a 1,024-symbol preamble from before the frame);
@@ -245,3 +246,76 @@ colon.
        ``test-rx-host`` (``i_tx_en`` while pending, in the decision cycle, at
        and after the rise, in every phase, and held between the PHR's last
        chip and the PHR)
+
+Review of the synchronisation and memory revision
+-------------------------------------------------
+
+After release 1.1 the receiver missed its AWGN target in the 512-chip,
+124.8 MHz mode, and its search and acquisition memories were flop banks. The
+plan was revised (a window channel estimate kept until the SFD, noise
+thresholds, drift from the carrier estimate, the final first-path decision
+after the SFD, memories in macros) and reviewed once by a reviewer who had the
+requirements, the receiver plan and the receiver's documents. The memory
+arrangement, the relation of 4 units of drift per turn of carrier offset and
+the symbol budget before the SFD search held. Four faults were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A 1,024-symbol preamble at 40 ppm makes the symbol grid step about 38
+       times before the SFD. If the running channel sum is shifted one tap at
+       every step, it becomes a row of 25-symbol pieces one tap apart, the
+       reloaded weights lose 6 to 14 dB and the clean-channel timestamp is 64
+       to 75 units off.
+     - critical
+     - The sum is never shifted. The grid steps keep the path on its window
+       tap, so every new symbol lands on the old ones within half a sample.
+       The timestamp adds the timing loop's offset at the SFD against its
+       mean over the summed symbols.
+     - ``test-rx-top``: sync_1024_plus_40, sync_1024_minus_40 (clean
+       channel, timestamp within one sample, PSDU exact); ``test-rx-link``
+       (outside CI): AWGN at Eb/N0 8 dB
+   * - Two paths, the first at half the amplitude of the later one and 10
+       samples earlier, at Eb/N0 10 dB. If the final first-path rule also
+       places the window after ``E`` = 16 symbols, the first path misses it
+       in about 18% of windows, the window starts 4 taps before the later
+       path, and the final decision can never see the first path (320 units
+       late).
+     - major
+     - The window is placed by a looser rule (a lower fraction and no noise
+       multiple). Only the final decision, on the full sum, applies the
+       first-path fraction and the noise multiple.
+     - ``test-rx-top``: sync_first_path_full_sum, sync_noise_tap;
+       ``test-rx-link`` (outside CI): two-path beacons at 10 dB with the
+       first path at half the later one, timestamps within two samples
+       reported
+   * - Clean channel, 1,024-symbol preamble, window opened well before the
+       frame, ``N`` = 24. The detecting integration may hold the first
+       preamble symbol ``F`` as its last symbol, so ``d = F - 23``, and the
+       limit ``d + 1,040`` ends the window 15 symbols before the SFD ends at
+       ``F + 1,032``. About two thirds of such beacons end SFD_TIMEOUT.
+     - critical
+     - The SFD limit is counted from the end of the detecting integration:
+       SFD_TIMEOUT at window symbol ``d + N + 1,040``.
+     - ``test-rx-top``: sync_limit_first_last, sync_limit_first_first,
+       sync_limit_no_sfd; ``test-rx-host`` (the limit with no SFD, an SFD
+       in the limit cycle, 1,024-symbol preambles whose first symbol is the
+       first and the last of the detecting integration)
+   * - The candidate bursts of PHR symbol 0 leave the bank 65 to 150 cycles
+       into the symbol, while the SFD decision, the final first path and a
+       32-cycle weight load finish later. Symbol 0 cannot be raked with the
+       final weights, and an amplitude reference taken from it would be on
+       the wrong scale.
+     - minor
+     - Symbol 0 is raked with the weights in use. New weights apply from
+       the first symbol whose bank results start after their last beat, and
+       the amplitude reference is taken again on that symbol.
+     - ``test-rx-demod`` (weight loads during the search, final weights
+       larger and smaller than those in use); ``test-rx-top``: the
+       clean-channel cases at both rates and burst modes,
+       sync_reload_in_sfd; ``test-rx-link`` (outside CI)
