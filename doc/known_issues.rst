@@ -2,11 +2,12 @@ Known issues
 ============
 
 This list holds every missed target, every failing or missing test and every
-weakness found in this release, one line and a reason each.
+weakness found in the code on the main line, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
 and it names none at present. Every feature of the transmitter's
 requirements and of the beacon receiver's plan is built. The receiver misses
-its link targets in noise, as listed at the end.
+its AWGN target in the 512-chip, 124.8 MHz mode, as listed at the end, and
+the changes since release 1.1 have not yet been released.
 
 Transmitter weaknesses
 ----------------------
@@ -67,13 +68,19 @@ Transmitter weaknesses
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
    * - Run time
-     - ``make ci`` now runs both blocks. On an 8-core machine shared with
-       layout and link runs, lint, elab, the tests and ``sqnr`` took 47
-       minutes, of which the random schedules (35 minutes), the receiver's
-       top-level cases (29 minutes) and the transmitter's (31 minutes) ran
-       side by side; formal, coverage and the mutants took 26 minutes more. This
-       is well past the half hour the requirements aim at, and on 2 cores it
-       would take about three times as long.
+     - ``make ci`` runs every stage side by side in shared slots, and the
+       time of each target is listed under Building and testing in the
+       overview. Each case
+       keeps its wall-clock limit, and the proof tasks have the tightest
+       (600 s), so a machine busy with other work can time them out. The run
+       needs about three CPU hours, so on a 2-core machine it takes about
+       90 minutes, close to CI's limit of two hours. This was estimated from
+       the CPU time of the 8-core run and not measured.
+   * - Transmitter layout after the shared host blocks
+     - The transmitter now uses the shared interrupt and error module and
+       the AHB-Lite slave's shared ports. Its layout was run again on that
+       code (``make pnr-tx``) and meets its figures, but the change has not
+       been released, so ``VERSION`` still reads 1.1.
 
 Beacon receiver
 ---------------
@@ -84,57 +91,88 @@ Beacon receiver
    * - Item
      - Reason and effect
    * - AWGN target missed
-     - ``test-rx-link`` at reduced counts (80 beacons at Eb/N0 8 dB
-       with offsets across +/-40 ppm, 20 of each rate and burst mode) lost 6,
-       a frame-error rate of 7.5% against at most 1%. All six were in the
-       512-chip, 124.8 MHz mode (6 of its 20), and the other three modes
-       received 60 of 60. At exactly +40 and -40 ppm in that mode every one
-       of 20 beacons locked (31.9 and 40.9 symbols after the first preamble
-       symbol on average, 62.1 at most), but 12 and 9 were lost, 7 and 5 of
-       them before the SFD (SFD_TIMEOUT) and the rest after it. The curves
-       over Eb/N0 show the same mode as the weakest at every point.
-   * - Losses after lock at the AWGN operating point
-     - Most frames lost at Eb/N0 8 dB in the 512-chip, 124.8 MHz mode are lost
-       after acquisition has locked. Traced on single beacons: the channel
-       estimate over ``E`` = 16 symbols holds only 1 to 6 dB of SNR over its
-       32 rake taps, which costs the rake 1 to 2.5 dB, and in most PHR_ERROR
-       windows its peak is weak or misplaced. The SFD detector on soft values
-       misses or misplaces the SFD in 11% of the locked windows of
-       ``test-rx-sync``'s noise mode (45 of 240 before the soft rule). The
-       drift handed to the demodulator is often off by the whole clock
-       offset, and the demodulator's timing loop needs about 70 symbols to
-       absorb it, so the first third of the PHR carries most sign errors.
-       Among the traced beacons, some windows locked far from the true
-       arrival and ended PHR_ERROR with the timestamp far off.
-   * - Two-path target at a reduced count
-     - Met at a reduced count: 40 two-path beacons at Eb/N0 10 dB, 0
-       frame errors and 40 of 40 timestamps within two samples. The plan's
-       count is not stated, and 40 beacons bound the frame-error rate only
-       loosely.
-   * - Timestamps at Eb/N0 8 dB
-     - Missed narrowly: 73 of 74 received beacons at Eb/N0 8 dB had their
-       timestamp within two samples (98.6% against 99%). The one outside was
-       in the 512-chip, 124.8 MHz mode, where a noise tap of the channel
-       estimate can be taken as the first path. At exactly +40 and -40 ppm in
-       that mode 6 of 8 and 8 of 11 received timestamps were within two
-       samples.
-   * - First-path threshold in noise
-     - With ``W_CIR`` at its reset fraction of one half, the largest noise
-       tap of the channel estimate at Eb/N0 8 dB in the 512-chip, 124.8 MHz
-       mode reaches 0.34 of the path in half of the windows and 0.51 in one
-       of ten, so about 7% of locked windows take a noise tap as the first
-       path. No fraction meets both that case and a first path of 0.5 of a
-       later stronger path at every sample phase. A longer estimate would
-       lower the noise but breaks the plan's budget of 64 symbols before the
-       SFD search.
-   * - Full counts of the link figures
-     - The noise-only figure was run at its full count of 1,000 windows.
-       The AWGN, offset-limit and two-path figures were run at reduced
-       counts (80 beacons at 8 dB, 20 at each offset limit in the 512-chip,
-       124.8 MHz mode and 40 two-path beacons), because the full counts take
-       about 10 hours of one core (``test-rx-link`` at its defaults). The
-       curves over Eb/N0 were run with 20 beacons a point, five of each rate
-       and burst mode.
+     - ``test-rx-link`` at reduced counts (120 beacons at Eb/N0 8 dB with
+       offsets across +/-40 ppm, 30 of each rate and burst mode) lost 6, a
+       frame-error rate of 5.0% against at most 1%. All six were in the
+       512-chip, 124.8 MHz mode (6 of its 30), all after the SFD, and the
+       other three modes received 90 of 90. Every received timestamp (114 of
+       114) was within two samples. At exactly +40 and -40 ppm in that mode
+       5 and 4 of 20 beacons were lost, 0 and 1 of them before the SFD. Two
+       attempts were made on the revised synchronisation path: the window sum
+       with reloaded weights and the final first-path rule (frame errors in
+       that mode went from 6 of 20 to 6 of 30, timestamps from 98.6% to 100%),
+       and the demodulator's timing hand-over at the SFD, which changed none
+       of 48 beacons' outcomes in that mode. The figure was measured on the
+       code before the timing hand-over.
+   * - Cause of the remaining losses
+     - Traced on the six PHR_ERROR records of a 48-beacon run in the
+       512-chip, 124.8 MHz mode: every one reports a timestamp a whole number
+       of preamble symbols off (from -67 to +684 symbols), so the SFD was
+       taken at the wrong symbol and the demodulator worked on the wrong
+       symbols. Five of the six had a weak lock (a carrier estimate 0.012 to
+       0.126 turns per symbol off, against at most 0.004 for every received
+       beacon, and a peak of 43 to 59 against 92 to 157), and one locked well
+       but found a false SFD 67 symbols early. The fix lies in the SFD
+       decision and in acquisition's carrier estimate, not in the
+       demodulator.
+   * - Full counts of the link figures and the curves
+     - The link figures were run at reduced counts only (120 AWGN beacons,
+       20 at each offset limit, 60 two-path beacons, 100 noise-only windows;
+       ``test-rx-link`` with ``LINK_BEACONS=120 LINK_EDGE=20
+       LINK_TWO_PATH=60 LINK_NOISE=100``, 1,299 s on four shards). The full
+       counts take about 1.4 hours on six shards, and the curves over Eb/N0
+       were not run again after the revision.
+   * - First-path timestamps in the two-path channel
+     - Two-path beacons at Eb/N0 10 dB whose first path is half the later
+       one, 5 to 25 samples earlier, were all received (60 of 60), but only
+       24 of 60 timestamps were within two samples. The reset first-path
+       fraction (``W_CIR`` ``FP`` of one half) sits exactly at the first
+       path's amplitude, so the decision takes the later path in most such
+       windows. A lower ``FP`` finds it, at the cost of more noise taps,
+       which the noise multiple then has to reject. No reset value was chosen
+       for this case.
+   * - Noise multiple from a short measurement
+     - The reset ``NOISE`` of 3.0 was chosen from 53 windows of
+       ``test-rx-sync``'s noise mode, in which the largest tap away from the
+       path reached 2.20 times the noise floor at the median, 2.53 at the
+       90th percentile and 3.97 at most. A noise tap above 3.0 times the floor
+       can still be taken as the first path in a few percent of windows.
+   * - Window placement refines the plan
+     - At ``E`` = 16 half the first-path fraction was almost always met by a
+       noise tap, which placed the window so early that the strongest path
+       sat on its last tap. The window therefore starts no earlier than 27
+       taps before the strongest path, so at least 4 taps follow it.
+   * - No reload on the SFD's last symbol
+     - If the symbol that completes the SFD also reaches a reload count,
+       the final decision replaces that reload.
+   * - Amplitude reference after a reload
+     - The demodulator takes its amplitude reference again on the first
+       symbol raked with new weights, from that one symbol, so it is noisy at
+       low SNR.
+   * - Timing margin of the receiver
+     - Synthesis meets 399.36 MHz with +79.0 ps (``make synth-rx``) and the
+       layout with +252.9 ps (``make pnr-rx``), but the channel estimate's
+       carrier-offset multiplier has come within 1 ps after synthesis with
+       unrelated edits elsewhere, and synthesis's estimate of the layout
+       left only 8 ps on the path from the window unit's first-path index to
+       the SFD unit's position register.
+   * - Size of the window unit
+     - ``al_rx_sfd_window`` holds about 570 lines of logic (670 with its
+       ports and assertions), near the house limit of about 600.
+       ``test-rx-sync`` reads three of its registers by hierarchical path,
+       which ties its structure to the bench.
+   * - Window unit lines not reached
+     - The flat-curve arm of the final fraction and a first path on window
+       tap 0 or tap 31 are reachable but reached by no test.
+   * - Drift limit of the demodulator
+     - The demodulator limits the drift it takes from the SFD unit to 61 ppm.
+       Since the timing loop starts from the drift that the carrier estimate
+       gives, the handed-over drift is no longer off by the whole clock
+       offset, and the limit leaves 21 ppm above the 40 ppm maximum. If both
+       ends may be 40 ppm off in opposite directions, the limit must double.
+       The bound of the timing offset that the limit keeps is argued from the
+       depth of the symbols in flight and checked by an assertion, not
+       proved.
    * - Acquisition rule refines the plan
      - The plan adds the neighbouring hypotheses at the peak and verifies
        over all 508 hypotheses. Chip-rate sums put a path almost wholly on
@@ -145,19 +183,6 @@ Beacon receiver
        pass its verify, which is safe only while detections on noise stay as
        rare as they are at the reset threshold (10 in 4,000 decisions of the
        acquisition model). A lower threshold needs a longer verify.
-   * - Drift limit of the demodulator
-     - The demodulator limits the drift it takes from the SFD unit to 61 ppm,
-       which covers +/-40 ppm between anchor and tag. If both ends may be
-       40 ppm off in opposite directions, the limit must double. The bound
-       of the timing offset that the limit keeps is argued from the depth of
-       the symbols in flight and checked by an assertion, not proved.
-   * - Sweep of the demodulator bench
-     - ``test-rx-demod-sweep`` (outside CI) fails 4 of its 200 frames, all
-       PHR-only frames (sweep-39, sweep-75, sweep-115 and sweep-137): the
-       PHR end event does not come with the ADC word that holds the point
-       four chips before the PHR's end. The frames decode, and the same four
-       fail without this release's drift limit in the demodulator. The
-       cause is not known.
    * - Host proofs end in at most one record
      - ``formal-rx-host`` proves that every window ends in at most one
        record or one counted overflow and that a stop ends an open window
@@ -165,15 +190,21 @@ Beacon receiver
        ends by itself, because that depends on the signal units and the
        system time, which the proof leaves free. It applies reset in the
        first cycle only and does not look at buffer contents.
-   * - Planted faults outside CI
-     - Two rows drawn in the channel estimate do not run in ``make mutants``.
-       M84 survives its test, because it changes the code port only while
-       the unit is idle, where the correlator bank does not read it, and
-       ``make equiv-M84`` proves it equivalent in that context, but the proof
-       takes about 25 minutes. M83 (a reset value of the measure flag) also
-       survives, and its proof ``make equiv-M83`` was stopped undecided after
-       45 minutes with two partitions open, so it is neither killed nor
-       proved.
+   * - Planted faults outside CI and the measure-flag proof
+     - M84 survives its test, because it changes the code port only while
+       the unit is idle, and ``make equiv-M84`` proves it equivalent in that
+       context, but the proof takes about 25 minutes, so it runs outside
+       ``make mutants``. M83 (the measure flag's reset value) is now proved
+       in seconds by ``make equiv-M83``, which shows with a property proof
+       that the unit is idle in the cycle after every reset or abort and
+       clears the measure sum before it is read. That the flag has no other
+       reader was read from the code, not proved, so a change to its readers
+       must repeat the argument.
+   * - Mutant runner trusts the test's own result
+     - ``make mutants`` counts any failure of a row's test as a kill and does
+       not first run the test on the unchanged code. A test that fails on its
+       own would therefore kill every row that names it. Every such test
+       passes in the same CI run, so no row was counted wrongly there.
    * - Hold requirement on the inputs
      - The receiver's constraints take every input as held for 180 ps after
        the clock edge, as a register on a clock tree like the receiver's own
@@ -181,15 +212,34 @@ Beacon receiver
        behind the inputs made the system time's sum in the window control
        miss setup. A system that launches the inputs from an earlier clock
        leaf must meet this.
-   * - Memories built from flops
-     - The search and acquisition units keep about 41,000 bits in flop banks
-       below the RAM wrapper's macro threshold, about half of the receiver's
-       area.
+   * - Memories left in flops
+     - The correlator bank's 128 accumulators and 128 holding registers
+       (3,584 bits each) stay in flops, because up to 20 taps add into them
+       every sample and all 128 holding registers load in one cycle, while a
+       macro takes one row a cycle. The channel estimate's CIR memory holds
+       exactly 4,096 bits and the search's commutator delay lines 4,488 bits
+       over two transforms, none of them one memory above the limit.
+   * - RAM models assume what the macros do not state
+     - The project's models of the ``fakeram7`` macros hold the read data
+       while the macro is idle and return unknown-looking data (the written
+       word inverted) after a write. The platform's files state neither, and
+       the search and acquisition use read data only in the cycle after a
+       read. The one-read, one-write ``fakeregfile`` macros are not used;
+       their LEF and Liberty have a write-mask pin, which the plan says they
+       lack.
    * - Receiver benches written with their RTL
-     - ``test-rx-host``, ``test-rx-search`` and ``test-rx-bank`` were written
-       by the designers of the units they check. The top-level cases, the
-       link and curve targets and the host proof's model were written from
-       the specification alone.
+     - ``test-rx-host``, ``test-rx-search``, ``test-rx-bank`` and
+       ``test-rx-sync`` were written by the designers of the units they
+       check. The top-level cases, the link and curve targets, the RAM
+       wrapper bench and the host proof's model were written from the
+       specification alone. The RAM wrapper bench reads the macro model's
+       array and names the wrapper's assertions.
+   * - Top-level synchronisation cases lean on nominal timing
+     - The ``sync_`` cases of ``test-rx-top`` place reloads, limits and the
+       SFD against a lock about 0.87 symbol after the verify integration and
+       27 symbols from lock to the first raked symbol, which the
+       specification does not give. Each case checks its own premise and
+       fails if the timing moves.
    * - Timing tracking before the rake
      - Tracking of the path starts at the first rake symbol rather than at
        lock. The drift before it, at most about 1.1 samples, is absorbed by

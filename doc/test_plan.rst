@@ -1274,7 +1274,8 @@ Measured figures of the receiver benches
    * - ``test-rx-sync``
      - SFD event after the last bank beat of the SFD's last symbol, and
        candidate ahead of the word that carries its start
-     - 142 cycles, and at least 248 cycles
+     - at most 220 cycles, and at least 248 cycles (the candidate margin was
+       measured before the window sum)
    * - ``test-rx-sync-sweep --noise``
      - Eb/N0 11 dB (preamble Es/N0 9.7 dB), 30 windows, ``FP`` 0x60
      - SFD found in 30, RMARKER within two samples in 30, offset error 0.007
@@ -1300,8 +1301,8 @@ Measured figures of the receiver benches
      - 5 to 7% of the payload's values
    * - ``test-rx-demod-sweep``
      - 200 frames, 78 of them in AWGN at Eb/N0 8 dB
-     - every frame decoded; the PHR end event of 4 PHR-only frames did not
-       come with the word of its point (a known issue)
+     - every frame decoded, every PHR end event after the PHR's last burst
+       and with a word before the one that holds the last chip's tap 0
 
 Sampling at two samples a chip aliases a little of the pulse, which moves its
 sampled matched-filter peak by up to 0.11 units, and a clean channel repeats
@@ -1312,10 +1313,13 @@ In the noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the
 values missed or misplaced the SFD in 27 of 240 locked windows, against 45 of
 240 for the earlier rule of hard signs on the same windows.
 
-The link figures come from ``test-rx-link`` on the release's RTL. The
-noise-only windows ran at their full count (``LINK_BEACONS=0 LINK_EDGE=0
-LINK_TWO_PATH=0 LINK_NOISE=1000``, 40 million cycles, 1,777 s on three
-processes), and the other sets at reduced counts (``LINK_BEACONS=80 LINK_EDGE=20 LINK_TWO_PATH=40 LINK_NOISE=0``).
+The link figures below come from ``test-rx-link`` on the code after the
+synchronisation rework and before the demodulator's timing hand-over, at
+reduced counts (``LINK_BEACONS=120 LINK_EDGE=20 LINK_TWO_PATH=60
+LINK_NOISE=100``, 37.5 million cycles, 1,299 s on four processes). The plan's
+full counts take about 1.4 hours on six processes and were not run. On the
+same beacons, a 48-beacon run in the 512-chip, 124.8 MHz mode gave the same
+outcome for every beacon with and without the timing hand-over.
 
 .. list-table::
    :header-rows: 1
@@ -1323,25 +1327,29 @@ processes), and the other sets at reduced counts (``LINK_BEACONS=80 LINK_EDGE=20
    * - Target of the receiver plan
      - Result
    * - AWGN 8 dB, frame-error rate at most 1%
-     - missed: 6 of 80 lost (7.5%), all in the 512-chip 124.8 MHz mode (6 of
-       its 20, 1 before the SFD and 5 after), 60 of 60 received in the other
-       three modes
+     - missed: 6 of 120 lost (5.0%, 2,158 s of process time), all in the
+       512-chip 124.8 MHz mode (6 of its 30, every one after the SFD), 90 of
+       90 received in the other three modes
    * - AWGN 8 dB, 99% of timestamps within two samples
-     - missed: 73 of 74 received (98.6%)
+     - met at this count: 114 of 114 received
    * - 512-chip 124.8 MHz mode at +40 and -40 ppm
-     - 20 beacons at each limit, every one locked, lock 31.9 and 40.9
-       symbols after the first preamble symbol in the window on average,
-       54.9 and 62.1 at most; 12 and 9 lost, 7 and 5 of them before the SFD
-       (SFD_TIMEOUT), 5 and 4 after it; 6 of 8 and 8 of 11 received
+     - 20 beacons at each limit (740 s of process time), 20 and 19 locked,
+       lock 33.5 and 37.8 symbols after the first preamble symbol in the
+       window on average, 62.8 and 57.6 at most; 5 and 4 lost, 0 and 1 of
+       them before the SFD (SFD_TIMEOUT); 15 of 15 and 16 of 16 received
        timestamps within two samples
-   * - two-path 10 dB, frame-error rate at most 1%
-     - met at 40 beacons: 0 lost, 40 of 40 timestamps within two samples
+   * - two-path 10 dB, first path at half the later one and 5 to 25 samples
+       earlier, frame-error rate at most 1%
+     - met at 60 beacons (1,030 s of process time): 0 lost; 24 of 60
+       timestamps within two samples (a known issue)
    * - noise only, no record but TIMEOUT
-     - 1,000 of 1,000 windows TIMEOUT
+     - 100 of 100 windows TIMEOUT (430 s of process time)
    * - record within 2,000 cycles of the ADC word of the last chip
-     - 135 windows ran to the decoders, the latest ended 204 cycles after the
-       word (24.9 million cycles in 1,363 s on four processes for the whole
-       run)
+     - 205 windows ran to the decoders, the latest ended 204 cycles after
+       the word
+
+The curves below were measured on release 1.1, before the synchronisation
+rework, and were not run again.
 
 ``test-rx-curves`` with ``CURVE_BEACONS=20`` (five beacons of each rate and
 burst mode at each point, offsets across +-40 ppm, 14.2 million cycles,

@@ -1,7 +1,8 @@
 # Alloa-UWB transmit baseband and beacon receiver
 
 Release 1.1 of the transmitter and the beacon receiver (`VERSION` reads
-0x00010001 in both).
+0x00010001 in both), with the receiver's synchronisation and memory rework
+and shared host blocks since, not yet released.
 
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
@@ -99,25 +100,27 @@ on a machine that is busy with other work you should expect time-outs rather
 than a slower pass.
 
 The table gives one `.ci/run` on a clean clone with an empty HOME, on an
-8-core machine shared with other builds and simulations (load average 10 to
-14 besides the run). A target's time runs from its start to its end, slot
-waits included. The run used 172 CPU minutes, so a 2-core machine needs at
-least 86 minutes for it.
+8-core machine on which only the receiver's layout ran beside it, at the
+lowest priority and on two cores. A target's time runs from its start to its
+end, slot waits included, so the unit tests show the time they waited behind
+the long cases. The previous run time, from release 1.1's final check, was 47
+minutes for lint, elab, the tests and `sqnr` and 26 minutes more for formal,
+coverage and the mutants, 73 minutes in all, on 8 cores shared with layout
+and link runs.
 
 | Step | Time |
 | --- | --- |
-| packages and Python environment | 0.7 min |
-| bench builds before the run | 5.4 min |
-| `test-rx-top` (69 cases) | 53.5 min |
-| `coverage` | 51.6 min |
-| `test-top` (64 cases) | 48.6 min |
-| `mutants` (77 of 84 rows, 7 had moved lines) | 46.0 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 40.4 min |
-| `test-sys` | 18.9 min |
-| longest proof task (`formal-late-lead`) | 36.2 min |
-| longest unit test (`test-rx-rs-py`) | 46.3 min |
-| `lint`, `elab`, `sqnr` | 37.3, 6.6 and 0.9 min |
-| `make ci` in all | 59.6 min |
+| packages, Python environment and bench builds before the run | about 3 min |
+| `test-rx-top` (80 cases) | 22.6 min |
+| `coverage` | 21.8 min |
+| `test-top` (64 cases) | 20.2 min |
+| `mutants` (85 rows) | 19.1 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 12.8 min |
+| `test-sys` | 3.7 min |
+| longest proof task (`formal-late-lead`) | 17.8 min |
+| `test-rx-demod-sweep` (200 frames) | 9.7 min |
+| `lint`, `elab`, `sqnr` | 1.5, 6.6 and 0.5 min |
+| `make ci` in all (`.ci/run`) | 25.7 min |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
@@ -138,8 +141,9 @@ five complex 6-bit samples every second clock), decodes its PHR and PSDU
 into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
 `o_time`. It meets its clean-channel, two-path and noise-only targets, but
-it misses the AWGN target: in the 512-chip, 124.8 MHz mode 6 of 20 beacons
-at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
+it misses the AWGN target: in the 512-chip, 124.8 MHz mode 6 of 30 beacons
+at Eb/N0 8 dB were lost at a reduced count, against at most 1%
+(`doc/known_issues.rst`).
 
 ```
               +------------------------------- al_uwb_rx ---------------------------------+
@@ -157,9 +161,14 @@ at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 
 - Acquisition over all 508 chip-rate hypotheses of every preamble symbol,
   for all 18 codes, with energy integration and verification.
-- Carrier-offset estimate, coherent CIR, first path, 32-tap rake, SFD search
-  and a timestamp that subtracts the specified pulse delay and the RX antenna
-  delay.
+- Carrier-offset estimate, coherent CIR that places a 32-tap rake window,
+  a window sum kept over every preamble symbol until the SFD with rake
+  weights reloaded from it, SFD search, and a first path decided on the whole
+  sum by a fraction of the strongest path and a multiple of the noise floor.
+- A timestamp that subtracts the specified pulse delay and the RX antenna
+  delay, corrected by the timing loop's mean offset over the sum.
+- Search chip and result memories and the acquisition energy memory in RAM
+  macros, all 508 hypotheses of every symbol kept.
 - Both payload rates (512 and 128 chips) and burst modes, phase and timing
   tracking, soft-decision Viterbi and bounded-distance RS decoding,
   CRC-16/KERMIT.
@@ -168,20 +177,20 @@ at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase | 69 of 69 pass, timestamps within 3.5 units in clean channels | within 32 units | `test-rx-top` |
-| Record after the ADC word of the frame's last chip | at most 236 cycles | 2,000 cycles | `test-rx-top`, `test-rx-link` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase | 80 of 80 pass, each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
+| Record after the ADC word of the frame's last chip | at most 204 cycles in the link run | 2,000 cycles | `test-rx-top`, `test-rx-link` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
-| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 80 beacons at reduced count: 6 frame errors (7.5%), all in the 512-chip, 124.8 MHz mode (6 of 20); 73 of 74 received timestamps within two samples (98.6%) | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
-| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 20 beacons at each limit, all locked (31.9 and 40.9 symbols mean, 62.1 at most); 12 and 9 lost, 7 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
-| Two-path channel at Eb/N0 10 dB | 40 beacons at reduced count: 0 frame errors, 40 of 40 timestamps within two samples | at most 1% frame errors | `test-rx-link` (outside CI) |
-| Noise only, 1,000 windows of 100 us at the 8 dB noise level | 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
-| Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches) | | `test-rx-curves` (outside CI) |
-| Line and branch coverage of the receiver's RTL (Verilator, 71 points excluded with reasons) | 99.8% lines (3,966 of 3,975), 99.1% branches (1,369 of 1,381) | 90% each | `coverage` |
+| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 120 beacons at reduced count: 6 frame errors (5.0%), all in the 512-chip, 124.8 MHz mode (6 of 30); 114 of 114 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
+| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 20 beacons at each limit, 20 and 19 locked (33.5 and 37.8 symbols mean, 62.8 at most); 5 and 4 lost, 0 and 1 of them before the SFD | | `test-rx-link` (outside CI) |
+| Two-path channel at Eb/N0 10 dB, first path at half the later one | 60 beacons at reduced count: 0 frame errors, 24 of 60 timestamps within two samples | at most 1% frame errors | `test-rx-link` (outside CI) |
+| Noise only, windows of 100 us at the 8 dB noise level | 100 windows at reduced count, 100 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
+| Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches), measured before the synchronisation rework | | `test-rx-curves` (outside CI) |
+| Line and branch coverage of the receiver's RTL (Verilator, points excluded with reasons) | 99.7% lines (4,317 of 4,329), 99.1% branches (1,564 of 1,578) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
-| Cells, area (slow corner) | 328,011 cells, 49,070 um^2 | | `synth-rx` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.6 ps | >= 0 | `synth-rx` |
-| Routed nets, router DRC | 366,774 of 366,774, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +185.5 / +617.5 ps setup, +45.8 / +14.4 ps hold | >= 0 | `pnr` |
+| Cells, area (slow corner) | 219,163 cells, 35,038 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +79.0 ps | >= 0 | `synth-rx` |
+| Routed nets, router DRC | 255,276 of 255,276, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +252.9 / +636.1 ps setup, +44.0 / +14.4 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
 | Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr` |
 
@@ -194,11 +203,11 @@ at Eb/N0 8 dB were lost, against at most 1% (`doc/known_issues.rst`).
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,287), 100% branches (937) | 90% each | `coverage` |
-| Planted faults (81 deliberate test bugs, 50 in the transmitter and 31 in the receiver's units) | 71 killed, 7 proved equivalent by eqy (one of them, M84, outside CI because its proof takes 25 minutes), 2 waived as equivalent; M83 neither killed nor proved, its proof stopped undecided after 45 minutes (a known issue) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
+| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI, proved equivalent by eqy in about 25 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 40,352 cells, 6,443 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +90.2 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 62,619 of 62,619, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +94.8 / +547.5 ps setup, +74.2 / +15.4 ps hold | >= 0 | `pnr` |
+| Routed nets, router DRC | 63,141 of 63,141, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +47.8 / +519.8 ps setup, +36.4 / +3.9 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
 | Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr` |
