@@ -35,6 +35,14 @@ constexpr double kLockDelaySymbols = 0.87;
 // Cases place their events against this and print where they fell, since it is not specified.
 constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
 
+// Draw an arrival, a carrier offset shared with the clock and a carrier phase, in that order
+void random_one_crystal(Bench& b, Air& air) {
+  air.tau = 64.0 * fraction(b);
+  air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
+  air.clock_ppm = air.carrier_ppm;
+  air.carrier_phase = kTwoPi * fraction(b);
+}
+
 // Counts of the running sum at which the weights are reloaded, up to a bound
 std::vector<int64_t> reload_counts(int64_t most) {
   std::vector<int64_t> counts = {32};
@@ -302,10 +310,7 @@ void noise_tap(Bench& b) {
   for (int k = 0; k < beacons; k++) {
     Shot x;
     x.desc = pick(b, 512, k % 2, 128, 20, sfd_of(b), 1);
-    x.air.tau = 64.0 * fraction(b);
-    x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
-    x.air.clock_ppm = x.air.carrier_ppm;
-    x.air.carrier_phase = kTwoPi * fraction(b);
+    random_one_crystal(b, x.air);
     x.air.noise = true;
     x.air.ebn0_db = 10.0;
     x.air.seed = b.random();
@@ -359,10 +364,7 @@ void first_path_full_sum(Bench& b) {
     bool noise = k >= 2;
     Shot x;
     x.desc = pick(b, 512, k % 2, 512, 20, sfd_of(b), 1);
-    x.air.tau = 64.0 * fraction(b);
-    x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
-    x.air.clock_ppm = x.air.carrier_ppm;
-    x.air.carrier_phase = kTwoPi * fraction(b);
+    random_one_crystal(b, x.air);
     x.open_to_first = open_at(1.0 + 5.0 * fraction(b));
     double first_at = static_cast<double>(x.open_to_first) / kSym;
     int64_t clears = kAcqSymbols + kVerifySymbols + kLockToRake + 2;
@@ -425,10 +427,7 @@ void reload_in_sfd(Bench& b, bool noise) {
   for (const Target& t : targets) {
     Shot x;
     x.desc = pick(b, t.preamble == 128 ? 128 : 512, t.preamble == 128 ? 1 : 0, t.preamble, 24, 0x5A, 1);
-    x.air.tau = 64.0 * fraction(b);
-    x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
-    x.air.clock_ppm = x.air.carrier_ppm;
-    x.air.carrier_phase = kTwoPi * fraction(b);
+    random_one_crystal(b, x.air);
     x.air.noise = noise;
     x.air.ebn0_db = 10.0;
     x.air.seed = b.random();
@@ -470,10 +469,7 @@ void sfd_inverted_low_snr(Bench& b) {
   for (uint8_t sfd : patterns) {
     Shot x;
     x.desc = pick(b, 512, 1, 128, 20, sfd, sfd & 1);
-    x.air.tau = 64.0 * fraction(b);
-    x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
-    x.air.clock_ppm = x.air.carrier_ppm;
-    x.air.carrier_phase = kTwoPi * fraction(b);
+    random_one_crystal(b, x.air);
     x.air.noise = true;
     x.air.ebn0_db = 8.0;
     x.air.seed = b.random();
@@ -502,10 +498,7 @@ void mid_preamble_few(Bench& b) {
   for (const Late& late : lates) {
     Shot x;
     x.desc = pick(b, 128, late.noise ? 1 : 0, 128, 12, sfd_of(b), 0);
-    x.air.tau = 64.0 * fraction(b);
-    x.air.carrier_ppm = 40.0 * (2.0 * fraction(b) - 1.0);
-    x.air.clock_ppm = x.air.carrier_ppm;
-    x.air.carrier_phase = kTwoPi * fraction(b);
+    random_one_crystal(b, x.air);
     x.air.noise = late.noise;
     x.air.ebn0_db = 10.0;
     x.air.seed = b.random();
