@@ -161,7 +161,7 @@ registers are ignored.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - 15:0 minor, 31:16 major
    * - 0x008
      - ``CTRL``

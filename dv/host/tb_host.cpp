@@ -682,7 +682,7 @@ void test_reset_values(Bench& b) {
   b.every_cycle = [](In& in) { in.afe_en = 0; };
   struct {
     uint32_t off, value;
-  } expect[] = {{host::kId, 0x414C5558},   {host::kVersion, 0x00010001}, {host::kCtrl, 0},
+  } expect[] = {{host::kId, 0x414C5558},   {host::kVersion, 0x00010002}, {host::kCtrl, 0},
                 {host::kStatus, 0},        {host::kIrqStatus, 0},        {host::kIrqEnable, 0},
                 {host::kError, 0},         {host::kSystimeHi, 0},        {host::kTimeLoadLo, 0},
                 {host::kTimeLoadHi, 0},    {host::kSeqNext, 0},          {host::kQueueStatus, 0},
@@ -763,7 +763,7 @@ void test_register_rw(Bench& b) {
   auto half = b.access(host::kVersion + 2, false, 0, 1);
   b.drain();
   b.expect_read(byte, 0x414C5558, "byte read of ID");
-  b.expect_read(half, 0x00010001, "halfword read of VERSION");
+  b.expect_read(half, 0x00010002, "halfword read of VERSION");
 
   // SYSTIME_HI holds bits 39:32 from the last SYSTIME_LO read
   b.wr(host::kTimeLoadLo, 0xFFFFFF00u);

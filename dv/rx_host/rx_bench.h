@@ -59,7 +59,7 @@ constexpr uint32_t kBuf0 = 0x800;
 constexpr uint32_t kBuf1 = 0xC00;
 
 constexpr uint32_t kIdValue = 0x414C5552;
-constexpr uint32_t kVersionValue = 0x00010001;
+constexpr uint32_t kVersionValue = 0x00010002;
 constexpr uint32_t kStart = 1u << 0;
 constexpr uint32_t kStop = 1u << 1;
 constexpr uint32_t kAtTime = 1u << 4;

@@ -686,7 +686,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
     case regmap::kId:
       return exact(0x414C5558);
     case regmap::kVersion:
-      return exact(0x00010001);
+      return exact(0x00010002);
     case regmap::kCtrl:
     case regmap::kTimeLoad:
     case regmap::kDescPush:
