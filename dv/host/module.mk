@@ -1,8 +1,9 @@
 # Host port testbench
 
 HOST_DIR := $(BUILD)/host
-HOST_SRC := rtl/al_pkg.sv dv/models/fakeram7_256x32.sv rtl/al_ram_sp.sv rtl/al_ahb_slave.sv \
-	rtl/al_irq_bank.sv rtl/al_regfile.sv rtl/al_desc_queue.sv rtl/al_txbuf.sv rtl/al_status_fifo.sv rtl/al_host_port.sv
+HOST_SRC := rtl/al_pkg.sv dv/models/al_ram_macro_model.sv dv/models/fakeram7_256x32.sv rtl/al_ram_sp.sv \
+	rtl/al_ahb_slave.sv rtl/al_irq_bank.sv rtl/al_regfile.sv rtl/al_desc_queue.sv rtl/al_txbuf.sv \
+	rtl/al_status_fifo.sv rtl/al_host_port.sv
 
 # Package constants serve every unit, so the bench does not list the unused ones
 $(HOST_DIR)/Vhost: $(HOST_SRC) dv/host/tb_host.cpp dv/host/host_model.h sw/al_uwb_tx_regs.h

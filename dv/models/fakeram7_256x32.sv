@@ -9,18 +9,16 @@ module fakeram7_256x32 (
     output logic [31:0] rd_out
 );
 
-  logic [31:0] mem_r[256];
-
-  // Scramble the read register on a write, so a user that relies on read data after a write fails
-  always_ff @(posedge clk) begin
-    if (ce_in) begin
-      if (we_in) begin
-        mem_r[addr_in] <= wd_in;
-        rd_out <= ~wd_in;
-      end else begin
-        rd_out <= mem_r[addr_in];
-      end
-    end
-  end
+  al_ram_macro_model #(
+      .WIDTH(32),
+      .DEPTH(256)
+  ) u_model (
+      .i_clk  (clk),
+      .i_ce   (ce_in),
+      .i_we   (we_in),
+      .i_addr (addr_in),
+      .i_wdata(wd_in),
+      .o_rdata(rd_out)
+  );
 
 endmodule

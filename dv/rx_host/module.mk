@@ -3,9 +3,9 @@
 RX_HOST_DIR := $(BUILD)/rx_host
 RX_HOST_BIN := $(RX_HOST_DIR)/Val_rx_host_tb
 RX_HOST_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+23
-RX_HOST_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv dv/models/fakeram7_256x32.sv rtl/al_ram_sp.sv \
-	rtl/al_ahb_slave.sv rtl/al_irq_bank.sv rtl/rx/al_rx_regfile.sv rtl/rx/al_rx_records.sv rtl/rx/al_rx_buf.sv \
-	rtl/rx/al_rx_host.sv rtl/rx/al_rx_ctrl.sv rtl/rx/al_rx_front.sv
+RX_HOST_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv dv/models/al_ram_macro_model.sv dv/models/fakeram7_256x32.sv \
+	rtl/al_ram_sp.sv rtl/al_ahb_slave.sv rtl/al_irq_bank.sv rtl/rx/al_rx_regfile.sv rtl/rx/al_rx_records.sv \
+	rtl/rx/al_rx_buf.sv rtl/rx/al_rx_host.sv rtl/rx/al_rx_ctrl.sv rtl/rx/al_rx_front.sv
 RX_HOST_CPP := dv/rx_host/tb_rx_host.cpp dv/rx_host/rx_bench.cpp
 
 # Package constants serve every unit, so the bench does not list the unused ones

@@ -130,7 +130,7 @@ module al_rx_search_tb
   // Energy memories read through the hierarchy, hypothesis 4s+o in bank (o, s mod 2) at s/2
   for (genvar o = 0; o < PULSE_CHIPS; o++) begin : g_peek_offset
     for (genvar h = 0; h < 2; h++) begin : g_peek_parity
-      assign peek_bank[o][h] = u_acq.g_offset[o].g_parity[h].u_bank.g_macro_64x25.u_macro.mem_r[i_peek_hyp[HYP_W-1:3]][ENERGY_W-1:0];
+      assign peek_bank[o][h] = u_acq.g_offset[o].g_parity[h].u_bank.g_macro_64x25.u_macro.u_model.mem_r[i_peek_hyp[HYP_W-1:3]][ENERGY_W-1:0];
     end
   end
 
