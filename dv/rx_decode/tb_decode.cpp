@@ -12,12 +12,14 @@
 #include "Val_rx_decode.h"
 #include "al_model.h"
 #include "decode_ref.h"
+#include "pair_bench.h"
 #include "verilated.h"
 #include "../cov/coverage_dump.h"
 
 using decode_ref::Expect;
 using decode_ref::Noise;
 using decode_ref::Pair;
+using pair_bench::pack_pair;
 
 namespace {
 
@@ -95,14 +97,8 @@ struct Observed {
   bool frame_last_sent = false;
 };
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Val_rx_decode> dut;
+struct Bench : pair_bench::Core<Val_rx_decode> {
   std::mt19937 rng{0xdec0de07};
-  uint64_t cycle = 0;
-  int passed = 0;
-  int failed = 0;
-  int reports = 0;
   int done_latency_max = 0;
   int phr_latency_max = 0;
   int corrections_seen = 0;
@@ -111,50 +107,11 @@ struct Bench {
   std::vector<uint8_t> txbuf = std::vector<uint8_t>(1024);
 
   // The bench's own draws take +decode_seed=N, fixed unless given, and +decode_verbose lists every frame
-  Bench(int argc, char** argv) : ctx(new VerilatedContext) {
-    ctx->commandArgs(argc, argv);
+  Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles, kMaxReports) {
     const char* seed = ctx->commandArgsPlusMatch("decode_seed=");
     if (seed && *seed) rng.seed(static_cast<uint32_t>(std::strtoul(seed + std::strlen("+decode_seed="), nullptr, 0)));
     const char* list = ctx->commandArgsPlusMatch("decode_verbose");
     verbose = list && *list;
-    dut.reset(new Val_rx_decode{ctx.get()});
-  }
-
-  void fail(const std::string& what) {
-    failed++;
-    if (reports++ < kMaxReports) {
-      std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-    }
-  }
-
-  void check(bool ok, const std::string& what) {
-    if (ok) {
-      passed++;
-    } else {
-      fail(what);
-    }
-  }
-
-  void finish() {
-    dut->final();
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(failed == 0 && passed > 0 ? 0 : 1);
-  }
-
-  // Clock phases
-  void settle() {
-    dut->i_clk = 0;
-    dut->eval();
-  }
-
-  void edge() {
-    dut->i_clk = 1;
-    dut->eval();
-    cycle++;
-    if (cycle > kWatchdogCycles) {
-      fail("watchdog");
-      finish();
-    }
   }
 
   // Inputs of a quiet cycle, junk on every payload
@@ -167,10 +124,6 @@ struct Bench {
     dut->i_buffer = rng() & 1;
     dut->i_pair_valid = 0;
     dut->i_pair = rng() & 0x1FF;
-  }
-
-  static uint32_t pack_pair(const Pair& p, bool last) {
-    return (last ? 0x100u : 0u) | ((static_cast<unsigned>(p.g1) & 0xFu) << 4) | (static_cast<unsigned>(p.g0) & 0xFu);
   }
 
   // Sample the outputs of the settled cycle

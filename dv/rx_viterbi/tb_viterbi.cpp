@@ -10,10 +10,12 @@
 #include <vector>
 
 #include "Val_rx_viterbi.h"
+#include "pair_bench.h"
 #include "verilated.h"
 #include "viterbi_ref.h"
 #include "../cov/coverage_dump.h"
 
+using pair_bench::pack_pair;
 using viterbi_ref::Pair;
 
 namespace {
@@ -63,38 +65,14 @@ struct Options {
   bool started = false;
 };
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Val_rx_viterbi> dut;
+struct Bench : pair_bench::Core<Val_rx_viterbi> {
   std::mt19937 rng{0x7e7b1701};
-  uint64_t cycle = 0;
-  int passed = 0;
-  int failed = 0;
-  int reports = 0;
   int latency_max_seen = 0;
   bool in_reset = false;
 
-  Bench(int argc, char** argv) : ctx(new VerilatedContext) {
-    ctx->commandArgs(argc, argv);
-    dut.reset(new Val_rx_viterbi{ctx.get()});
-  }
+  Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles, 4 * kMaxReports) {}
 
   double uniform() { return std::uniform_real_distribution<>(0, 1)(rng); }
-
-  void fail(const std::string& what) {
-    failed++;
-    if (reports++ < 4 * kMaxReports) {
-      std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-    }
-  }
-
-  void check(bool ok, const std::string& what) {
-    if (ok) {
-      passed++;
-    } else {
-      fail(what);
-    }
-  }
 
   // Random symbols, encoded, then soft values at the given noise
   Section make_section(int symbols, double amplitude, double sigma, double erase_prob, bool allow_minus8) {
@@ -139,26 +117,6 @@ struct Bench {
     sec.noise_free = true;
     sec.expect = viterbi_ref::pack_symbols(viterbi_ref::decode(sec.pairs));
     return sec;
-  }
-
-  static uint32_t pack_pair(const Pair& p, bool last) {
-    return (last ? 0x100u : 0u) | ((static_cast<unsigned>(p.g1) & 0xFu) << 4) | (static_cast<unsigned>(p.g0) & 0xFu);
-  }
-
-  // Drive, settle, and return before the rising edge
-  void settle() {
-    dut->i_clk = 0;
-    dut->eval();
-  }
-
-  void edge() {
-    dut->i_clk = 1;
-    dut->eval();
-    cycle++;
-    if (cycle > kWatchdogCycles) {
-      fail("watchdog");
-      finish();
-    }
   }
 
   void idle_inputs() {
@@ -426,11 +384,6 @@ struct Bench {
     return t;
   }
 
-  void finish() {
-    dut->final();
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(failed == 0 && passed > 0 ? 0 : 1);
-  }
 };
 
 }  // namespace
