@@ -671,6 +671,49 @@ int sample_distance(int hyp, int delay) {
   return std::min(d, kSymbolSamples - d);
 }
 
+// Check a window that ran to its end: every symbol exact and every decision as the model makes it
+bool check_window(const Plan& plan, const Observed& obs, const std::map<uint32_t, Symbol>& expected,
+                  std::string& why) {
+  AcqModel model = model_for(plan, expected);
+  return no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+}
+
+// Window run to its end, with its expected symbols and the verdict of check_window
+struct WindowRun {
+  Observed obs;
+  std::map<uint32_t, Symbol> expected;
+  std::string why;
+  bool ok = false;
+};
+
+WindowRun run_window(Bench& bench, const Plan& plan) {
+  WindowRun run;
+  run.obs = bench.run(plan);
+  run.expected = expected_symbols(plan.samples, plan.code, run.obs.words);
+  run.ok = check_window(plan, run.obs, run.expected, run.why);
+  return run;
+}
+
+// Check a window cut by a stop: the symbols that left exact and the decisions made before it
+bool check_stopped_window(const Plan& plan, const Observed& obs, const std::map<uint32_t, Symbol>& expected,
+                          std::string& why) {
+  AcqModel model = model_for(plan, expected);
+  return no_errors(obs, why) && check_symbols(obs, expected, false, why) && check_acq(obs, model, true, why);
+}
+
+// One lock, within three samples of the delay
+bool locked_near(const Observed& obs, int delay) {
+  return obs.locks.size() == 1 && sample_distance(obs.locks[0].hyp, delay) <= 3;
+}
+
+// Feed the model with direct symbols in order
+AcqModel direct_model(const std::vector<Symbol>& symbols, int acq, int verify, int threshold) {
+  AcqModel model;
+  model.restart(acq, verify, threshold);
+  for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
+  return model;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -806,11 +849,7 @@ int main(int argc, char** argv) {
     plan.verify_symbols = c.verify;
     plan.threshold = c.threshold;
     plan.samples = make_window(bench.rng(), ch, static_cast<int64_t>(c.acq + c.verify + 4) * kSymbolSamples);
-    Observed obs = bench.run(plan);
-    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
-    std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+    auto [obs, expected, why, ok] = run_window(bench, plan);
     std::string result = obs.locks.empty() ? "no lock" : describe(obs.locks.front());
     if (ok && c.must_lock) {
       if (obs.locks.size() != 1) {
@@ -855,11 +894,7 @@ int main(int argc, char** argv) {
     plan.max_gap = trial % 2 ? 3 : 2;
     plan.samples = make_window(bench.rng(), ch, static_cast<int64_t>(plan.acq_symbols + plan.verify_symbols + 8) *
                                                     kSymbolSamples);
-    Observed obs = bench.run(plan);
-    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
-    std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+    auto [obs, expected, why, ok] = run_window(bench, plan);
     if (ok && !obs.locks.empty() && sample_distance(obs.locks.front().hyp, ch.delay) > 3) {
       ok = false;
       why = "lock far from delay " + std::to_string(ch.delay);
@@ -885,12 +920,8 @@ int main(int argc, char** argv) {
     plan.verify_symbols = 63;
     plan.threshold = 21;
     plan.samples = make_window(bench.rng(), ch, 130 * kSymbolSamples);
-    Observed obs = bench.run(plan);
-    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
-    std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
-    if (ok && (obs.locks.size() != 1 || sample_distance(obs.locks[0].hyp, ch.delay) > 3)) {
+    auto [obs, expected, why, ok] = run_window(bench, plan);
+    if (ok && !locked_near(obs, ch.delay)) {
       ok = false;
       why = "expected a lock near delay " + std::to_string(ch.delay);
     }
@@ -909,11 +940,7 @@ int main(int argc, char** argv) {
     plan.code = ch.code;
     plan.threshold = 24;
     plan.samples = make_window(bench.rng(), ch, 100 * kSymbolSamples);
-    Observed obs = bench.run(plan);
-    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
-    std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+    auto [obs, expected, why, ok] = run_window(bench, plan);
     if (ok && !obs.locks.empty()) {
       ok = false;
       why = "locked on noise";
@@ -942,11 +969,7 @@ int main(int argc, char** argv) {
     plan.acq_symbols = 12;
     plan.verify_symbols = 6;
     plan.samples = make_window(bench.rng(), ch, 40 * kSymbolSamples);
-    Observed obs = bench.run(plan);
-    auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
-    std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
+    auto [obs, expected, why, ok] = run_window(bench, plan);
     bool failed_verify = false;
     for (const TestEvent& t : obs.tests) failed_verify = failed_verify || (t.verify && !t.pass);
     if (ok && (!failed_verify || obs.locks.size() != 1 || sample_distance(obs.locks[0].hyp, ch.delay + ch.jump) > 3)) {
@@ -979,9 +1002,8 @@ int main(int argc, char** argv) {
       quiet.stop_cycle = 0;
       if (stop != Stop::kRestart) bench.idle(1500, &quiet);
       auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-      AcqModel model = model_for(plan, expected);
       std::string why;
-      bool ok = no_errors(obs, why) && check_symbols(obs, expected, false, why) && check_acq(obs, model, true, why);
+      bool ok = check_stopped_window(plan, obs, expected, why);
       if (ok && (quiet.late_outputs != 0 || !quiet.errors.empty())) {
         ok = false;
         why = "output after the " + std::string(label);
@@ -994,10 +1016,8 @@ int main(int argc, char** argv) {
       next.samples = make_window(bench.rng(), ch, 14 * kSymbolSamples);
       Observed again = bench.run(next);
       auto expected_next = expected_symbols(next.samples, next.code, again.words);
-      AcqModel model_next = model_for(next, expected_next);
-      ok = ok && no_errors(again, why) && check_symbols(again, expected_next, true, why) &&
-           check_acq(again, model_next, false, why);
-      if (ok && (again.locks.size() != 1 || sample_distance(again.locks[0].hyp, ch.delay) > 3)) {
+      ok = ok && check_window(next, again, expected_next, why);
+      if (ok && !locked_near(again, ch.delay)) {
         ok = false;
         why = "no lock in the window after the " + std::string(label);
       }
@@ -1021,9 +1041,7 @@ int main(int argc, char** argv) {
     }
     int threshold = trial == 0 ? rand_int(0, 15) : rand_int(16, 255);
     Observed obs = bench.run_direct(symbols, 3, 2, threshold, 300);
-    AcqModel model;
-    model.restart(3, 2, threshold);
-    for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
+    AcqModel model = direct_model(symbols, 3, 2, threshold);
     std::string why;
     bool ok = no_errors(obs, why) && check_acq(obs, model, false, why);
     tally.record("direct full-scale beats, threshold " + std::to_string(threshold) + ", " +
@@ -1043,18 +1061,14 @@ int main(int argc, char** argv) {
       for (auto& v : y) v = {value(bench.rng()), value(bench.rng())};
       for (int d = -1; d <= 1; d++) y[(centre + d + kHyps) % kHyps] = {rand_int(0, 1) ? 8191 : -8192, 4000};
     }
-    AcqModel probe;
-    probe.restart(acq, verify, 0);
-    for (size_t m = 0; m < symbols.size(); m++) probe.feed(static_cast<uint32_t>(m), symbols[m]);
+    AcqModel probe = direct_model(symbols, acq, verify, 0);
     const TestEvent& first = probe.tests().front();
     int critical = static_cast<int>(std::min<uint64_t>(kTestScale * first.peak / first.sum, 254));
     bool ok = true;
     std::string why;
     for (int threshold : {critical, critical + 1}) {
       Observed obs = bench.run_direct(symbols, acq, verify, threshold, 300);
-      AcqModel model;
-      model.restart(acq, verify, threshold);
-      for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
+      AcqModel model = direct_model(symbols, acq, verify, threshold);
       bool want = kTestScale * first.peak > static_cast<uint64_t>(threshold) * first.sum;
       ok = ok && no_errors(obs, why) && check_acq(obs, model, false, why);
       if (ok && (obs.tests.empty() || obs.tests[0].pass != want)) {
@@ -1074,9 +1088,7 @@ int main(int argc, char** argv) {
       for (int p = 0; p < kHyps; p++) y[p] = (p % 2) ? Cplx{-1000, 600} : Cplx{600, 1000};
     }
     Observed obs = bench.run_direct(symbols, 2, 1, threshold, 300);
-    AcqModel model;
-    model.restart(2, 1, threshold);
-    for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
+    AcqModel model = direct_model(symbols, 2, 1, threshold);
     std::string why;
     bool ok = no_errors(obs, why) && check_acq(obs, model, false, why);
     bool want_lock = threshold < 16;
@@ -1106,9 +1118,7 @@ int main(int argc, char** argv) {
       for (int d = -1; d <= 1; d++) symbols[m][(centre + d + kHyps) % kHyps] = {3000, -2000};
     }
     Observed obs = bench.run_direct(symbols, 3, 3, 24, 300);
-    AcqModel model;
-    model.restart(3, 3, 24);
-    for (size_t m = 0; m < symbols.size(); m++) model.feed(static_cast<uint32_t>(m), symbols[m]);
+    AcqModel model = direct_model(symbols, 3, 3, 24);
     std::string why;
     bool ok = no_errors(obs, why) && check_acq(obs, model, false, why);
     if (ok && obs.locks.size() != (mv.lock ? 1u : 0u)) {
@@ -1138,9 +1148,8 @@ int main(int argc, char** argv) {
     plan.words_after_stop = true;
     Observed obs = bench.run(plan);
     auto expected = expected_symbols(plan.samples, plan.code, obs.words);
-    AcqModel model = model_for(plan, expected);
     std::string why;
-    bool ok = no_errors(obs, why) && check_symbols(obs, expected, false, why) && check_acq(obs, model, true, why);
+    bool ok = check_stopped_window(plan, obs, expected, why);
     if (ok && obs.late_outputs != 0) {
       ok = false;
       why = std::to_string(obs.late_outputs) + " outputs from the words after the " + label;
@@ -1153,10 +1162,8 @@ int main(int argc, char** argv) {
     next.samples = make_window(bench.rng(), ch, 14 * kSymbolSamples);
     Observed again = bench.run(next);
     auto expected_next = expected_symbols(next.samples, next.code, again.words);
-    AcqModel model_next = model_for(next, expected_next);
-    ok = ok && no_errors(again, why) && check_symbols(again, expected_next, true, why) &&
-         check_acq(again, model_next, false, why);
-    if (ok && (again.locks.size() != 1 || sample_distance(again.locks[0].hyp, ch.delay) > 3)) {
+    ok = ok && check_window(next, again, expected_next, why);
+    if (ok && !locked_near(again, ch.delay)) {
       ok = false;
       why = "no lock in the window after the " + std::string(label);
     }
@@ -1207,9 +1214,8 @@ int main(int argc, char** argv) {
       Observed obs = bench.run(plan);
       auto expected = expected_symbols(plan.samples, plan.code, obs.words);
       if (final_window) {
-        AcqModel model = model_for(plan, expected);
-        ok = ok && no_errors(obs, why) && check_symbols(obs, expected, true, why) && check_acq(obs, model, false, why);
-        if (ok && (obs.locks.size() != 1 || sample_distance(obs.locks[0].hyp, ch.delay) > 3)) {
+        ok = ok && check_window(plan, obs, expected, why);
+        if (ok && !locked_near(obs, ch.delay)) {
           ok = false;
           why = "no lock near delay " + std::to_string(ch.delay) + " in the last window";
         }
@@ -1278,10 +1284,8 @@ int main(int argc, char** argv) {
     next.samples = make_window(bench.rng(), ch, (next.acq_symbols + next.verify_symbols + 3) * kSymbolSamples);
     Observed again = bench.run(next);
     auto expected_next = expected_symbols(next.samples, next.code, again.words);
-    AcqModel model_next = model_for(next, expected_next);
-    ok = ok && no_errors(again, why) && check_symbols(again, expected_next, true, why) &&
-         check_acq(again, model_next, false, why);
-    if (ok && (again.locks.size() != 1 || sample_distance(again.locks[0].hyp, ch.delay) > 3)) {
+    ok = ok && check_window(next, again, expected_next, why);
+    if (ok && !locked_near(again, ch.delay)) {
       ok = false;
       why = "no lock near delay " + std::to_string(ch.delay) + " in the window after reset";
     }
