@@ -76,8 +76,12 @@ elab: elab-rx
 formal: model-lib
 	$(SLOTS) $(PYTHON) dv/run_tests.py --jobs $(JOBS) --known dv/known_failures.txt --log-dir $(BUILD)/logs $(FORMAL)
 
+# Rows to run instead of those enabled for CI, comma-separated ids
+MUTANT_ROWS ?=
+
 mutants:
-	$(SLOTS) $(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv --build $(BUILD)
+	$(SLOTS) $(PYTHON) dv/mutants/run_mutants.py --jobs $(JOBS) --table dv/mutants/mutants.tsv --build $(BUILD) \
+		$(if $(MUTANT_ROWS),--only $(MUTANT_ROWS))
 
 # Synthesis at the slow corner
 synth:

@@ -200,11 +200,11 @@ Beacon receiver
        clears the measure sum before it is read. That the flag has no other
        reader was read from the code, not proved, so a change to its readers
        must repeat the argument.
-   * - Mutant runner trusts the test's own result
-     - ``make mutants`` counts any failure of a row's test as a kill and does
-       not first run the test on the unchanged code. A test that fails on its
-       own would therefore kill every row that names it. Every such test
-       passes in the same CI run, so no row was counted wrongly there.
+   * - Mutant runner trusts one clean run of each test
+     - ``make mutants`` runs each test once on the unchanged design and counts
+       a later failure on a mutated copy as a kill. A test whose result varies
+       between runs of the same build could pass its clean run and then fail
+       on a mutated copy for a reason of its own, which would count as a kill.
    * - Hold requirement on the inputs
      - The receiver's constraints take every input as held for 180 ps after
        the clock edge, as a register on a clock tree like the receiver's own

@@ -241,8 +241,15 @@ Planted faults
 ``dv/mutants/mutants.tsv`` holds the deliberate test bugs, one line each, as
 old text, new text and the test that must catch it. ``make mutants`` applies
 every row enabled for CI to its own copy of the tree and runs that test there.
-A row counts as killed only when its test runs and fails, a cycle watchdog
-included. The first 30 rows were drawn across the transmit path, and later
+Beside the rows, it runs every test that the rows name once on an unchanged
+copy, built the same way. A row counts as killed only when its test fails on
+the mutated copy, a cycle watchdog included, and passed on the unchanged copy.
+A build error or a wall-clock time-out of a mutated copy is no kill. When a
+test fails, times out, runs no cases or does not build on the unchanged copy,
+each row that names it is reported as undecided with the reason, and the run
+fails. The test field is a make command line, so a row can set make variables
+after its target, and ``MUTANT_ROWS`` (row ids, comma-separated) runs only the
+rows given. The first 30 rows were drawn across the transmit path, and later
 draws added rows from the STS generator, the slot timer, the test-mode unit
 and the units that changed with them. A row whose line moved keeps its fault
 at the line's new place. Rows M85 to M89 were drawn, with the draw's

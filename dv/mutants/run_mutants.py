@@ -2,16 +2,21 @@
 # Mutant runner
 #
 # Applies each enabled row of the table to its own copy of the tree and runs
-# the row's test there. A mutant is killed only when its test runs and fails,
-# a cycle watchdog included. A build error or a wall-clock time-out is no kill.
+# the row's test there. Each test that the rows name also runs once on an
+# unchanged copy, beside the rows. A mutant is killed only when its test runs and
+# fails, a cycle watchdog included, and the same test passed on the unchanged
+# copy. A build error or a wall-clock time-out of the mutated copy is no kill.
+# A row whose test does not pass on the unchanged copy is undecided.
 
 import argparse
 import concurrent.futures
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
+import time
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."))
 import slots  # noqa: E402
@@ -37,8 +42,15 @@ def load_table(path):
 
 
 def make_copy(root, dest):
-    # Copy the tracked files only, so no earlier build is reused
-    files = subprocess.run(["git", "ls-files"], cwd=root, capture_output=True, text=True, check=True).stdout.split("\n")
+    # Copy the source files, new ones included, and leave the ignored build folders,
+    # so no earlier build is reused
+    files = subprocess.run(
+        ["git", "ls-files", "--cached", "--others", "--exclude-standard"],
+        cwd=root,
+        capture_output=True,
+        text=True,
+        check=True,
+    ).stdout.split("\n")
     if os.path.exists(dest):
         shutil.rmtree(dest)
     for name in filter(None, files):
@@ -75,6 +87,78 @@ def cache_settings(work):
     return ["CXX=ccache g++"], env
 
 
+# The test field is a make command line: a target, perhaps with variable settings
+def run_make(dest, work, name, test, timeout, poll=1.0):
+    log_path = os.path.join(work, name + ".log")
+    cache_args, env = cache_settings(work)
+    command = ["make", "--no-print-directory", f"JOBS={1 if slots.enabled() else 2}"] + cache_args + shlex.split(test)
+    try:
+        with open(log_path, "w") as log:
+            proc = slots.run(
+                command,
+                poll=poll,
+                cwd=dest,
+                env=env,
+                stdout=log,
+                stderr=subprocess.STDOUT,
+                stdin=subprocess.DEVNULL,
+                timeout=timeout,
+            )
+    except subprocess.TimeoutExpired:
+        return "TIMEOUT", "", log_path
+    outcome, detail = judge_log(log_path, proc.returncode)
+    return outcome, detail, log_path
+
+
+# Sort a finished run into PASSED, FAILED, BUILD-ERROR, NO-SUMMARY or NO-CASES
+def judge_log(log_path, returncode):
+    passed = failed = None
+    ran_and_failed = False
+    build_failed = False
+    with open(log_path, errors="replace") as log:
+        for line in log:
+            if BUILD_FAILURE.search(line):
+                build_failed = True
+            match = SUMMARY.match(line.strip())
+            if match:
+                passed, failed = int(match.group(1)), int(match.group(2))
+            if RUN_FAILURE.search(line):
+                ran_and_failed = True
+    if failed is None:
+        if returncode and ran_and_failed and not build_failed:
+            return "FAILED", f"stopped before its summary with status {returncode}"
+        if returncode:
+            return "BUILD-ERROR", f"exited with status {returncode} before running"
+        return "NO-SUMMARY", "printed no summary"
+    if failed > 0:
+        return "FAILED", f"failed {failed} of {passed + failed} cases"
+    if returncode != 0:
+        return "FAILED", f"exited with status {returncode} after its summary"
+    if passed == 0:
+        return "NO-CASES", "ran no cases"
+    return "PASSED", ""
+
+
+# Run one test on an unchanged copy. Clean runs poll for a slot more often than
+# the rows, so they start first and fill the compiler cache for the mutated copies.
+def run_clean(root, work, test, timeout):
+    name = "clean-" + re.sub(r"[^\w.-]+", "_", test)
+    dest = os.path.join(work, name)
+    make_copy(root, dest)
+    start = time.time()
+    outcome, detail, log_path = run_make(dest, work, name, test, timeout, poll=0.2)
+    elapsed = time.time() - start
+    reasons = {
+        "PASSED": "",
+        "FAILED": detail,
+        "TIMEOUT": f"timed out after {timeout} s",
+        "BUILD-ERROR": f"did not build ({detail})",
+        "NO-SUMMARY": detail,
+        "NO-CASES": detail,
+    }
+    return test, outcome, reasons[outcome], elapsed, log_path
+
+
 def run_proof(root, build, work, row, timeout):
     # Rerun the equivalence proof that the table names for a survivor
     target = row["waiver"].split("proved by make ", 1)[1].split()[0]
@@ -106,40 +190,28 @@ def run_test_row(root, work, row, timeout):
     make_copy(root, dest)
     if not apply_fault(dest, row):
         return row, "LINE-GONE", ""
-    log_path = os.path.join(work, row["id"] + ".log")
-    cache_args, env = cache_settings(work)
-    try:
-        with open(log_path, "w") as log:
-            proc = slots.run(
-                ["make", "--no-print-directory", f"JOBS={1 if slots.enabled() else 2}"] + cache_args + [row["test"]],
-                cwd=dest,
-                env=env,
-                stdout=log,
-                stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL,
-                timeout=timeout,
-            )
-    except subprocess.TimeoutExpired:
-        return row, "SURVIVED-TIMEOUT", log_path
-    failed = None
-    ran_and_failed = False
-    build_failed = False
-    with open(log_path, errors="replace") as log:
-        for line in log:
-            if BUILD_FAILURE.search(line):
-                build_failed = True
-            match = SUMMARY.match(line.strip())
-            if match:
-                failed = int(match.group(2))
-            if RUN_FAILURE.search(line):
-                ran_and_failed = True
-    if failed is None:
-        if proc.returncode and ran_and_failed and not build_failed:
-            return row, "KILLED", log_path
-        return row, "BUILD-ERROR" if proc.returncode else "NO-SUMMARY", log_path
-    if failed > 0 or proc.returncode != 0:
-        return row, "KILLED", log_path
-    return row, "SURVIVED", log_path
+    outcome, _, log_path = run_make(dest, work, row["id"], row["test"], timeout)
+    verdicts = {
+        "PASSED": "SURVIVED",
+        "FAILED": "KILLED",
+        "TIMEOUT": "SURVIVED-TIMEOUT",
+        "BUILD-ERROR": "BUILD-ERROR",
+        "NO-SUMMARY": "NO-SUMMARY",
+        "NO-CASES": "NO-CASES",
+    }
+    return row, verdicts[outcome], log_path
+
+
+# A row is decided only once its test has passed on the unchanged design
+def report_row(row, verdict, clean_reason):
+    if clean_reason:
+        print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} UNDECIDED, "
+              f"on the unchanged design the test {clean_reason} (mutated copy {verdict})", flush=True)
+        return row, "UNDECIDED", False
+    waived = verdict.startswith("SURVIVED") and row["waiver"] and not row["waiver"].startswith("proved by make ")
+    shown = verdict + (" (waived)" if waived else "")
+    print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
+    return row, verdict, bool(waived)
 
 
 def main():
@@ -158,7 +230,12 @@ def main():
     os.makedirs(work, exist_ok=True)
     rows = load_table(args.table)
     if args.only:
-        chosen = set(args.only.split(","))
+        chosen = set(filter(None, args.only.split(",")))
+        unknown = sorted(chosen - {r["id"] for r in rows})
+        if unknown:
+            print("no such mutant rows: " + ", ".join(unknown))
+            print("0 passed, 1 failed")
+            return 1
         rows = [r for r in rows if r["id"] in chosen]
     elif not args.all:
         rows = [r for r in rows if r["in_ci"] == "yes"]
@@ -167,30 +244,47 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Run the rows side by side, two make jobs each; with shared slots every row
-    # waits for a slot of its own and builds with one job
-    workers = len(rows) if slots.enabled() else max(1, args.jobs // 2)
-    print(f"running {len(rows)} mutants, " +
+    # Run the rows and the clean runs side by side, two make jobs each, the clean
+    # runs queued first; with shared slots every run waits for a slot of its own
+    # and builds with one job
+    tests = sorted({row["test"] for row in rows})
+    workers = len(rows) + len(tests) if slots.enabled() else max(1, args.jobs // 2)
+    print(f"running {len(rows)} mutants and {len(tests)} tests on the unchanged design, " +
           (f"{os.environ.get('AL_SLOT_COUNT')} slots shared" if slots.enabled() else f"{workers} at a time"), flush=True)
+    clean = {}
+    waiting = {test: [] for test in tests}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_row, root, build, work, row, args.timeout) for row in rows]
+        futures = [pool.submit(run_clean, root, work, test, args.timeout) for test in tests]
+        futures += [pool.submit(run_row, root, build, work, row, args.timeout) for row in rows]
         for future in concurrent.futures.as_completed(futures):
-            row, verdict, log_path = future.result()
-            waived = verdict.startswith("SURVIVED") and row["waiver"] and not row["waiver"].startswith("proved by make ")
-            shown = verdict + (" (waived)" if waived else "")
-            print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
-            results.append((row, verdict, waived))
+            result = future.result()
+            if isinstance(result[0], str):
+                test, outcome, reason, elapsed, log_path = result
+                clean[test] = reason if outcome != "PASSED" else ""
+                shown = "passed" if outcome == "PASSED" else "FAILED, " + reason
+                print(f"unchanged design  {test:14s} {shown} in {elapsed:.0f} s", flush=True)
+                finished = waiting.pop(test)
+            else:
+                finished = [result]
+                if result[0]["test"] in waiting:
+                    waiting[result[0]["test"]].append(result)
+                    finished = []
+            for row, verdict, log_path in finished:
+                results.append(report_row(row, verdict, clean[row["test"]]))
 
     # Count kills; a waived survivor passes, anything else fails
     killed = sum(1 for _, v, _ in results if v == "KILLED")
     proved = sum(1 for _, v, _ in results if v == "EQUIVALENT")
     waived = sum(1 for _, v, w in results if w)
-    failed = len(results) - killed - proved - waived
-    print(f"killed {killed}, proved equivalent {proved}, waived {waived}, other {failed}")
-    print(f"{killed + proved + waived} passed, {failed} failed")
-    return 1 if failed else 0
-
+    undecided = sum(1 for _, v, _ in results if v == "UNDECIDED")
+    failed = len(results) - killed - proved - waived - undecided
+    broken = sorted(test for test, reason in clean.items() if reason)
+    print(f"killed {killed}, proved equivalent {proved}, waived {waived}, undecided {undecided}, other {failed}")
+    if broken:
+        print("tests that do not pass on the unchanged design: " + ", ".join(broken))
+    print(f"{killed + proved + waived} passed, {failed + undecided} failed")
+    return 1 if failed or undecided or broken else 0
 
 if __name__ == "__main__":
     sys.exit(main())
