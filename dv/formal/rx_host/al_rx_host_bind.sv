@@ -1,6 +1,8 @@
 // Receiver host checks bound into the host port for the testbenches
 
-bind al_rx_host al_rx_host_watch u_watch (
+bind al_rx_host al_rx_host_check #(
+    .LFSR_PICK(1'b1)
+) u_check (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_haddr          (i_haddr),
@@ -33,5 +35,6 @@ bind al_rx_host al_rx_host_watch u_watch (
     .i_ram_wr_en      (buf_wr_en),
     .i_ram_wr_sel     (buf_wr_sel),
     .i_ram_rd_en      (buf_rd_en),
-    .i_ram_rd_sel     (buf_rd_sel)
+    .i_ram_rd_sel     (buf_rd_sel),
+    .i_pick           (1'b0)
 );

@@ -4,6 +4,7 @@ module al_rx_host_check
   import al_pkg::*;
   import al_rx_pkg::*;
 #(
+    parameter bit LFSR_PICK = 1'b0,
     localparam int STATUS_W = 3,
     localparam int PEAK_W = 16,
     localparam int CORRECTIONS_W = 8
@@ -123,6 +124,7 @@ module al_rx_host_check
   logic                                         stop_wait_r;
 
   // Followed record
+  logic                                         pick;
   logic                                         tag_live_r;
   logic                                         tag_live_nxt;
   logic        [          POS_W-1:0]            tag_pos_r;
@@ -232,6 +234,34 @@ module al_rx_host_check
          at_reg(dp_word, ADDR_REC_CFO));
   end
 
+  // Take the record pick from the port, or from an LFSR where the benches bind the checks
+  if (LFSR_PICK) begin : g_lfsr_pick
+    localparam int LFSR_W = 16;
+    localparam logic [LFSR_W-1:0] LFSR_SEED = 16'hACE1;
+    localparam logic [LFSR_W-1:0] LFSR_TAPS = 16'hB400;
+
+    logic [LFSR_W-1:0] lfsr_r;
+    logic [LFSR_W-1:0] lfsr_nxt;
+    logic              unused_pick;
+
+    // Step a Galois LFSR once a cycle
+    always_comb begin
+      lfsr_nxt = lfsr_r >> 1;
+      if (lfsr_r[0]) lfsr_nxt = lfsr_nxt ^ LFSR_TAPS;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) lfsr_r <= LFSR_SEED;
+      else lfsr_r <= lfsr_nxt;
+    end
+
+    assign pick = lfsr_r[0];
+    assign unused_pick = i_pick;
+
+  end else begin : g_port_pick
+    assign pick = i_pick;
+  end
+
   // Pick the window's buffer and decide the record's fate
   always_comb begin
     free = ~(owned_r | held_r);
@@ -239,7 +269,7 @@ module al_rx_host_check
     store = i_rec_write && (count_r != FULL || pop);
     drop = i_rec_write && !store;
     after_pop = count_r - COUNT_W'(pop);
-    tag_start = store && i_pick && !tag_live_r;
+    tag_start = store && pick && !tag_live_r;
     tag_head = tag_live_r && tag_pos_r == '0;
   end
 
