@@ -9,96 +9,12 @@
 #include <deque>
 #include <vector>
 
+#include "../common/tx_regs.h"
+
 namespace host {
 
-// Register offsets
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kVersion = 0x004;
-constexpr uint32_t kCtrl = 0x008;
-constexpr uint32_t kStatus = 0x00C;
-constexpr uint32_t kIrqStatus = 0x010;
-constexpr uint32_t kIrqEnable = 0x014;
-constexpr uint32_t kError = 0x018;
-constexpr uint32_t kSystimeLo = 0x020;
-constexpr uint32_t kSystimeHi = 0x024;
-constexpr uint32_t kTimeLoadLo = 0x028;
-constexpr uint32_t kTimeLoadHi = 0x02C;
-constexpr uint32_t kTimeLoad = 0x030;
-constexpr uint32_t kSeqNext = 0x034;
-constexpr uint32_t kSlotCtrl = 0x040;
-constexpr uint32_t kSlotStartLo = 0x044;
-constexpr uint32_t kSlotStartHi = 0x048;
-constexpr uint32_t kSlotPeriod = 0x04C;
-constexpr uint32_t kSlotCorr = 0x050;
-constexpr uint32_t kSlotJitterSeed = 0x054;
-constexpr uint32_t kSlotNextLo = 0x058;
-constexpr uint32_t kSlotNextHi = 0x05C;
-constexpr uint32_t kTestCtrl = 0x060;
-constexpr uint32_t kTestCw = 0x064;
-constexpr uint32_t kTestPn = 0x068;
-constexpr uint32_t kTestRepeat = 0x06C;
-constexpr uint32_t kDTiming = 0x100;
-constexpr uint32_t kDTimeLo = 0x104;
-constexpr uint32_t kDTimeHi = 0x108;
-constexpr uint32_t kDSlotOffset = 0x10C;
-constexpr uint32_t kDFrame = 0x110;
-constexpr uint32_t kDPhy = 0x114;
-constexpr uint32_t kDPreamble = 0x118;
-constexpr uint32_t kDSts = 0x11C;
-constexpr uint32_t kDStsKey0 = 0x120;
-constexpr uint32_t kDStsKey3 = 0x12C;
-constexpr uint32_t kDStsIv0 = 0x130;
-constexpr uint32_t kDShape = 0x140;
-constexpr uint32_t kDAntd = 0x144;
-constexpr uint32_t kDTag = 0x148;
-constexpr uint32_t kDScrambler = 0x14C;
-constexpr uint32_t kDTxEn = 0x150;
-constexpr uint32_t kDPaEn = 0x154;
-constexpr uint32_t kDLoEn = 0x158;
-constexpr uint32_t kDescPush = 0x160;
-constexpr uint32_t kQueueStatus = 0x164;
-constexpr uint32_t kRecStatus = 0x180;
-constexpr uint32_t kRecTsLo = 0x184;
-constexpr uint32_t kRecTsHi = 0x188;
-constexpr uint32_t kRecPop = 0x18C;
-constexpr uint32_t kTxBuf0 = 0x800;
-constexpr uint32_t kTxBuf1 = 0xC00;
-
-// ERROR bits
-constexpr uint32_t kErrPushInvalid = 1u << 0;
-constexpr uint32_t kErrPushFull = 1u << 1;
-constexpr uint32_t kErrTimeLoadBusy = 1u << 2;
-constexpr uint32_t kErrBufOwned = 1u << 3;
-constexpr uint32_t kErrBadAccess = 1u << 4;
-constexpr uint32_t kErrRecordOvf = 1u << 5;
-constexpr uint32_t kErrUnderrun = 1u << 6;
-constexpr uint32_t kErrSlotRefused = 1u << 7;
-constexpr uint32_t kErrModeRefused = 1u << 8;
-constexpr uint32_t kErrAll = 0x1FF;
-
-// IRQ_STATUS bits
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqLate = 1u << 1;
-constexpr uint32_t kIrqError = 1u << 2;
-
-// STATUS bits
-constexpr uint32_t kStatusBusy = 1u << 0;
-constexpr uint32_t kStatusSlotOn = 1u << 13;
-constexpr uint32_t kStatusTestActive = 1u << 14;
-
-// Test modes
-constexpr int kModeOff = 0;
-constexpr int kModeCw = 1;
-constexpr int kModePn = 2;
-constexpr int kModeRepeat = 3;
-constexpr uint32_t kTestActive = 1u << 4;
-
-constexpr int kQueueDepth = 4;
-constexpr int kRecordDepth = 8;
-constexpr int kRecFlushed = 3;
-constexpr int kRecLate = 1;
+// Bench constants beside the register map
 constexpr int kRepeatPushWait = 4;
-constexpr uint32_t kVersionValue = 0x00010002;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 constexpr uint64_t kHalfRange = uint64_t{1} << 39;
 constexpr uint64_t kEnableLead = 64 * 80;
@@ -107,54 +23,95 @@ constexpr uint32_t kPeriodMin = 65536;
 // Bits a write stores, for registers that are plain storage
 inline uint32_t store_mask(uint32_t off) {
   switch (off) {
-    case kIrqEnable: return 0x7;
-    case kTimeLoadLo: return 0xFFFFFFF0u;
-    case kTimeLoadHi: return 0xFF;
-    case kSeqNext: return 0xFF;
-    case kSlotStartLo: return 0xFFFFFFFFu;
-    case kSlotStartHi: return 0xFF;
-    case kSlotPeriod: return 0xFFFFFFFFu;
-    case kSlotCorr: return 0xFFFFFFFFu;
-    case kSlotJitterSeed: return 0xFFFF;
-    case kTestCw: return 0xFF;
-    case kTestPn: return 0x3F017FFF;
-    case kTestRepeat: return 0xFFFFFFFFu;
-    case kDTiming: return 0x3;
-    case kDTimeLo: return 0xFFFFFFFFu;
-    case kDTimeHi: return 0xFF;
-    case kDSlotOffset: return 0xFFFFFFFFu;
-    case kDFrame: return 0x113FF;
-    case kDPhy: return 0xFF1F13;
-    case kDPreamble: return 0x7FF;
-    case kDSts: return 0x33;
-    case kDShape: return 0x3F01;
-    case kDAntd: return 0xFFFF;
-    case kDTag: return 0xFFFF;
-    case kDScrambler: return 0x7FFF;
-    case kDTxEn:
-    case kDPaEn:
-    case kDLoEn: return 0x0FFF0FFF;
+    case txreg::kIrqEnable:
+      return 0x7;
+    case txreg::kTimeLoadLo:
+      return 0xFFFFFFF0u;
+    case txreg::kTimeLoadHi:
+      return 0xFF;
+    case txreg::kSeqNext:
+      return 0xFF;
+    case txreg::kSlotStartLo:
+      return 0xFFFFFFFFu;
+    case txreg::kSlotStartHi:
+      return 0xFF;
+    case txreg::kSlotPeriod:
+      return 0xFFFFFFFFu;
+    case txreg::kSlotCorr:
+      return 0xFFFFFFFFu;
+    case txreg::kSlotJitterSeed:
+      return 0xFFFF;
+    case txreg::kTestCw:
+      return 0xFF;
+    case txreg::kTestPn:
+      return 0x3F017FFF;
+    case txreg::kTestRepeat:
+      return 0xFFFFFFFFu;
+    case txreg::kDTiming:
+      return 0x3;
+    case txreg::kDTimeLo:
+      return 0xFFFFFFFFu;
+    case txreg::kDTimeHi:
+      return 0xFF;
+    case txreg::kDSlotOffset:
+      return 0xFFFFFFFFu;
+    case txreg::kDFrame:
+      return 0x113FF;
+    case txreg::kDPhy:
+      return 0xFF1F13;
+    case txreg::kDPreamble:
+      return 0x7FF;
+    case txreg::kDSts:
+      return 0x33;
+    case txreg::kDShape:
+      return 0x3F01;
+    case txreg::kDAntd:
+      return 0xFFFF;
+    case txreg::kDTag:
+      return 0xFFFF;
+    case txreg::kDScrambler:
+      return 0x7FFF;
+    case txreg::kDTxEn:
+    case txreg::kDPaEn:
+    case txreg::kDLoEn:
+      return 0x0FFF0FFF;
     default:
-      if (off >= kDStsKey0 && off <= 0x138) return 0xFFFFFFFFu;
+      if (off >= txreg::kDStsKey0 && off <= 0x138) return 0xFFFFFFFFu;
       return 0;
   }
 }
 
 // Bits that read back what was written; the STS key is write-only
 inline uint32_t rw_mask(uint32_t off) {
-  if (off >= kDStsKey0 && off <= kDStsKey3) return 0;
+  if (off >= txreg::kDStsKey0 && off <= txreg::kDStsKey3) return 0;
   return store_mask(off);
 }
 
-inline bool is_staging(uint32_t off) { return off >= kDTiming && off <= kDLoEn && store_mask(off) != 0; }
-inline bool is_slot_reg(uint32_t off) { return off >= kSlotStartLo && off <= kSlotJitterSeed; }
+inline bool is_staging(uint32_t off) { return off >= txreg::kDTiming && off <= txreg::kDLoEn && store_mask(off) != 0; }
+inline bool is_slot_reg(uint32_t off) { return off >= txreg::kSlotStartLo && off <= txreg::kSlotJitterSeed; }
 
 inline bool mapped(uint32_t off) {
   switch (off) {
-    case kId: case kVersion: case kCtrl: case kStatus: case kIrqStatus: case kIrqEnable:
-    case kError: case kSystimeLo: case kSystimeHi: case kTimeLoad: case kDescPush:
-    case kQueueStatus: case kRecStatus: case kRecTsLo: case kRecTsHi: case kRecPop:
-    case kSlotCtrl: case kSlotNextLo: case kSlotNextHi: case kTestCtrl:
+    case txreg::kId:
+    case txreg::kVersion:
+    case txreg::kCtrl:
+    case txreg::kStatus:
+    case txreg::kIrqStatus:
+    case txreg::kIrqEnable:
+    case txreg::kError:
+    case txreg::kSystimeLo:
+    case txreg::kSystimeHi:
+    case txreg::kTimeLoad:
+    case txreg::kDescPush:
+    case txreg::kQueueStatus:
+    case txreg::kRecStatus:
+    case txreg::kRecTsLo:
+    case txreg::kRecTsHi:
+    case txreg::kRecPop:
+    case txreg::kSlotCtrl:
+    case txreg::kSlotNextLo:
+    case txreg::kSlotNextHi:
+    case txreg::kTestCtrl:
       return true;
     default: return store_mask(off) != 0;
   }
@@ -163,34 +120,34 @@ inline bool mapped(uint32_t off) {
 // A descriptor as the staging words hold it
 struct Staging {
   std::array<uint32_t, 0x60 / 4> word{};  // 0x100 to 0x15C
-  uint32_t& at(uint32_t off) { return word[(off - kDTiming) / 4]; }
-  uint32_t get(uint32_t off) const { return word[(off - kDTiming) / 4]; }
-  int buffer() const { return (get(kDFrame) >> 12) & 1; }
-  int timing() const { return get(kDTiming) & 3; }
+  uint32_t& at(uint32_t off) { return word[(off - txreg::kDTiming) / 4]; }
+  uint32_t get(uint32_t off) const { return word[(off - txreg::kDTiming) / 4]; }
+  int buffer() const { return (get(txreg::kDFrame) >> 12) & 1; }
+  int timing() const { return get(txreg::kDTiming) & 3; }
 
   bool valid(bool slot_on) const {
-    uint32_t psdu = get(kDFrame) & 0x3FF;
-    bool autohdr = (get(kDFrame) >> 16) & 1;
-    uint32_t phy = get(kDPhy);
-    uint32_t r = get(kDPreamble) & 0x7FF;
+    uint32_t psdu = get(txreg::kDFrame) & 0x3FF;
+    bool autohdr = (get(txreg::kDFrame) >> 16) & 1;
+    uint32_t phy = get(txreg::kDPhy);
+    uint32_t r = get(txreg::kDPreamble) & 0x7FF;
     if (timing() == 3 || (timing() == 2 && !slot_on)) return false;
     if (psdu == 1 || (autohdr && psdu >= 1 && psdu <= 4)) return false;
     if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return false;
     if (r < 16 || r > 1024) return false;
-    if ((get(kDSts) & 3) == 3 || ((get(kDSts) >> 4) & 3) == 3) return false;
-    if ((get(kDScrambler) & 0x7FFF) == 0) return false;
+    if ((get(txreg::kDSts) & 3) == 3 || ((get(txreg::kDSts) >> 4) & 3) == 3) return false;
+    if ((get(txreg::kDScrambler) & 0x7FFF) == 0) return false;
     return true;
   }
 
   // Airtime in time units, counted section by section with plain division
   uint64_t airtime() const {
-    const uint64_t p = get(kDFrame) & 0x3FF;
-    const uint64_t r = get(kDPreamble) & 0x7FF;
-    const int symlen = get(kDPhy) & 3;
+    const uint64_t p = get(txreg::kDFrame) & 0x3FF;
+    const uint64_t r = get(txreg::kDPreamble) & 0x7FF;
+    const int symlen = get(txreg::kDPhy) & 3;
     const uint64_t l = symlen == 0 ? 512 : symlen == 1 ? 128 : 32;
     const uint64_t l_phr = std::min<uint64_t>(4 * l, 512);
-    const int sts_mode = get(kDSts) & 3;
-    const int seg_code = (get(kDSts) >> 4) & 3;
+    const int sts_mode = get(txreg::kDSts) & 3;
+    const int seg_code = (get(txreg::kDSts) >> 4) & 3;
     const uint64_t n = seg_code == 0 ? 1 : seg_code == 1 ? 2 : 4;
     const uint64_t sts = sts_mode ? 32768 * n + 512 * (n + 1) : 0;
     const uint64_t data_symbols = (8 * p + 5) / 6;
@@ -209,28 +166,28 @@ struct Staging {
     auto put_words = [&](uint32_t first, int n) {
       for (int i = n - 1; i >= 0; --i) put(get(first + 4 * i), 32);
     };
-    put(get(kDTiming) & 3, 2);
-    put(get(kDTimeHi) & 0xFF, 8);
-    put(get(kDTimeLo), 32);
-    put(get(kDSlotOffset), 32);
-    put((get(kDFrame) >> 12) & 1, 1);
-    put(get(kDFrame) & 0x3FF, 10);
-    put((get(kDFrame) >> 16) & 1, 1);
-    put(get(kDTag) & 0xFFFF, 16);
-    put(get(kDPhy) & 3, 2);
-    put((get(kDPhy) >> 4) & 1, 1);
-    put(get(kDPreamble) & 0x7FF, 11);
-    put((get(kDPhy) >> 8) & 0x1F, 5);
-    put((get(kDPhy) >> 16) & 0xFF, 8);
-    put(get(kDSts) & 3, 2);
-    put((get(kDSts) >> 4) & 3, 2);
-    put_words(kDStsKey0, 4);
-    put_words(kDStsIv0, 3);
-    put(get(kDShape) & 1, 1);
-    put((get(kDShape) >> 8) & 0x3F, 6);
-    put(get(kDAntd) & 0xFFFF, 16);
-    put(get(kDScrambler) & 0x7FFF, 15);
-    for (uint32_t off : {kDLoEn, kDPaEn, kDTxEn}) {
+    put(get(txreg::kDTiming) & 3, 2);
+    put(get(txreg::kDTimeHi) & 0xFF, 8);
+    put(get(txreg::kDTimeLo), 32);
+    put(get(txreg::kDSlotOffset), 32);
+    put((get(txreg::kDFrame) >> 12) & 1, 1);
+    put(get(txreg::kDFrame) & 0x3FF, 10);
+    put((get(txreg::kDFrame) >> 16) & 1, 1);
+    put(get(txreg::kDTag) & 0xFFFF, 16);
+    put(get(txreg::kDPhy) & 3, 2);
+    put((get(txreg::kDPhy) >> 4) & 1, 1);
+    put(get(txreg::kDPreamble) & 0x7FF, 11);
+    put((get(txreg::kDPhy) >> 8) & 0x1F, 5);
+    put((get(txreg::kDPhy) >> 16) & 0xFF, 8);
+    put(get(txreg::kDSts) & 3, 2);
+    put((get(txreg::kDSts) >> 4) & 3, 2);
+    put_words(txreg::kDStsKey0, 4);
+    put_words(txreg::kDStsIv0, 3);
+    put(get(txreg::kDShape) & 1, 1);
+    put((get(txreg::kDShape) >> 8) & 0x3F, 6);
+    put(get(txreg::kDAntd) & 0xFFFF, 16);
+    put(get(txreg::kDScrambler) & 0x7FFF, 15);
+    for (uint32_t off : {txreg::kDLoEn, txreg::kDPaEn, txreg::kDTxEn}) {
       put(get(off) & 0xFFF, 12);
       put((get(off) >> 16) & 0xFFF, 12);
     }
@@ -359,7 +316,7 @@ class Model {
 
   Out cycle(const In& in) {
     Out o;
-    const bool active = mode_ != kModeOff || in.test_active || in.repeat_active;
+    const bool active = mode_ != txreg::kModeOff || in.test_active || in.repeat_active;
     const bool busy = !queue_.empty() || in.tx_busy || active;
 
     // Outputs held in flops
@@ -431,11 +388,11 @@ class Model {
         const bool misaligned = (sz == 1 && (dp_.addr & 1)) || (sz >= 2 && (dp_.addr & 3));
         const bool bad = sz > 2 || misaligned || (!is_buf && (!mapped(off) || (dp_.write && sz != 2)));
         if (bad) {
-          err_set |= kErrBadAccess;
+          err_set |= txreg::kErrBadAccess;
           start_error(o);
           seen.bad_access++;
         } else if (is_buf && (dp_.owned_ap || refs_[sel] != 0)) {
-          err_set |= kErrBufOwned;
+          err_set |= txreg::kErrBufOwned;
           start_error(o);
           seen.buf_owned++;
         } else if (is_buf && dp_.write && sz == 2) {
@@ -456,20 +413,20 @@ class Model {
             dp_.stage = kStageRead;
             seen.read_waits++;
           }
-        } else if (dp_.write && off == kDescPush && repeat_first_ && dp_.waits < kRepeatPushWait) {
+        } else if (dp_.write && off == txreg::kDescPush && repeat_first_ && dp_.waits < kRepeatPushWait) {
           o.hreadyout = false;
           dp_.waits++;
           seen.repeat_waits++;
         } else if (dp_.write) {
-          if (off == kDescPush) {
+          if (off == txreg::kDescPush) {
             const bool short_interval = repeat_first_ && taken_interval_ < staging_.airtime();
-            if (queue_.size() == kQueueDepth) {
-              err_set |= kErrPushFull;
+            if (queue_.size() == txreg::kQueueDepth) {
+              err_set |= txreg::kErrPushFull;
               start_error(o);
               seen.push_full++;
               if (in.desc_pop) seen.push_full_at_pop++;
             } else if (!staging_.valid(slot_on_) || short_interval) {
-              err_set |= kErrPushInvalid;
+              err_set |= txreg::kErrPushInvalid;
               start_error(o);
               seen.push_invalid++;
               if (short_interval && staging_.valid(slot_on_)) seen.airtime_refused++;
@@ -478,9 +435,9 @@ class Model {
               seen.push_ok++;
               if (staging_.timing() == 2) seen.slot_push++;
             }
-          } else if (off == kTimeLoad) {
+          } else if (off == txreg::kTimeLoad) {
             if (busy || slot_on_) {
-              err_set |= kErrTimeLoadBusy;
+              err_set |= txreg::kErrTimeLoadBusy;
               seen.time_load_busy++;
               if (slot_on_ && !busy) seen.slot_time_load++;
             } else {
@@ -488,20 +445,20 @@ class Model {
               o.time_load_value = (uint64_t(time_load_hi_) << 32) | time_load_lo_;
               seen.time_load_taken++;
             }
-          } else if (off == kCtrl) {
+          } else if (off == txreg::kCtrl) {
             ctrl_abort = in.hwdata & 1;
             ctrl_flush = (in.hwdata >> 1) & 1;
-            if (ctrl_abort && mode_ == kModeRepeat) {
-              mode_next = kModeOff;
+            if (ctrl_abort && mode_ == txreg::kModeRepeat) {
+              mode_next = txreg::kModeOff;
               seen.repeat_abort++;
             }
-          } else if (off == kRecPop) {
+          } else if (off == txreg::kRecPop) {
             rec_pop = true;
-          } else if (off == kSeqNext) {
+          } else if (off == txreg::kSeqNext) {
             seq_written = true;
             seq_value = in.hwdata & 0xFF;
             if (in.seq_take) seen.seq_write_at_pop++;
-          } else if (off == kSlotCtrl) {
+          } else if (off == txreg::kSlotCtrl) {
             const bool enable = in.hwdata & 1;
             const bool jitter = (in.hwdata >> 1) & 1;
             const int width = (in.hwdata >> 8) & 0x1F;
@@ -530,7 +487,7 @@ class Model {
             o.slot_cfg.jitter = jitter;
             o.slot_cfg.width = width;
             if (refused) {
-              err_set |= kErrSlotRefused;
+              err_set |= txreg::kErrSlotRefused;
               start_error(o);
               seen.slot_refused++;
             } else {
@@ -538,17 +495,17 @@ class Model {
               slot_ctrl_value = in.hwdata;
             }
           } else if (is_slot_reg(off) && slot_on_) {
-            err_set |= kErrSlotRefused;
+            err_set |= txreg::kErrSlotRefused;
             start_error(o);
             seen.slot_refused++;
-          } else if (off == kTestCtrl) {
+          } else if (off == txreg::kTestCtrl) {
             const int m = in.hwdata & 3;
-            if (m == kModeOff) {
-              mode_next = kModeOff;
+            if (m == txreg::kModeOff) {
+              mode_next = txreg::kModeOff;
             } else if (m == mode_) {
               seen.mode_same++;
-            } else if (mode_ != kModeOff || busy || (m == kModePn && (test_pn_ & 0x7FFF) == 0)) {
-              err_set |= kErrModeRefused;
+            } else if (mode_ != txreg::kModeOff || busy || (m == txreg::kModePn && (test_pn_ & 0x7FFF) == 0)) {
+              err_set |= txreg::kErrModeRefused;
               start_error(o);
               seen.mode_refused++;
             } else {
@@ -561,8 +518,8 @@ class Model {
           }
         } else {
           o.hrdata = read_reg(off, in, busy, active);
-          if (off == kSystimeLo) systime_read = true;
-          if (off == kSlotNextLo) slot_next_read = true;
+          if (off == txreg::kSystimeLo) systime_read = true;
+          if (off == txreg::kSlotNextLo) slot_next_read = true;
         }
       } else if (dp_.stage == kStageError) {
         o.hresp = true;
@@ -591,39 +548,39 @@ class Model {
     Record rec = in.rec;
     if (flush_write) {
       rec = Record{};
-      rec.status = kRecFlushed;
+      rec.status = txreg::kRecFlushed;
       rec.buffer = pend_.front();
       seen.flush_records++;
     }
     const bool pop_effective = rec_pop && !recs_.empty();
     if (rec_pop && rec_write) seen.pop_meets_write++;
-    if (rec_pop && rec_write && recs_.size() == kRecordDepth) seen.pop_meets_write_full++;
+    if (rec_pop && rec_write && recs_.size() == txreg::kRecordDepth) seen.pop_meets_write_full++;
     bool stored = false;
     if (rec_write) {
-      if (recs_.size() < kRecordDepth || pop_effective) {
+      if (recs_.size() < txreg::kRecordDepth || pop_effective) {
         stored = true;
       } else {
-        err_set |= kErrRecordOvf;
+        err_set |= txreg::kErrRecordOvf;
         seen.overflow++;
       }
     }
-    if (stored) irq_set |= kIrqDone;
-    if (stored && rec.status == kRecLate) irq_set |= kIrqLate;
-    if (in.underrun) err_set |= kErrUnderrun;
-    if (err_set) irq_set |= kIrqError;
+    if (stored) irq_set |= txreg::kIrqDone;
+    if (stored && rec.status == txreg::kRecLate) irq_set |= txreg::kIrqLate;
+    if (in.underrun) err_set |= txreg::kErrUnderrun;
+    if (err_set) irq_set |= txreg::kIrqError;
 
     // Status registers, set wins
     for (auto& w : reg_writes) {
-      if (w.first == kIrqStatus && (irq_status_ & w.second & 7 & irq_set)) seen.w1c_meets_set++;
-      if (w.first == kError && (error_ & w.second & kErrAll & err_set)) seen.w1c_meets_set++;
+      if (w.first == txreg::kIrqStatus && (irq_status_ & w.second & 7 & irq_set)) seen.w1c_meets_set++;
+      if (w.first == txreg::kError && (error_ & w.second & txreg::kErrAll & err_set)) seen.w1c_meets_set++;
     }
     uint32_t irq_status_next = irq_status_, error_next = error_;
     for (auto& w : reg_writes) {
-      if (w.first == kIrqStatus) irq_status_next &= ~w.second;
-      if (w.first == kError) error_next &= ~w.second;
+      if (w.first == txreg::kIrqStatus) irq_status_next &= ~w.second;
+      if (w.first == txreg::kError) error_next &= ~w.second;
     }
     irq_status_next = (irq_status_next | irq_set) & 7;
-    error_next = (error_next | err_set) & kErrAll;
+    error_next = (error_next | err_set) & txreg::kErrAll;
 
     // Record FIFO
     if (pop_effective) recs_.pop_front();
@@ -662,17 +619,17 @@ class Model {
     for (auto& w : reg_writes) {
       const uint32_t v = w.second & store_mask(w.first);
       if (is_staging(w.first)) staging_.at(w.first) = v;
-      if (w.first == kIrqEnable) irq_enable_ = v;
-      if (w.first == kTimeLoadLo) time_load_lo_ = v;
-      if (w.first == kTimeLoadHi) time_load_hi_ = v;
-      if (w.first == kSlotStartLo) slot_.start = (slot_.start & ~uint64_t{0xFFFFFFFFu}) | v;
-      if (w.first == kSlotStartHi) slot_.start = (slot_.start & 0xFFFFFFFFu) | (uint64_t(v) << 32);
-      if (w.first == kSlotPeriod) slot_.period = v;
-      if (w.first == kSlotCorr) slot_.corr = v;
-      if (w.first == kSlotJitterSeed) slot_.seed = v;
-      if (w.first == kTestCw) test_cw_ = v;
-      if (w.first == kTestPn) test_pn_ = v;
-      if (w.first == kTestRepeat) test_interval_ = v;
+      if (w.first == txreg::kIrqEnable) irq_enable_ = v;
+      if (w.first == txreg::kTimeLoadLo) time_load_lo_ = v;
+      if (w.first == txreg::kTimeLoadHi) time_load_hi_ = v;
+      if (w.first == txreg::kSlotStartLo) slot_.start = (slot_.start & ~uint64_t{0xFFFFFFFFu}) | v;
+      if (w.first == txreg::kSlotStartHi) slot_.start = (slot_.start & 0xFFFFFFFFu) | (uint64_t(v) << 32);
+      if (w.first == txreg::kSlotPeriod) slot_.period = v;
+      if (w.first == txreg::kSlotCorr) slot_.corr = v;
+      if (w.first == txreg::kSlotJitterSeed) slot_.seed = v;
+      if (w.first == txreg::kTestCw) test_cw_ = v;
+      if (w.first == txreg::kTestPn) test_pn_ = v;
+      if (w.first == txreg::kTestRepeat) test_interval_ = v;
     }
     irq_status_ = irq_status_next;
     error_ = error_next;
@@ -699,9 +656,9 @@ class Model {
       taken_pn_ = test_pn_;
       taken_interval_ = test_interval_;
     }
-    if (enter && mode_next == kModeRepeat) {
+    if (enter && mode_next == txreg::kModeRepeat) {
       repeat_first_ = true;
-    } else if (push || mode_next != kModeRepeat) {
+    } else if (push || mode_next != txreg::kModeRepeat) {
       repeat_first_ = false;
     }
     mode_ = mode_next;
@@ -760,7 +717,7 @@ class Model {
   SlotCfg slot_;
   bool slot_on_ = false;
   uint32_t slot_next_hi_ = 0;
-  int mode_ = kModeOff;
+  int mode_ = txreg::kModeOff;
   uint32_t test_cw_ = 0, test_pn_ = 0, test_interval_ = 0;
   uint32_t taken_cw_ = 0, taken_pn_ = 0, taken_interval_ = 0;
   bool repeat_first_ = false;
@@ -793,7 +750,7 @@ class Model {
     slot_ = SlotCfg{};
     slot_on_ = false;
     slot_next_hi_ = 0;
-    mode_ = kModeOff;
+    mode_ = txreg::kModeOff;
     test_cw_ = test_pn_ = test_interval_ = 0;
     taken_cw_ = taken_pn_ = taken_interval_ = 0;
     repeat_first_ = false;
@@ -801,40 +758,64 @@ class Model {
 
   uint32_t read_reg(uint32_t off, const In& in, bool busy, bool active) const {
     switch (off) {
-      case kId: return 0x414C5558;
-      case kVersion: return kVersionValue;
-      case kStatus:
-        return (busy ? kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
+      case txreg::kId:
+        return 0x414C5558;
+      case txreg::kVersion:
+        return txreg::kVersionValue;
+      case txreg::kStatus:
+        return (busy ? txreg::kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
                (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0) |
-               (slot_on_ ? kStatusSlotOn : 0) | (active ? kStatusTestActive : 0);
-      case kIrqStatus: return irq_status_;
-      case kIrqEnable: return irq_enable_;
-      case kError: return error_;
-      case kSystimeLo: return uint32_t(in.time);
-      case kSystimeHi: return systime_hi_;
-      case kTimeLoadLo: return time_load_lo_;
-      case kTimeLoadHi: return time_load_hi_;
-      case kSeqNext: return uint32_t(seq_);
-      case kSlotCtrl:
+               (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0);
+      case txreg::kIrqStatus:
+        return irq_status_;
+      case txreg::kIrqEnable:
+        return irq_enable_;
+      case txreg::kError:
+        return error_;
+      case txreg::kSystimeLo:
+        return uint32_t(in.time);
+      case txreg::kSystimeHi:
+        return systime_hi_;
+      case txreg::kTimeLoadLo:
+        return time_load_lo_;
+      case txreg::kTimeLoadHi:
+        return time_load_hi_;
+      case txreg::kSeqNext:
+        return uint32_t(seq_);
+      case txreg::kSlotCtrl:
         return (slot_on_ ? 1u : 0u) | (slot_.jitter ? 2u : 0u) | (uint32_t(slot_.width) << 8);
-      case kSlotStartLo: return uint32_t(slot_.start);
-      case kSlotStartHi: return uint32_t(slot_.start >> 32) & 0xFF;
-      case kSlotPeriod: return slot_.period;
-      case kSlotCorr: return slot_.corr;
-      case kSlotJitterSeed: return slot_.seed;
-      case kSlotNextLo: return slot_on_ ? uint32_t(in.slot_next) : 0;
-      case kSlotNextHi: return slot_next_hi_;
-      case kTestCtrl: return uint32_t(mode_) | (active ? kTestActive : 0);
-      case kTestCw: return test_cw_;
-      case kTestPn: return test_pn_;
-      case kTestRepeat: return test_interval_;
-      case kQueueStatus: return uint32_t(queue_.size());
-      case kRecStatus:
+      case txreg::kSlotStartLo:
+        return uint32_t(slot_.start);
+      case txreg::kSlotStartHi:
+        return uint32_t(slot_.start >> 32) & 0xFF;
+      case txreg::kSlotPeriod:
+        return slot_.period;
+      case txreg::kSlotCorr:
+        return slot_.corr;
+      case txreg::kSlotJitterSeed:
+        return slot_.seed;
+      case txreg::kSlotNextLo:
+        return slot_on_ ? uint32_t(in.slot_next) : 0;
+      case txreg::kSlotNextHi:
+        return slot_next_hi_;
+      case txreg::kTestCtrl:
+        return uint32_t(mode_) | (active ? txreg::kTestActive : 0);
+      case txreg::kTestCw:
+        return test_cw_;
+      case txreg::kTestPn:
+        return test_pn_;
+      case txreg::kTestRepeat:
+        return test_interval_;
+      case txreg::kQueueStatus:
+        return uint32_t(queue_.size());
+      case txreg::kRecStatus:
         if (recs_.empty()) return 0;
         return 1u | (uint32_t(recs_.front().status) << 1) | (uint32_t(recs_.front().buffer) << 4) |
                (uint32_t(recs_.front().seq) << 8);
-      case kRecTsLo: return recs_.empty() ? 0 : uint32_t(recs_.front().ts);
-      case kRecTsHi: return recs_.empty() ? 0 : uint32_t((recs_.front().ts >> 32) & 0xFF);
+      case txreg::kRecTsLo:
+        return recs_.empty() ? 0 : uint32_t(recs_.front().ts);
+      case txreg::kRecTsHi:
+        return recs_.empty() ? 0 : uint32_t((recs_.front().ts >> 32) & 0xFF);
       default:
         if (is_staging(off)) return staging_.get(off) & rw_mask(off);
         return 0;

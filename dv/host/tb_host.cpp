@@ -19,20 +19,8 @@
 
 namespace {
 
-// Register header agrees with the bench
-static_assert(AL_CTRL_OFFSET == host::kCtrl && AL_STATUS_OFFSET == host::kStatus, "header");
-static_assert(AL_ERROR_OFFSET == host::kError && AL_SEQ_NEXT_OFFSET == host::kSeqNext, "header");
-static_assert(AL_D_STS_KEY_OFFSET(0) == host::kDStsKey0 && AL_D_STS_IV_OFFSET(0) == host::kDStsIv0, "header");
-static_assert(AL_D_LO_EN_OFFSET == host::kDLoEn && AL_DESC_PUSH_OFFSET == host::kDescPush, "header");
-static_assert(AL_REC_POP_OFFSET == host::kRecPop && AL_TXBUF_OFFSET(1) == host::kTxBuf1, "header");
-static_assert(AL_ERROR_UNDERRUN == host::kErrUnderrun && AL_IRQ_ERROR == host::kIrqError, "header");
-static_assert(AL_ID_VALUE == 0x414C5558u && AL_VERSION_VALUE == host::kVersionValue, "header");
-static_assert(AL_SLOT_CTRL_OFFSET == host::kSlotCtrl && AL_SLOT_NEXT_HI_OFFSET == host::kSlotNextHi, "header");
-static_assert(AL_SLOT_JITTER_SEED_OFFSET == host::kSlotJitterSeed && AL_TEST_CTRL_OFFSET == host::kTestCtrl, "header");
-static_assert(AL_TEST_REPEAT_OFFSET == host::kTestRepeat && AL_TEST_PN_OFFSET == host::kTestPn, "header");
-static_assert(AL_ERROR_SLOT_REFUSED == host::kErrSlotRefused && AL_ERROR_MODE_REFUSED == host::kErrModeRefused, "header");
-static_assert(AL_STATUS_SLOT_ON == host::kStatusSlotOn && AL_STATUS_TEST_ACTIVE == host::kStatusTestActive, "header");
-static_assert(AL_TEST_CTRL_ACTIVE == host::kTestActive && AL_TEST_REPEAT == unsigned(host::kModeRepeat), "header");
+// Check the firmware header's identification and slot limits
+static_assert(AL_ID_VALUE == 0x414C5558u && AL_VERSION_VALUE == 0x00010002u, "header");
 static_assert(AL_SLOT_PERIOD_MIN == host::kPeriodMin && AL_SLOT_ENABLE_LEAD_UNITS == host::kEnableLead, "header");
 
 using host::In;
@@ -179,7 +167,7 @@ class Bench {
   // Fill both buffers so every word is known
   void fill_buffers() {
     for (int b = 0; b < 2; b++) {
-      for (int w = 0; w < 256; w++) wr(host::kTxBuf0 + 0x400 * b + 4 * w, rand32());
+      for (int w = 0; w < 256; w++) wr(txreg::kTxBuf0 + 0x400 * b + 4 * w, rand32());
     }
     drain();
   }
@@ -187,7 +175,7 @@ class Bench {
   // Read both buffers back through the bus and compare with the model
   void audit_buffers(const char* when) {
     std::vector<XferPtr> reads;
-    for (int w = 0; w < 512; w++) reads.push_back(rd(host::kTxBuf0 + 4 * w));
+    for (int w = 0; w < 512; w++) reads.push_back(rd(txreg::kTxBuf0 + 4 * w));
     drain();
     int bad = 0;
     for (int w = 0; w < 512; w++) {
@@ -200,24 +188,24 @@ class Bench {
 
   // Stage a valid descriptor on a buffer
   void stage_valid(int buffer) {
-    wr(host::kDTiming, rand_int(2));
-    wr(host::kDTimeLo, rand32());
-    wr(host::kDTimeHi, rand32());
-    wr(host::kDSlotOffset, rand32());
-    wr(host::kDFrame, (uint32_t(buffer) << 12) | (chance(50) ? 0x10000u : 0) | (5 + rand_int(1000)));
-    wr(host::kDPhy, (uint32_t(1 + rand_int(255)) << 16) | (uint32_t(rand_int(18)) << 8) |
-                        (uint32_t(rand_int(2)) << 4) | uint32_t(rand_int(3)));
-    wr(host::kDPreamble, 16 + rand_int(1009));
-    wr(host::kDSts, (uint32_t(rand_int(3)) << 4) | uint32_t(rand_int(3)));
-    for (int i = 0; i < 4; i++) wr(host::kDStsKey0 + 4 * i, rand32());
-    for (int i = 0; i < 3; i++) wr(host::kDStsIv0 + 4 * i, rand32());
-    wr(host::kDShape, rand32());
-    wr(host::kDAntd, rand32());
-    wr(host::kDTag, rand32());
-    wr(host::kDScrambler, 1 + rand_int(0x7FFE));
-    wr(host::kDTxEn, rand32());
-    wr(host::kDPaEn, rand32());
-    wr(host::kDLoEn, rand32());
+    wr(txreg::kDTiming, rand_int(2));
+    wr(txreg::kDTimeLo, rand32());
+    wr(txreg::kDTimeHi, rand32());
+    wr(txreg::kDSlotOffset, rand32());
+    wr(txreg::kDFrame, (uint32_t(buffer) << 12) | (chance(50) ? 0x10000u : 0) | (5 + rand_int(1000)));
+    wr(txreg::kDPhy, (uint32_t(1 + rand_int(255)) << 16) | (uint32_t(rand_int(18)) << 8) |
+                         (uint32_t(rand_int(2)) << 4) | uint32_t(rand_int(3)));
+    wr(txreg::kDPreamble, 16 + rand_int(1009));
+    wr(txreg::kDSts, (uint32_t(rand_int(3)) << 4) | uint32_t(rand_int(3)));
+    for (int i = 0; i < 4; i++) wr(txreg::kDStsKey0 + 4 * i, rand32());
+    for (int i = 0; i < 3; i++) wr(txreg::kDStsIv0 + 4 * i, rand32());
+    wr(txreg::kDShape, rand32());
+    wr(txreg::kDAntd, rand32());
+    wr(txreg::kDTag, rand32());
+    wr(txreg::kDScrambler, 1 + rand_int(0x7FFE));
+    wr(txreg::kDTxEn, rand32());
+    wr(txreg::kDPaEn, rand32());
+    wr(txreg::kDLoEn, rand32());
   }
 
   void expect_ok(const XferPtr& x, const char* what) {
@@ -455,7 +443,7 @@ void Bench::step() {
   bool rep_arm = false;
   if (in.rst_n) {
     // CW and PN stay active for a while after the mode is left, and nothing is armed meanwhile
-    const bool running = mode == host::kModeCw || mode == host::kModePn;
+    const bool running = mode == txreg::kModeCw || mode == txreg::kModePn;
     if (running) {
       was_running_ = true;
     } else if (was_running_) {
@@ -466,11 +454,11 @@ void Bench::step() {
     in.repeat_active = in.repeat_active || repeat_ctx_;
     const bool pop_wanted = in.desc_pop || chance(fc.pop_percent);
     in.desc_pop = model.queue_size() > 0 && pop_wanted && !in.test_active && !repeat_ctx_;
-    rep_arm = repeat_ctx_ && mode == host::kModeRepeat && chance(fc.rep_percent);
+    rep_arm = repeat_ctx_ && mode == txreg::kModeRepeat && chance(fc.rep_percent);
     in.seq_take = in.seq_take || in.desc_pop || rep_arm;
 
     // Release the repeat reference after a stop, or let the last record do it
-    if (repeat_ctx_ && mode != host::kModeRepeat && fc.auto_release && !release_by_record_) {
+    if (repeat_ctx_ && mode != txreg::kModeRepeat && fc.auto_release && !release_by_record_) {
       int last_keep = -1;
       for (size_t i = 0; i < inflight_.size(); i++) {
         if (inflight_[i].keep) last_keep = int(i);
@@ -619,7 +607,7 @@ void Bench::step() {
     if (pending_left_ > 0) pending_left_--;
     if (in.desc_pop) {
       const int buffer = exp.desc[kBufferBit] ? 1 : 0;
-      if (mode == host::kModeRepeat && !repeat_ctx_) {
+      if (mode == txreg::kModeRepeat && !repeat_ctx_) {
         repeat_ctx_ = true;
         repeat_buffer_ = buffer;
       } else {
@@ -654,9 +642,9 @@ XferPtr enable_slot(Bench& b, uint64_t lead, uint32_t ctrl) {
   b.drain();
   const uint64_t planned = (b.time_now() + 3 * 80) & host::kTimeMask;
   const uint64_t start = (planned + lead) & host::kTimeMask;
-  b.wr(host::kSlotStartLo, uint32_t(start));
-  b.wr(host::kSlotStartHi, uint32_t(start >> 32));
-  auto x = b.wr(host::kSlotCtrl, ctrl);
+  b.wr(txreg::kSlotStartLo, uint32_t(start));
+  b.wr(txreg::kSlotStartHi, uint32_t(start >> 32));
+  auto x = b.wr(txreg::kSlotCtrl, ctrl);
   auto seen_time = std::make_shared<uint64_t>(~uint64_t{0});
   x->on_first = [seen_time](In& in) { *seen_time = in.time; };
   b.drain();
@@ -669,12 +657,12 @@ XferPtr enable_slot(Bench& b, uint64_t lead, uint32_t ctrl) {
 
 // Check an ERROR response and its error bit, then clear ERROR
 void expect_refusal(Bench& b, const XferPtr& x, uint32_t bit, const char* what) {
-  auto e = b.rd(host::kError);
+  auto e = b.rd(txreg::kError);
   b.drain();
   b.expect_error(x, what);
   if (x->resp_cycles != 2) b.fail("%s: ERROR took %d cycles with HRESP high", what, x->resp_cycles);
   b.expect_read(e, bit, what);
-  b.wr(host::kError, host::kErrAll);
+  b.wr(txreg::kError, txreg::kErrAll);
   b.drain();
 }
 
@@ -682,15 +670,14 @@ void test_reset_values(Bench& b) {
   b.every_cycle = [](In& in) { in.afe_en = 0; };
   struct {
     uint32_t off, value;
-  } expect[] = {{host::kId, 0x414C5558},   {host::kVersion, 0x00010002}, {host::kCtrl, 0},
-                {host::kStatus, 0},        {host::kIrqStatus, 0},        {host::kIrqEnable, 0},
-                {host::kError, 0},         {host::kSystimeHi, 0},        {host::kTimeLoadLo, 0},
-                {host::kTimeLoadHi, 0},    {host::kSeqNext, 0},          {host::kQueueStatus, 0},
-                {host::kRecStatus, 0},     {host::kRecTsLo, 0},          {host::kRecTsHi, 0},
-                {host::kSlotCtrl, 0},      {host::kSlotStartLo, 0},      {host::kSlotStartHi, 0},
-                {host::kSlotPeriod, 0},    {host::kSlotCorr, 0},         {host::kSlotJitterSeed, 0},
-                {host::kSlotNextLo, 0},    {host::kSlotNextHi, 0},       {host::kTestCtrl, 0},
-                {host::kTestCw, 0},        {host::kTestPn, 0},           {host::kTestRepeat, 0}};
+  } expect[] = {
+      {txreg::kId, 0x414C5558},    {txreg::kVersion, 0x00010002}, {txreg::kCtrl, 0},       {txreg::kStatus, 0},
+      {txreg::kIrqStatus, 0},      {txreg::kIrqEnable, 0},        {txreg::kError, 0},      {txreg::kSystimeHi, 0},
+      {txreg::kTimeLoadLo, 0},     {txreg::kTimeLoadHi, 0},       {txreg::kSeqNext, 0},    {txreg::kQueueStatus, 0},
+      {txreg::kRecStatus, 0},      {txreg::kRecTsLo, 0},          {txreg::kRecTsHi, 0},    {txreg::kSlotCtrl, 0},
+      {txreg::kSlotStartLo, 0},    {txreg::kSlotStartHi, 0},      {txreg::kSlotPeriod, 0}, {txreg::kSlotCorr, 0},
+      {txreg::kSlotJitterSeed, 0}, {txreg::kSlotNextLo, 0},       {txreg::kSlotNextHi, 0}, {txreg::kTestCtrl, 0},
+      {txreg::kTestCw, 0},         {txreg::kTestPn, 0},           {txreg::kTestRepeat, 0}};
   for (auto& e : expect) {
     auto x = b.rd(e.off);
     b.drain();
@@ -698,7 +685,7 @@ void test_reset_values(Bench& b) {
     std::snprintf(name, sizeof name, "reset value 0x%03x", e.off);
     b.expect_read(x, e.value, name);
   }
-  for (uint32_t off = host::kDTiming; off <= host::kDLoEn; off += 4) {
+  for (uint32_t off = txreg::kDTiming; off <= txreg::kDLoEn; off += 4) {
     if (!host::is_staging(off)) continue;
     auto x = b.rd(off);
     b.drain();
@@ -725,22 +712,22 @@ void test_register_rw(Bench& b) {
   // Store the SLOT_CTRL jitter fields while the timer is off
   for (int pass = 0; pass < 8; pass++) {
     uint32_t v = b.rand32() & ~1u;
-    b.wr(host::kSlotCtrl, v);
-    auto x = b.rd(host::kSlotCtrl);
+    b.wr(txreg::kSlotCtrl, v);
+    auto x = b.rd(txreg::kSlotCtrl);
     b.drain();
     b.expect_read(x, v & 0x1F02, "SLOT_CTRL fields while off");
   }
 
   // Write the STS key, which reads 0 and still reaches the descriptor
   for (int i = 0; i < 4; i++) {
-    auto w = b.wr(host::kDStsKey0 + 4 * i, b.rand32() | 1);
-    auto x = b.rd(host::kDStsKey0 + 4 * i);
+    auto w = b.wr(txreg::kDStsKey0 + 4 * i, b.rand32() | 1);
+    auto x = b.rd(txreg::kDStsKey0 + 4 * i);
     b.drain();
     b.expect_ok(w, "STS key write");
     b.expect_read(x, 0, "STS key reads zero");
   }
   b.stage_valid(1);
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   b.drain();
   b.fc.pop_percent = 100;
   b.fc.rec_percent = 100;
@@ -748,8 +735,8 @@ void test_register_rw(Bench& b) {
   b.fc = FcPolicy{};
 
   // Read-only registers ignore writes
-  for (uint32_t off : {host::kId, host::kVersion, host::kStatus, host::kSystimeHi, host::kQueueStatus,
-                       host::kRecStatus, host::kRecTsLo, host::kRecTsHi, host::kSlotNextLo, host::kSlotNextHi}) {
+  for (uint32_t off : {txreg::kId, txreg::kVersion, txreg::kStatus, txreg::kSystimeHi, txreg::kQueueStatus,
+                       txreg::kRecStatus, txreg::kRecTsLo, txreg::kRecTsHi, txreg::kSlotNextLo, txreg::kSlotNextHi}) {
     uint32_t before = b.peek(off);
     auto w = b.wr(off, b.rand32());
     auto x = b.rd(off);
@@ -759,21 +746,21 @@ void test_register_rw(Bench& b) {
   }
 
   // Narrow reads return the whole word
-  auto byte = b.access(host::kId + 2, false, 0, 0);
-  auto half = b.access(host::kVersion + 2, false, 0, 1);
+  auto byte = b.access(txreg::kId + 2, false, 0, 0);
+  auto half = b.access(txreg::kVersion + 2, false, 0, 1);
   b.drain();
   b.expect_read(byte, 0x414C5558, "byte read of ID");
   b.expect_read(half, 0x00010002, "halfword read of VERSION");
 
   // SYSTIME_HI holds bits 39:32 from the last SYSTIME_LO read
-  b.wr(host::kTimeLoadLo, 0xFFFFFF00u);
-  b.wr(host::kTimeLoadHi, 0x5A);
-  auto load = b.wr(host::kTimeLoad, 0);
+  b.wr(txreg::kTimeLoadLo, 0xFFFFFF00u);
+  b.wr(txreg::kTimeLoadHi, 0x5A);
+  auto load = b.wr(txreg::kTimeLoad, 0);
   b.drain();
   b.expect_ok(load, "TIME_LOAD");
   b.idle(40);
-  auto lo = b.rd(host::kSystimeLo);
-  auto hi = b.rd(host::kSystimeHi);
+  auto lo = b.rd(txreg::kSystimeLo);
+  auto hi = b.rd(txreg::kSystimeHi);
   b.drain();
   b.expect_read(hi, 0x5B, "SYSTIME_HI after a carry into bit 32");
   (void)lo;
@@ -792,17 +779,17 @@ void test_bad_access(Bench& b) {
                {0x148, true, 1},  {0x034, true, 0},  {0x160, true, 1},  {0x008, true, 0},
                {0x040, true, 0},  {0x060, true, 1},  {0x06C, true, 0},  {0x059, false, 1}};
   for (auto& c : cases) {
-    uint32_t seq = b.peek(host::kSeqNext);
-    b.wr(host::kError, host::kErrAll);
+    uint32_t seq = b.peek(txreg::kSeqNext);
+    b.wr(txreg::kError, txreg::kErrAll);
     auto x = b.access(c.addr, c.write, 0xFFFFFFFFu, c.size);
-    auto err = b.rd(host::kError);
+    auto err = b.rd(txreg::kError);
     b.drain();
     char name[48];
     std::snprintf(name, sizeof name, "access 0x%03x size %d", c.addr, c.size);
     b.expect_error(x, name);
     if (x->rdata != 0) b.fail("%s: ERROR read returned data", name);
-    b.expect_read(err, host::kErrBadAccess, name);
-    if (b.peek(host::kSeqNext) != seq) b.fail("%s: had an effect", name);
+    b.expect_read(err, txreg::kErrBadAccess, name);
+    if (b.peek(txreg::kSeqNext) != seq) b.fail("%s: had an effect", name);
   }
 }
 
@@ -810,45 +797,43 @@ void test_push(Bench& b) {
   b.fc = FcPolicy{};
   b.fc.busy_while_inflight = false;
   b.stage_valid(0);
-  auto p = b.wr(host::kDescPush, 0);
+  auto p = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(p, "valid push");
-  if (b.peek(host::kQueueStatus) != 1) b.fail("queue count after push");
+  if (b.peek(txreg::kQueueStatus) != 1) b.fail("queue count after push");
 
   // Each invalid field refuses the push
   struct Bad {
     uint32_t off, value;
-  } bad[] = {{host::kDTiming, 2},        {host::kDTiming, 3},     {host::kDFrame, 1},
-             {host::kDFrame, 0x10001},   {host::kDFrame, 0x10004}, {host::kDPhy, 0x010003},
-             {host::kDPhy, 0x011200},    {host::kDPhy, 0x000000}, {host::kDPreamble, 15},
-             {host::kDPreamble, 1025},   {host::kDPreamble, 0},   {host::kDSts, 3},
-             {host::kDSts, 0x13},        {host::kDSts, 0x30},     {host::kDSts, 0x31},
-             {host::kDScrambler, 0}};
+  } bad[] = {{txreg::kDTiming, 2},      {txreg::kDTiming, 3},      {txreg::kDFrame, 1},      {txreg::kDFrame, 0x10001},
+             {txreg::kDFrame, 0x10004}, {txreg::kDPhy, 0x010003},  {txreg::kDPhy, 0x011200}, {txreg::kDPhy, 0x000000},
+             {txreg::kDPreamble, 15},   {txreg::kDPreamble, 1025}, {txreg::kDPreamble, 0},   {txreg::kDSts, 3},
+             {txreg::kDSts, 0x13},      {txreg::kDSts, 0x30},      {txreg::kDSts, 0x31},     {txreg::kDScrambler, 0}};
   for (auto& c : bad) {
     b.stage_valid(1);
     b.wr(c.off, c.value);
-    b.wr(host::kError, host::kErrAll);
-    auto x = b.wr(host::kDescPush, 0);
-    auto e = b.rd(host::kError);
-    auto q = b.rd(host::kQueueStatus);
+    b.wr(txreg::kError, txreg::kErrAll);
+    auto x = b.wr(txreg::kDescPush, 0);
+    auto e = b.rd(txreg::kError);
+    auto q = b.rd(txreg::kQueueStatus);
     b.drain();
     char name[48];
     std::snprintf(name, sizeof name, "invalid 0x%03x = 0x%x", c.off, c.value);
     b.expect_error(x, name);
-    b.expect_read(e, host::kErrPushInvalid, name);
+    b.expect_read(e, txreg::kErrPushInvalid, name);
     b.expect_read(q, 1, name);
   }
 
   // Edge values that are valid
   struct Good {
     uint32_t off, value;
-  } good[] = {{host::kDFrame, 0},       {host::kDFrame, 0x10000}, {host::kDFrame, 2},
-              {host::kDFrame, 0x10005}, {host::kDPreamble, 16},   {host::kDPreamble, 1024},
-              {host::kDSts, 0x01},      {host::kDSts, 0x12},      {host::kDSts, 0x22}};
+  } good[] = {{txreg::kDFrame, 0},       {txreg::kDFrame, 0x10000}, {txreg::kDFrame, 2},
+              {txreg::kDFrame, 0x10005}, {txreg::kDPreamble, 16},   {txreg::kDPreamble, 1024},
+              {txreg::kDSts, 0x01},      {txreg::kDSts, 0x12},      {txreg::kDSts, 0x22}};
   for (auto& c : good) {
     b.stage_valid(1);
     b.wr(c.off, c.value);
-    auto x = b.wr(host::kDescPush, 0);
+    auto x = b.wr(txreg::kDescPush, 0);
     b.drain();
     b.expect_ok(x, "valid edge push");
     if (b.model.queue_size() == 4) {
@@ -863,7 +848,7 @@ void test_push(Bench& b) {
   b.idle(8);
   b.fc.pop_percent = 0;
   b.stage_valid(0);
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   b.stage_valid(1);
   b.drain();
   b.idle(4);
@@ -872,22 +857,22 @@ void test_push(Bench& b) {
 void test_queue_full(Bench& b) {
   b.fc = FcPolicy{};
   b.stage_valid(0);
-  for (int i = 0; i < 4; i++) b.wr(host::kDescPush, 0);
-  auto full = b.wr(host::kDescPush, 0);
-  auto e = b.rd(host::kError);
+  for (int i = 0; i < 4; i++) b.wr(txreg::kDescPush, 0);
+  auto full = b.wr(txreg::kDescPush, 0);
+  auto e = b.rd(txreg::kError);
   b.drain();
   b.expect_error(full, "push to a full queue");
-  b.expect_read(e, host::kErrPushFull, "PUSH_FULL");
+  b.expect_read(e, txreg::kErrPushFull, "PUSH_FULL");
 
   // A push meeting an arm sees the count before it
-  b.wr(host::kError, host::kErrAll);
-  auto meet = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto meet = b.wr(txreg::kDescPush, 0);
   meet->on_first = [](In& in) { in.desc_pop = true; };
-  auto q = b.rd(host::kQueueStatus);
+  auto q = b.rd(txreg::kQueueStatus);
   b.drain();
   b.expect_error(meet, "push in the arm cycle of a full queue");
   b.expect_read(q, 3, "queue after the arm");
-  auto again = b.wr(host::kDescPush, 0);
+  auto again = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(again, "push after the arm");
 }
@@ -896,129 +881,129 @@ void test_time_load(Bench& b) {
   b.fc = FcPolicy{};
   b.fc.busy_while_inflight = false;
   long before = b.time_loads;
-  b.wr(host::kTimeLoadLo, 0x12345678);
-  b.wr(host::kTimeLoadHi, 0xAB);
-  auto x = b.wr(host::kTimeLoad, 0);
+  b.wr(txreg::kTimeLoadLo, 0x12345678);
+  b.wr(txreg::kTimeLoadHi, 0xAB);
+  auto x = b.wr(txreg::kTimeLoad, 0);
   b.drain();
   b.expect_ok(x, "idle TIME_LOAD");
   if (b.time_loads != before + 1) b.fail("idle TIME_LOAD not taken");
 
   // Busy through frame control
   b.every_cycle = [](In& in) { in.tx_busy = true; };
-  b.wr(host::kError, host::kErrAll);
-  b.wr(host::kTimeLoad, 0);
-  auto e = b.rd(host::kError);
+  b.wr(txreg::kError, txreg::kErrAll);
+  b.wr(txreg::kTimeLoad, 0);
+  auto e = b.rd(txreg::kError);
   b.drain();
   b.every_cycle = nullptr;
-  b.expect_read(e, host::kErrTimeLoadBusy, "TIME_LOAD while busy");
+  b.expect_read(e, txreg::kErrTimeLoadBusy, "TIME_LOAD while busy");
   if (b.time_loads != before + 1) b.fail("busy TIME_LOAD taken");
 
   // Busy through a push just before it
   b.stage_valid(0);
-  b.wr(host::kError, host::kErrAll);
-  b.wr(host::kDescPush, 0);
-  b.wr(host::kTimeLoad, 0);
-  auto e2 = b.rd(host::kError);
+  b.wr(txreg::kError, txreg::kErrAll);
+  b.wr(txreg::kDescPush, 0);
+  b.wr(txreg::kTimeLoad, 0);
+  auto e2 = b.rd(txreg::kError);
   b.drain();
-  b.expect_read(e2, host::kErrTimeLoadBusy, "TIME_LOAD after a push");
+  b.expect_read(e2, txreg::kErrTimeLoadBusy, "TIME_LOAD after a push");
   if (b.time_loads != before + 1) b.fail("TIME_LOAD after a push taken");
 }
 
 void test_seq(Bench& b) {
   b.fc = FcPolicy{};
-  b.wr(host::kSeqNext, 0xFE);
+  b.wr(txreg::kSeqNext, 0xFE);
   b.stage_valid(1);
-  for (int i = 0; i < 3; i++) b.wr(host::kDescPush, 0);
+  for (int i = 0; i < 3; i++) b.wr(txreg::kDescPush, 0);
   b.drain();
   b.fc.pop_percent = 100;
   b.idle(6);
   b.fc.pop_percent = 0;
-  if (b.peek(host::kSeqNext) != 0x01) b.fail("SEQ_NEXT after three arms");
+  if (b.peek(txreg::kSeqNext) != 0x01) b.fail("SEQ_NEXT after three arms");
 
   // A write in an arm cycle wins
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   b.drain();
-  auto w = b.wr(host::kSeqNext, 0x40);
+  auto w = b.wr(txreg::kSeqNext, 0x40);
   w->on_first = [](In& in) { in.desc_pop = true; };
-  auto r = b.rd(host::kSeqNext);
+  auto r = b.rd(txreg::kSeqNext);
   b.drain();
   b.expect_read(r, 0x40, "SEQ_NEXT written in the arm cycle");
 
   // Take a number on a repetition arm without a pop
-  b.wr(host::kDescPush, 0);
-  auto t = b.rd(host::kId);
+  b.wr(txreg::kDescPush, 0);
+  auto t = b.rd(txreg::kId);
   t->on_first = [](In& in) { in.seq_take = true; };
-  auto r2 = b.rd(host::kSeqNext);
-  auto q2 = b.rd(host::kQueueStatus);
+  auto r2 = b.rd(txreg::kSeqNext);
+  auto q2 = b.rd(txreg::kQueueStatus);
   b.drain();
   b.expect_read(r2, 0x41, "SEQ_NEXT after a repetition arm");
   b.expect_read(q2, 1, "queue untouched by a repetition arm");
-  auto w2 = b.wr(host::kSeqNext, 0x80);
+  auto w2 = b.wr(txreg::kSeqNext, 0x80);
   w2->on_first = [](In& in) { in.seq_take = true; };
-  auto r3 = b.rd(host::kSeqNext);
+  auto r3 = b.rd(txreg::kSeqNext);
   b.drain();
   b.expect_read(r3, 0x80, "SEQ_NEXT written in a repetition arm");
 }
 
 void test_irq(Bench& b) {
   b.fc = FcPolicy{};
-  b.wr(host::kIrqEnable, 0x4);
+  b.wr(txreg::kIrqEnable, 0x4);
   b.every_cycle = [](In& in) { in.underrun = false; };
   b.drain();
   b.every_cycle = nullptr;
-  auto u = b.rd(host::kId);
+  auto u = b.rd(txreg::kId);
   u->on_first = [](In& in) { in.underrun = true; };
   b.drain();
   b.idle(2);
   if (!b.dut()->o_irq) b.fail("o_irq low with ERROR pending and enabled");
-  if (b.peek(host::kError) != host::kErrUnderrun) b.fail("UNDERRUN not set");
+  if (b.peek(txreg::kError) != txreg::kErrUnderrun) b.fail("UNDERRUN not set");
 
   // Clear meeting a new set keeps the bit
-  auto c1 = b.wr(host::kError, host::kErrUnderrun);
+  auto c1 = b.wr(txreg::kError, txreg::kErrUnderrun);
   c1->on_first = [](In& in) { in.underrun = true; };
-  auto c2 = b.wr(host::kIrqStatus, host::kIrqError);
+  auto c2 = b.wr(txreg::kIrqStatus, txreg::kIrqError);
   c2->on_first = [](In& in) { in.underrun = true; };
-  auto e = b.rd(host::kError);
-  auto s = b.rd(host::kIrqStatus);
+  auto e = b.rd(txreg::kError);
+  auto s = b.rd(txreg::kIrqStatus);
   b.drain();
-  b.expect_read(e, host::kErrUnderrun, "ERROR cleared while set");
-  b.expect_read(s, host::kIrqError, "IRQ_STATUS cleared while set");
+  b.expect_read(e, txreg::kErrUnderrun, "ERROR cleared while set");
+  b.expect_read(s, txreg::kIrqError, "IRQ_STATUS cleared while set");
 
   // Plain clear drops the interrupt
-  b.wr(host::kError, host::kErrAll);
-  b.wr(host::kIrqStatus, 0x7);
+  b.wr(txreg::kError, txreg::kErrAll);
+  b.wr(txreg::kIrqStatus, 0x7);
   b.drain();
   b.idle(2);
   if (b.dut()->o_irq) b.fail("o_irq high after clear");
-  b.wr(host::kIrqEnable, 0x0);
+  b.wr(txreg::kIrqEnable, 0x0);
   b.drain();
 }
 
 void test_records(Bench& b) {
   b.fc = FcPolicy{};
-  b.wr(host::kIrqEnable, 0x7);
+  b.wr(txreg::kIrqEnable, 0x7);
   b.stage_valid(0);
-  for (int i = 0; i < 4; i++) b.wr(host::kDescPush, 0);
+  for (int i = 0; i < 4; i++) b.wr(txreg::kDescPush, 0);
   b.drain();
   b.fc.pop_percent = 100;
   b.idle(6);
   b.fc.pop_percent = 0;
   b.fc.rec_percent = 100;
   b.idle(10);
-  auto st = b.rd(host::kStatus);
+  auto st = b.rd(txreg::kStatus);
   b.drain();
   if (((st->rdata >> 4) & 0xF) != 4) b.fail("record count 4 expected, STATUS 0x%08x", st->rdata);
   if (st->rdata & (1u << 11)) b.fail("buffer 0 still owned after its records");
 
   // Pop meeting a record write
   b.stage_valid(1);
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   b.drain();
   b.fc.rec_percent = 0;
   b.fc.pop_percent = 100;
   b.idle(3);
   b.fc.pop_percent = 0;
-  auto pop = b.wr(host::kRecPop, 0);
+  auto pop = b.wr(txreg::kRecPop, 0);
   pop->on_first = [](In& in) { in.rec_valid = true; };
   b.fc.rec_percent = 0;
   b.drain();
@@ -1029,7 +1014,7 @@ void test_records(Bench& b) {
   // Overflow drops the record but releases the buffer
   b.stage_valid(1);
   for (int round = 0; round < 3; round++) {
-    for (int i = 0; i < 4; i++) b.wr(host::kDescPush, 0);
+    for (int i = 0; i < 4; i++) b.wr(txreg::kDescPush, 0);
     b.drain();
     b.fc.pop_percent = 100;
     b.idle(6);
@@ -1038,85 +1023,85 @@ void test_records(Bench& b) {
     b.idle(12);
     b.fc.rec_percent = 0;
   }
-  auto e = b.rd(host::kError);
-  auto s2 = b.rd(host::kStatus);
+  auto e = b.rd(txreg::kError);
+  auto s2 = b.rd(txreg::kStatus);
   b.drain();
-  if (!(e->rdata & host::kErrRecordOvf)) b.fail("RECORD_OVF not set");
+  if (!(e->rdata & txreg::kErrRecordOvf)) b.fail("RECORD_OVF not set");
   if (((s2->rdata >> 4) & 0xF) != 8) b.fail("record FIFO not full");
   if (s2->rdata & (3u << 11)) b.fail("buffers owned after dropped records");
 
   // Pop of a full FIFO makes room for a record in the same cycle
-  b.wr(host::kError, host::kErrAll);
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kError, txreg::kErrAll);
+  b.wr(txreg::kDescPush, 0);
   b.drain();
   b.fc.pop_percent = 100;
   b.idle(3);
   b.fc.pop_percent = 0;
-  auto full_pop = b.wr(host::kRecPop, 0);
+  auto full_pop = b.wr(txreg::kRecPop, 0);
   full_pop->on_first = [](In& in) { in.rec_valid = true; };
-  auto e3 = b.rd(host::kError);
-  auto s3 = b.rd(host::kStatus);
+  auto e3 = b.rd(txreg::kError);
+  auto s3 = b.rd(txreg::kStatus);
   b.drain();
   b.expect_read(e3, 0, "record written beside a pop of a full FIFO");
   if (((s3->rdata >> 4) & 0xF) != 8) b.fail("record FIFO count after pop and write");
-  for (int i = 0; i < 9; i++) b.wr(host::kRecPop, 0);
+  for (int i = 0; i < 9; i++) b.wr(txreg::kRecPop, 0);
   b.drain();
 }
 
 void test_flush(Bench& b) {
   b.fc = FcPolicy{};
-  b.wr(host::kRecPop, 0);
-  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
+  b.wr(txreg::kRecPop, 0);
+  for (int i = 0; i < 8; i++) b.wr(txreg::kRecPop, 0);
   for (int i = 0; i < 3; i++) {
     b.stage_valid(i & 1);
-    b.wr(host::kDescPush, 0);
+    b.wr(txreg::kDescPush, 0);
   }
-  auto f = b.wr(host::kCtrl, 2);
+  auto f = b.wr(txreg::kCtrl, 2);
   b.drain();
   b.expect_ok(f, "FLUSH");
   b.idle(6);
   for (int i = 0; i < 3; i++) {
-    auto r = b.rd(host::kRecStatus);
-    auto lo = b.rd(host::kRecTsLo);
-    b.wr(host::kRecPop, 0);
+    auto r = b.rd(txreg::kRecStatus);
+    auto lo = b.rd(txreg::kRecTsLo);
+    b.wr(txreg::kRecPop, 0);
     b.drain();
     uint32_t want = 1u | (3u << 1) | (uint32_t(i & 1) << 4);
     b.expect_read(r, want, "FLUSHED record");
     b.expect_read(lo, 0, "FLUSHED timestamp");
   }
-  if (b.peek(host::kStatus) & ((3u << 11) | 0xE)) b.fail("queue or buffers left after a flush");
+  if (b.peek(txreg::kStatus) & ((3u << 11) | 0xE)) b.fail("queue or buffers left after a flush");
 
   // Flush meeting an arm keeps the armed descriptor
   for (int i = 0; i < 4; i++) {
     b.stage_valid(i & 1);
-    b.wr(host::kDescPush, 0);
+    b.wr(txreg::kDescPush, 0);
   }
-  auto f2 = b.wr(host::kCtrl, 2);
+  auto f2 = b.wr(txreg::kCtrl, 2);
   f2->on_after = [](In& in) { in.desc_pop = true; };
   b.drain();
   b.idle(8);
   b.fc.rec_percent = 100;
   b.idle(20);
   b.fc.rec_percent = 0;
-  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
+  for (int i = 0; i < 8; i++) b.wr(txreg::kRecPop, 0);
   b.drain();
 
   // Abort with flush: frame control records first
   for (int i = 0; i < 3; i++) {
     b.stage_valid(i & 1);
-    b.wr(host::kDescPush, 0);
+    b.wr(txreg::kDescPush, 0);
   }
   b.drain();
   b.fc.pop_percent = 100;
   b.idle(2);
   b.fc.pop_percent = 0;
-  auto f3 = b.wr(host::kCtrl, 3);
+  auto f3 = b.wr(txreg::kCtrl, 3);
   f3->on_after = [](In& in) { in.rec_valid = true; };
   b.drain();
   b.fc.rec_percent = 100;
   b.idle(20);
   b.fc.rec_percent = 0;
-  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
+  for (int i = 0; i < 8; i++) b.wr(txreg::kRecPop, 0);
   b.drain();
 }
 
@@ -1127,7 +1112,7 @@ void test_buffers(Bench& b) {
   // Back-to-back bursts on one buffer
   for (int n = 0; n < 4; n++) {
     int buf = n & 1;
-    uint32_t base = host::kTxBuf0 + 0x400 * buf + 4 * b.rand_int(200);
+    uint32_t base = txreg::kTxBuf0 + 0x400 * buf + 4 * b.rand_int(200);
     std::vector<XferPtr> reads;
     std::vector<uint32_t> data;
     for (int i = 0; i < 8; i++) {
@@ -1152,7 +1137,7 @@ void test_buffers(Bench& b) {
   }
 
   // Word writes have no wait state, narrow writes one
-  uint32_t addr = host::kTxBuf1 + 0x40;
+  uint32_t addr = txreg::kTxBuf1 + 0x40;
   auto w = b.wr(addr, 0x11223344);
   auto b0 = b.access(addr + 1, true, 0xAABBCCDD, 0);
   auto h1 = b.access(addr + 2, true, 0x55667788, 1);
@@ -1164,11 +1149,11 @@ void test_buffers(Bench& b) {
 
   // Owned buffer refuses the host
   b.stage_valid(0);
-  auto push = b.wr(host::kDescPush, 0);
-  auto right_after = b.rd(host::kTxBuf0);
-  auto ow = b.wr(host::kTxBuf0 + 8, 0xDEADBEEF);
-  auto on = b.access(host::kTxBuf0 + 9, true, 0, 0);
-  auto other_buf = b.rd(host::kTxBuf1 + 0x40);
+  auto push = b.wr(txreg::kDescPush, 0);
+  auto right_after = b.rd(txreg::kTxBuf0);
+  auto ow = b.wr(txreg::kTxBuf0 + 8, 0xDEADBEEF);
+  auto on = b.access(txreg::kTxBuf0 + 9, true, 0, 0);
+  auto other_buf = b.rd(txreg::kTxBuf1 + 0x40);
   b.drain();
   b.expect_ok(push, "push on buffer 0");
   b.expect_error(right_after, "read in the push data phase");
@@ -1183,7 +1168,7 @@ void test_buffers(Bench& b) {
   b.fc.rec_percent = 100;
   b.idle(10);
   b.fc = FcPolicy{};
-  auto free_again = b.rd(host::kTxBuf0 + 8);
+  auto free_again = b.rd(txreg::kTxBuf0 + 8);
   b.drain();
   b.expect_ok(free_again, "buffer free after its record");
 }
@@ -1191,12 +1176,12 @@ void test_buffers(Bench& b) {
 void test_reset_edges(Bench& b) {
   b.fc = FcPolicy{};
   // Transfer presented while another slave stalls the bus in reset, taken in the last reset cycle
-  b.wr(host::kSeqNext, 0x11);
+  b.wr(txreg::kSeqNext, 0x11);
   b.drain();
   b.reset(6);
   auto o1 = b.other(4);
-  auto x = b.wr(host::kSeqNext, 0x5A);
-  auto y = b.rd(host::kSeqNext);
+  auto x = b.wr(txreg::kSeqNext, 0x5A);
+  auto y = b.rd(txreg::kSeqNext);
   b.drain();
   b.expect_ok(x, "write held through reset");
   b.expect_read(y, 0x5A, "read in the first cycle after reset");
@@ -1207,8 +1192,8 @@ void test_reset_edges(Bench& b) {
   // Taken early in reset and held for several reset cycles
   b.reset(8);
   b.idle(1);
-  auto z = b.wr(host::kIrqEnable, 0x5);
-  auto zr = b.rd(host::kIrqEnable);
+  auto z = b.wr(txreg::kIrqEnable, 0x5);
+  auto zr = b.rd(txreg::kIrqEnable);
   b.drain();
   b.expect_ok(z, "write held from early in reset");
   b.expect_read(zr, 0x5, "held write performed on the reset state");
@@ -1216,25 +1201,25 @@ void test_reset_edges(Bench& b) {
 
   // A buffer read and a narrow write held through reset
   b.reset(5);
-  auto br = b.rd(host::kTxBuf1 + 0x40);
-  auto bw = b.access(host::kTxBuf1 + 0x41, true, 0x0000EE00, 0);
-  auto br2 = b.rd(host::kTxBuf1 + 0x40);
+  auto br = b.rd(txreg::kTxBuf1 + 0x40);
+  auto bw = b.access(txreg::kTxBuf1 + 0x41, true, 0x0000EE00, 0);
+  auto br2 = b.rd(txreg::kTxBuf1 + 0x40);
   b.drain();
   b.expect_ok(br, "buffer read held through reset");
   b.expect_ok(bw, "byte write after reset");
   if (((br2->rdata >> 8) & 0xFF) != 0xEE) b.fail("byte write after reset lost");
 
   // Reset with CW on and the slot timer running, and read both as reset ends
-  b.wr(host::kSlotPeriod, host::kPeriodMin);
+  b.wr(txreg::kSlotPeriod, host::kPeriodMin);
   b.expect_ok(enable_slot(b, uint64_t{1} << 20, 1), "enable before reset");
-  b.wr(host::kTestCw, 0x7F);
-  b.wr(host::kTestCtrl, host::kModeCw);
+  b.wr(txreg::kTestCw, 0x7F);
+  b.wr(txreg::kTestCtrl, txreg::kModeCw);
   b.drain();
   b.reset(6);
   b.other(4);
-  auto last = b.rd(host::kSlotCtrl);
-  auto first = b.rd(host::kTestCtrl);
-  auto status = b.rd(host::kStatus);
+  auto last = b.rd(txreg::kSlotCtrl);
+  auto first = b.rd(txreg::kTestCtrl);
+  auto status = b.rd(txreg::kStatus);
   b.drain();
   b.expect_read(last, 0, "SLOT_CTRL read held through reset");
   b.expect_read(first, 0, "TEST_CTRL read in the first cycle after reset");
@@ -1244,16 +1229,16 @@ void test_reset_edges(Bench& b) {
   // Enter repeated-frame mode in the first cycle after reset and push
   b.reset(3);
   b.idle(3);
-  b.wr(host::kTestRepeat, 0xFFFFFFFFu);
+  b.wr(txreg::kTestRepeat, 0xFFFFFFFFu);
   b.drain();
   b.reset(4);
   b.idle(4);
-  auto entry = b.wr(host::kTestCtrl, host::kModeRepeat);
+  auto entry = b.wr(txreg::kTestCtrl, txreg::kModeRepeat);
   b.drain();
   if (entry->ap_cycle != b.reset_end) b.fail("entry not taken in the first cycle after reset");
   b.expect_ok(entry, "entry right after reset");
   b.stage_valid(0);
-  auto waited = b.wr(host::kDescPush, 0);
+  auto waited = b.wr(txreg::kDescPush, 0);
   b.drain();
   if (waited->waits != host::kRepeatPushWait + 1) b.fail("push after a reset-time entry waited %d cycles", waited->waits);
   b.expect_error(waited, "repeat push with the interval reset to 0");
@@ -1264,7 +1249,7 @@ void test_reset_edges(Bench& b) {
   b.reset(4);
   b.idle(4);
   b.stage_valid(0);
-  auto p = b.wr(host::kDescPush, 0);
+  auto p = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(p, "push after reset");
   b.idle(4);
@@ -1281,21 +1266,21 @@ void test_reset_midtraffic(Bench& b) {
   for (int round = 0; round < 10; round++) {
     // Start some rounds with the slot timer on or a test mode entered
     if (b.chance(50)) {
-      b.wr(host::kSlotPeriod, host::kPeriodMin + b.rand32() % 1000000);
-      b.wr(host::kSlotJitterSeed, 1 + b.rand_int(0xFFFF));
+      b.wr(txreg::kSlotPeriod, host::kPeriodMin + b.rand32() % 1000000);
+      b.wr(txreg::kSlotJitterSeed, 1 + b.rand_int(0xFFFF));
       enable_slot(b, host::kEnableLead + b.rand_int(1 << 20), b.chance(50) ? 0x0803 : 1);
     }
     if (b.chance(60)) {
-      b.wr(host::kTestPn, b.rand32() | 1);
-      b.wr(host::kTestRepeat, b.rand32() | 0x80000000u);
-      b.wr(host::kTestCtrl, 1 + b.rand_int(3));
+      b.wr(txreg::kTestPn, b.rand32() | 1);
+      b.wr(txreg::kTestRepeat, b.rand32() | 0x80000000u);
+      b.wr(txreg::kTestCtrl, 1 + b.rand_int(3));
     }
     for (int i = 0; i < 4; i++) {
       b.stage_valid(b.rand_int(2));
-      if (b.chance(30)) b.wr(host::kDTiming, 2);
-      b.wr(host::kDescPush, 0);
-      b.wr(host::kTxBuf0 + 0x400 * b.rand_int(2) + 4 * b.rand_int(256), b.rand32());
-      if (b.chance(20)) b.wr(host::kTestCtrl, 0);
+      if (b.chance(30)) b.wr(txreg::kDTiming, 2);
+      b.wr(txreg::kDescPush, 0);
+      b.wr(txreg::kTxBuf0 + 0x400 * b.rand_int(2) + 4 * b.rand_int(256), b.rand32());
+      if (b.chance(20)) b.wr(txreg::kTestCtrl, 0);
     }
     for (int i = 0; i < 40 && !b.in_reset(); i++) b.step();
     b.reset(1 + b.rand_int(5));
@@ -1316,14 +1301,14 @@ void test_random(Bench& b) {
   b.fc.release_by_record_percent = 30;
   b.random_idle = true;
   static const uint32_t kRegs[] = {
-      host::kSlotCtrl, host::kSlotCtrl,   host::kSlotStartLo, host::kSlotStartHi, host::kSlotPeriod,
-      host::kSlotJitterSeed, host::kSlotNextLo, host::kSlotNextHi, host::kTestCtrl, host::kTestCtrl,
-      host::kTestCw,   host::kTestPn,     host::kTestRepeat,
-      host::kId,       host::kStatus,      host::kIrqStatus, host::kIrqEnable, host::kError,
-      host::kSystimeLo, host::kSystimeHi,  host::kTimeLoad,  host::kSeqNext,   host::kDFrame,
-      host::kDPhy,     host::kDPreamble,   host::kDescPush,  host::kDescPush,  host::kDescPush,
-      host::kQueueStatus, host::kRecStatus, host::kRecTsLo,  host::kRecTsHi,   host::kRecPop,
-      host::kRecPop,   host::kCtrl,        host::kDScrambler, host::kDTiming,  host::kDSts};
+      txreg::kSlotCtrl,       txreg::kSlotCtrl,   txreg::kSlotStartLo, txreg::kSlotStartHi, txreg::kSlotPeriod,
+      txreg::kSlotJitterSeed, txreg::kSlotNextLo, txreg::kSlotNextHi,  txreg::kTestCtrl,    txreg::kTestCtrl,
+      txreg::kTestCw,         txreg::kTestPn,     txreg::kTestRepeat,  txreg::kId,          txreg::kStatus,
+      txreg::kIrqStatus,      txreg::kIrqEnable,  txreg::kError,       txreg::kSystimeLo,   txreg::kSystimeHi,
+      txreg::kTimeLoad,       txreg::kSeqNext,    txreg::kDFrame,      txreg::kDPhy,        txreg::kDPreamble,
+      txreg::kDescPush,       txreg::kDescPush,   txreg::kDescPush,    txreg::kQueueStatus, txreg::kRecStatus,
+      txreg::kRecTsLo,        txreg::kRecTsHi,    txreg::kRecPop,      txreg::kRecPop,      txreg::kCtrl,
+      txreg::kDScrambler,     txreg::kDTiming,    txreg::kDSts};
   const int n = sizeof kRegs / sizeof kRegs[0];
   b.stage_valid(0);
   b.drain();
@@ -1333,19 +1318,19 @@ void test_random(Bench& b) {
       uint32_t off = kRegs[b.rand_int(n)];
       bool write = b.chance(50);
       uint32_t v = b.rand32();
-      if (off == host::kDFrame) v = (v & 0x11000) | (b.chance(90) ? 5 + b.rand_int(1000) : b.rand_int(5));
-      if (off == host::kDPreamble) v = b.chance(90) ? 16 + b.rand_int(1009) : v;
-      if (off == host::kDPhy) v = (v & 0xFF0000) | (b.rand_int(19) << 8) | (v & 0x13);
-      if (off == host::kDScrambler && b.chance(90)) v |= 1;
-      if (off == host::kDTiming || off == host::kDSts) v = b.chance(60) ? 0 : v;
-      if (off == host::kCtrl) v = b.chance(70) ? 0 : v & 3;
-      if (off == host::kSlotCtrl) v &= b.chance(50) ? 0x1003 : 0x1F03;
-      if (off == host::kTestCtrl) v = b.chance(50) ? 0 : v & 3;
-      if (off == host::kTestPn && b.chance(90)) v |= 1;
+      if (off == txreg::kDFrame) v = (v & 0x11000) | (b.chance(90) ? 5 + b.rand_int(1000) : b.rand_int(5));
+      if (off == txreg::kDPreamble) v = b.chance(90) ? 16 + b.rand_int(1009) : v;
+      if (off == txreg::kDPhy) v = (v & 0xFF0000) | (b.rand_int(19) << 8) | (v & 0x13);
+      if (off == txreg::kDScrambler && b.chance(90)) v |= 1;
+      if (off == txreg::kDTiming || off == txreg::kDSts) v = b.chance(60) ? 0 : v;
+      if (off == txreg::kCtrl) v = b.chance(70) ? 0 : v & 3;
+      if (off == txreg::kSlotCtrl) v &= b.chance(50) ? 0x1003 : 0x1F03;
+      if (off == txreg::kTestCtrl) v = b.chance(50) ? 0 : v & 3;
+      if (off == txreg::kTestPn && b.chance(90)) v |= 1;
       b.access(off, write, v);
     } else if (kind < 85) {
       int size = b.chance(70) ? 2 : b.rand_int(3);
-      uint32_t addr = host::kTxBuf0 + 0x400 * b.rand_int(2) + 4 * b.rand_int(16);
+      uint32_t addr = txreg::kTxBuf0 + 0x400 * b.rand_int(2) + 4 * b.rand_int(16);
       addr += size == 0 ? b.rand_int(4) : size == 1 ? 2 * b.rand_int(2) : 0;
       b.access(addr, b.chance(50), b.rand32(), size);
     } else if (kind < 92) {
@@ -1369,95 +1354,97 @@ void test_slot_timer(Bench& b) {
   b.fc.busy_while_inflight = false;
 
   // Refuse an enable at each boundary
-  b.wr(host::kSlotPeriod, host::kPeriodMin - 1);
-  b.wr(host::kSlotCorr, 859000);
-  b.wr(host::kSlotJitterSeed, 0);
-  expect_refusal(b, enable_slot(b, host::kEnableLead, 1), host::kErrSlotRefused, "period below the minimum");
-  b.wr(host::kSlotPeriod, host::kPeriodMin);
-  expect_refusal(b, enable_slot(b, host::kEnableLead - 1, 1), host::kErrSlotRefused, "start inside the lead");
-  expect_refusal(b, enable_slot(b, 0, 1), host::kErrSlotRefused, "start now");
-  expect_refusal(b, enable_slot(b, host::kHalfRange, 1), host::kErrSlotRefused, "start half the range ahead");
-  expect_refusal(b, enable_slot(b, host::kTimeMask + 1 - 80, 1), host::kErrSlotRefused, "start in the past");
-  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1003), host::kErrSlotRefused, "jitter with seed 0");
-  b.wr(host::kSlotJitterSeed, 0xACE1);
-  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1103), host::kErrSlotRefused, "jitter width 17");
-  if (b.peek(host::kSlotCtrl) != 0 || (b.peek(host::kStatus) & host::kStatusSlotOn)) b.fail("timer on after refusals");
+  b.wr(txreg::kSlotPeriod, host::kPeriodMin - 1);
+  b.wr(txreg::kSlotCorr, 859000);
+  b.wr(txreg::kSlotJitterSeed, 0);
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 1), txreg::kErrSlotRefused, "period below the minimum");
+  b.wr(txreg::kSlotPeriod, host::kPeriodMin);
+  expect_refusal(b, enable_slot(b, host::kEnableLead - 1, 1), txreg::kErrSlotRefused, "start inside the lead");
+  expect_refusal(b, enable_slot(b, 0, 1), txreg::kErrSlotRefused, "start now");
+  expect_refusal(b, enable_slot(b, host::kHalfRange, 1), txreg::kErrSlotRefused, "start half the range ahead");
+  expect_refusal(b, enable_slot(b, host::kTimeMask + 1 - 80, 1), txreg::kErrSlotRefused, "start in the past");
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1003), txreg::kErrSlotRefused, "jitter with seed 0");
+  b.wr(txreg::kSlotJitterSeed, 0xACE1);
+  expect_refusal(b, enable_slot(b, host::kEnableLead, 0x1103), txreg::kErrSlotRefused, "jitter width 17");
+  if (b.peek(txreg::kSlotCtrl) != 0 || (b.peek(txreg::kStatus) & txreg::kStatusSlotOn))
+    b.fail("timer on after refusals");
 
   // Accept the smallest lead with the widest jitter
   auto on = enable_slot(b, host::kEnableLead, 0x1003);
   b.expect_ok(on, "enable with the smallest lead");
-  auto ctrl = b.rd(host::kSlotCtrl);
-  auto status = b.rd(host::kStatus);
+  auto ctrl = b.rd(txreg::kSlotCtrl);
+  auto status = b.rd(txreg::kStatus);
   b.drain();
   b.expect_read(ctrl, 0x1003, "SLOT_CTRL while on");
-  if (!(status->rdata & host::kStatusSlotOn)) b.fail("STATUS.SLOT_ON clear while on");
+  if (!(status->rdata & txreg::kStatusSlotOn)) b.fail("STATUS.SLOT_ON clear while on");
 
   // Refuse slot register writes while on
-  for (uint32_t off : {host::kSlotStartLo, host::kSlotStartHi, host::kSlotPeriod, host::kSlotCorr,
-                       host::kSlotJitterSeed}) {
+  for (uint32_t off :
+       {txreg::kSlotStartLo, txreg::kSlotStartHi, txreg::kSlotPeriod, txreg::kSlotCorr, txreg::kSlotJitterSeed}) {
     uint32_t before = b.peek(off);
     auto w = b.wr(off, ~before);
-    expect_refusal(b, w, host::kErrSlotRefused, "slot register write while on");
+    expect_refusal(b, w, txreg::kErrSlotRefused, "slot register write while on");
     if (b.peek(off) != before) b.fail("slot register 0x%03x changed while on", off);
   }
 
   // Take an enable that changes nothing, refuse a jitter change
-  auto same = b.wr(host::kSlotCtrl, 0x1003);
+  auto same = b.wr(txreg::kSlotCtrl, 0x1003);
   b.drain();
   b.expect_ok(same, "SLOT_CTRL rewritten unchanged");
-  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1001), host::kErrSlotRefused, "jitter turned off while on");
-  expect_refusal(b, b.wr(host::kSlotCtrl, 0x0F03), host::kErrSlotRefused, "jitter width changed while on");
+  expect_refusal(b, b.wr(txreg::kSlotCtrl, 0x1001), txreg::kErrSlotRefused, "jitter turned off while on");
+  expect_refusal(b, b.wr(txreg::kSlotCtrl, 0x0F03), txreg::kErrSlotRefused, "jitter width changed while on");
 
   // Refuse a time load while on
   long loads = b.time_loads;
-  auto load = b.wr(host::kTimeLoad, 0);
-  auto e = b.rd(host::kError);
+  auto load = b.wr(txreg::kTimeLoad, 0);
+  auto e = b.rd(txreg::kError);
   b.drain();
   b.expect_ok(load, "TIME_LOAD while the timer is on");
-  b.expect_read(e, host::kErrTimeLoadBusy, "TIME_LOAD_BUSY while the timer is on");
+  b.expect_read(e, txreg::kErrTimeLoadBusy, "TIME_LOAD_BUSY while the timer is on");
   if (b.time_loads != loads) b.fail("time loaded while the timer is on");
-  b.wr(host::kError, host::kErrAll);
+  b.wr(txreg::kError, txreg::kErrAll);
 
   // Keep the timer on for slot frames queued anywhere or armed and undecided
   b.stage_valid(0);
-  b.wr(host::kDTiming, 1);
-  b.wr(host::kDescPush, 0);
-  b.wr(host::kDTiming, 2);
-  auto slot_push = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDTiming, 1);
+  b.wr(txreg::kDescPush, 0);
+  b.wr(txreg::kDTiming, 2);
+  auto slot_push = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(slot_push, "slot push while on");
-  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1002), host::kErrSlotRefused, "disable with a slot frame second in the queue");
+  expect_refusal(b, b.wr(txreg::kSlotCtrl, 0x1002), txreg::kErrSlotRefused,
+                 "disable with a slot frame second in the queue");
   b.fc.pop_percent = 100;
   b.idle(1);
   b.fc.pop_percent = 0;
-  expect_refusal(b, b.wr(host::kSlotCtrl, 0x1002), host::kErrSlotRefused, "disable with a slot frame at the head");
+  expect_refusal(b, b.wr(txreg::kSlotCtrl, 0x1002), txreg::kErrSlotRefused, "disable with a slot frame at the head");
   b.fc.pop_percent = 100;
   b.idle(2);
   b.fc.pop_percent = 0;
-  auto off_pending = b.wr(host::kSlotCtrl, 0x1002);
+  auto off_pending = b.wr(txreg::kSlotCtrl, 0x1002);
   off_pending->on_first = [](In& in) { in.slot_pending = true; };
-  expect_refusal(b, off_pending, host::kErrSlotRefused, "disable with a slot frame undecided");
+  expect_refusal(b, off_pending, txreg::kErrSlotRefused, "disable with a slot frame undecided");
   b.fc.rec_percent = 100;
   b.idle(10);
   b.fc.rec_percent = 0;
-  auto off = b.wr(host::kSlotCtrl, 0x1002);
-  auto ctrl_off = b.rd(host::kSlotCtrl);
+  auto off = b.wr(txreg::kSlotCtrl, 0x1002);
+  auto ctrl_off = b.rd(txreg::kSlotCtrl);
   b.drain();
   b.expect_ok(off, "disable");
   b.expect_read(ctrl_off, 0x1002, "SLOT_CTRL after disable");
-  b.wr(host::kError, host::kErrAll);
-  auto slot_off_push = b.wr(host::kDescPush, 0);
-  expect_refusal(b, slot_off_push, host::kErrPushInvalid, "slot push while off");
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto slot_off_push = b.wr(txreg::kDescPush, 0);
+  expect_refusal(b, slot_off_push, txreg::kErrPushInvalid, "slot push while off");
 
   // Copy the rest of the next slot into SLOT_NEXT_HI on a SLOT_NEXT_LO read
-  b.wr(host::kDTiming, 0);
+  b.wr(txreg::kDTiming, 0);
   b.expect_ok(enable_slot(b, uint64_t{1} << 30, 1), "enable for SLOT_NEXT");
   b.every_cycle = [](In& in) {
     in.slot_next = 0xAB12345678ull;
     in.slot_count = 0x123456;
   };
-  auto lo = b.rd(host::kSlotNextLo);
-  auto hi = b.rd(host::kSlotNextHi);
+  auto lo = b.rd(txreg::kSlotNextLo);
+  auto hi = b.rd(txreg::kSlotNextHi);
   b.drain();
   b.expect_read(lo, 0x12345678, "SLOT_NEXT_LO");
   b.expect_read(hi, 0x123456AB, "SLOT_NEXT_HI copied by the LO read");
@@ -1465,16 +1452,16 @@ void test_slot_timer(Bench& b) {
     in.slot_next = 0xCD87654321ull;
     in.slot_count = 0x654321;
   };
-  auto hi_old = b.rd(host::kSlotNextHi);
-  auto lo_new = b.rd(host::kSlotNextLo);
-  auto hi_new = b.rd(host::kSlotNextHi);
+  auto hi_old = b.rd(txreg::kSlotNextHi);
+  auto lo_new = b.rd(txreg::kSlotNextLo);
+  auto hi_new = b.rd(txreg::kSlotNextHi);
   b.drain();
   b.expect_read(hi_old, 0x123456AB, "SLOT_NEXT_HI holds its copy");
   b.expect_read(lo_new, 0x87654321, "SLOT_NEXT_LO follows the timer");
   b.expect_read(hi_new, 0x654321CD, "SLOT_NEXT_HI after a new copy");
-  auto off2 = b.wr(host::kSlotCtrl, 0);
-  auto hi_off = b.rd(host::kSlotNextHi);
-  auto lo_off = b.rd(host::kSlotNextLo);
+  auto off2 = b.wr(txreg::kSlotCtrl, 0);
+  auto hi_off = b.rd(txreg::kSlotNextHi);
+  auto lo_off = b.rd(txreg::kSlotNextLo);
   b.drain();
   b.every_cycle = nullptr;
   b.expect_ok(off2, "disable after SLOT_NEXT");
@@ -1482,37 +1469,37 @@ void test_slot_timer(Bench& b) {
   b.expect_read(lo_off, 0, "SLOT_NEXT_LO while off");
 
   // Take the lead across the 40-bit wrap and up to half the range
-  b.wr(host::kTimeLoadLo, 0xFFFFF000u);
-  b.wr(host::kTimeLoadHi, 0xFF);
-  b.wr(host::kTimeLoad, 0);
+  b.wr(txreg::kTimeLoadLo, 0xFFFFF000u);
+  b.wr(txreg::kTimeLoadHi, 0xFF);
+  b.wr(txreg::kTimeLoad, 0);
   b.drain();
   b.expect_ok(enable_slot(b, uint64_t{1} << 16, 1), "enable across the time wrap");
-  b.wr(host::kSlotCtrl, 0);
+  b.wr(txreg::kSlotCtrl, 0);
   b.expect_ok(enable_slot(b, host::kHalfRange - 1, 1), "enable just under half the range ahead");
-  b.wr(host::kSlotCtrl, 0);
+  b.wr(txreg::kSlotCtrl, 0);
   b.drain();
 
   // Enable in the cycle right after a time load, against the loaded time
   const uint64_t loaded = 0x3456789AB0ull;
   for (uint64_t lead : {host::kEnableLead - 1, host::kEnableLead}) {
     const uint64_t start = loaded + lead;
-    b.wr(host::kSlotStartLo, uint32_t(start));
-    b.wr(host::kSlotStartHi, uint32_t(start >> 32));
-    b.wr(host::kTimeLoadLo, uint32_t(loaded));
-    b.wr(host::kTimeLoadHi, uint32_t(loaded >> 32));
-    b.wr(host::kTimeLoad, 0);
-    auto x = b.wr(host::kSlotCtrl, 1);
+    b.wr(txreg::kSlotStartLo, uint32_t(start));
+    b.wr(txreg::kSlotStartHi, uint32_t(start >> 32));
+    b.wr(txreg::kTimeLoadLo, uint32_t(loaded));
+    b.wr(txreg::kTimeLoadHi, uint32_t(loaded >> 32));
+    b.wr(txreg::kTimeLoad, 0);
+    auto x = b.wr(txreg::kSlotCtrl, 1);
     auto seen_time = std::make_shared<uint64_t>(0);
     x->on_first = [seen_time](In& in) { *seen_time = in.time; };
     b.drain();
     if (*seen_time != loaded) b.fail("SLOT_CTRL not in the cycle after the time load");
     if (lead < host::kEnableLead) {
-      expect_refusal(b, x, host::kErrSlotRefused, "enable one unit short after a time load");
+      expect_refusal(b, x, txreg::kErrSlotRefused, "enable one unit short after a time load");
     } else {
       b.expect_ok(x, "enable at the lead after a time load");
     }
   }
-  b.wr(host::kSlotCtrl, 0);
+  b.wr(txreg::kSlotCtrl, 0);
   b.drain();
 }
 
@@ -1521,7 +1508,7 @@ void test_test_modes(Bench& b) {
   b.fc.busy_while_inflight = false;
   b.fc.wind_down_max = 6;
   auto refuse = [&b](uint32_t value, const char* what) {
-    expect_refusal(b, b.wr(host::kTestCtrl, value), host::kErrModeRefused, what);
+    expect_refusal(b, b.wr(txreg::kTestCtrl, value), txreg::kErrModeRefused, what);
   };
   auto snapshot = [&b](uint32_t cw, uint32_t pn, uint32_t interval, const char* what) {
     const auto& d = b.dut();
@@ -1532,24 +1519,25 @@ void test_test_modes(Bench& b) {
   };
 
   // Enter CW and take the test registers
-  b.wr(host::kTestCw, 0x5A);
-  b.wr(host::kTestPn, 0x2A014321);
-  b.wr(host::kTestRepeat, 0x12345678);
-  auto enter = b.wr(host::kTestCtrl, 1);
-  auto ctrl = b.rd(host::kTestCtrl);
-  auto status = b.rd(host::kStatus);
+  b.wr(txreg::kTestCw, 0x5A);
+  b.wr(txreg::kTestPn, 0x2A014321);
+  b.wr(txreg::kTestRepeat, 0x12345678);
+  auto enter = b.wr(txreg::kTestCtrl, 1);
+  auto ctrl = b.rd(txreg::kTestCtrl);
+  auto status = b.rd(txreg::kStatus);
   b.drain();
   b.expect_ok(enter, "CW entry");
   b.expect_read(ctrl, 0x11, "TEST_CTRL in CW");
-  if ((status->rdata & (host::kStatusBusy | host::kStatusTestActive)) != (host::kStatusBusy | host::kStatusTestActive))
+  if ((status->rdata & (txreg::kStatusBusy | txreg::kStatusTestActive)) !=
+      (txreg::kStatusBusy | txreg::kStatusTestActive))
     b.fail("STATUS in CW 0x%08x", status->rdata);
   snapshot(0x5A, 0x2A014321, 0x12345678, "CW entry");
 
   // Keep the snapshot through later writes and a write of the mode already set
-  b.wr(host::kTestCw, 0x33);
-  b.wr(host::kTestRepeat, 7);
-  auto again = b.wr(host::kTestCtrl, 1);
-  auto e = b.rd(host::kError);
+  b.wr(txreg::kTestCw, 0x33);
+  b.wr(txreg::kTestRepeat, 7);
+  auto again = b.wr(txreg::kTestCtrl, 1);
+  auto e = b.rd(txreg::kError);
   b.drain();
   b.expect_ok(again, "CW written again");
   b.expect_read(e, 0, "CW written again");
@@ -1558,25 +1546,25 @@ void test_test_modes(Bench& b) {
   refuse(3, "repeated frame while CW is on");
 
   // Abort, push and load the time during CW
-  b.wr(host::kCtrl, 1);
+  b.wr(txreg::kCtrl, 1);
   b.stage_valid(0);
-  auto push = b.wr(host::kDescPush, 0);
-  auto load = b.wr(host::kTimeLoad, 0);
-  auto ctrl2 = b.rd(host::kTestCtrl);
-  auto e2 = b.rd(host::kError);
+  auto push = b.wr(txreg::kDescPush, 0);
+  auto load = b.wr(txreg::kTimeLoad, 0);
+  auto ctrl2 = b.rd(txreg::kTestCtrl);
+  auto e2 = b.rd(txreg::kError);
   b.drain();
   b.expect_read(ctrl2, 0x11, "CW after an abort");
   b.expect_ok(push, "push during CW");
   b.expect_ok(load, "TIME_LOAD during CW");
   if (push->waits != 0) b.fail("push during CW waited %d cycles", push->waits);
-  b.expect_read(e2, host::kErrTimeLoadBusy, "TIME_LOAD during CW");
+  b.expect_read(e2, txreg::kErrTimeLoadBusy, "TIME_LOAD during CW");
   b.fc.pop_percent = 100;
   b.idle(10);
   if (b.model.queue_size() != 1) b.fail("descriptor armed during CW");
 
   // Leave CW, which reads 0 at once, and let the queue move after the wind-down
-  auto leave = b.wr(host::kTestCtrl, 0);
-  auto ctrl3 = b.rd(host::kTestCtrl);
+  auto leave = b.wr(txreg::kTestCtrl, 0);
+  auto ctrl3 = b.rd(txreg::kTestCtrl);
   b.drain();
   b.expect_ok(leave, "leave CW");
   if (ctrl3->rdata & 3) b.fail("MODE reads %u after the leaving write", ctrl3->rdata & 3);
@@ -1584,11 +1572,11 @@ void test_test_modes(Bench& b) {
   b.idle(20);
   b.fc.pop_percent = 0;
   b.fc.rec_percent = 0;
-  b.wr(host::kError, host::kErrAll);
+  b.wr(txreg::kError, txreg::kErrAll);
 
   // Refuse entry for each reason the transmitter is busy
   b.stage_valid(1);
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   refuse(1, "CW with a queued descriptor");
   b.fc.pop_percent = 100;
   b.fc.rec_percent = 100;
@@ -1599,36 +1587,36 @@ void test_test_modes(Bench& b) {
   refuse(2, "PN while frame control is busy");
   b.every_cycle = [](In& in) { in.test_active = true; };
   refuse(1, "CW while the last mode winds down");
-  auto active = b.rd(host::kTestCtrl);
-  auto busy = b.rd(host::kStatus);
+  auto active = b.rd(txreg::kTestCtrl);
+  auto busy = b.rd(txreg::kStatus);
   b.drain();
   b.expect_read(active, 0x10, "ACTIVE from the test-mode unit");
-  if (!(busy->rdata & host::kStatusBusy)) b.fail("BUSY clear while a mode winds down");
+  if (!(busy->rdata & txreg::kStatusBusy)) b.fail("BUSY clear while a mode winds down");
   b.every_cycle = [](In& in) { in.repeat_active = true; };
   refuse(3, "repeated frame while a repeat context is held");
   b.every_cycle = nullptr;
 
   // Refuse PN without a seed, then enter it
-  b.wr(host::kTestPn, 0x3F010000);
+  b.wr(txreg::kTestPn, 0x3F010000);
   refuse(2, "PN with seed 0");
-  b.wr(host::kTestPn, 0x00007FFF);
-  auto pn = b.wr(host::kTestCtrl, 2);
+  b.wr(txreg::kTestPn, 0x00007FFF);
+  auto pn = b.wr(txreg::kTestCtrl, 2);
   b.drain();
   b.expect_ok(pn, "PN entry");
   snapshot(0x33, 0x00007FFF, 7, "PN entry");
-  if (b.dut()->o_test_mode != host::kModePn) b.fail("o_test_mode not PN");
-  b.wr(host::kTestCtrl, 0);
+  if (b.dut()->o_test_mode != txreg::kModePn) b.fail("o_test_mode not PN");
+  b.wr(txreg::kTestCtrl, 0);
   b.idle(10);
-  auto ctrl4 = b.rd(host::kTestCtrl);
+  auto ctrl4 = b.rd(txreg::kTestCtrl);
   b.drain();
   b.expect_read(ctrl4, 0, "TEST_CTRL after PN wound down");
 }
 
 // Enter repeated-frame mode with an interval and push the staged descriptor
 XferPtr repeat_push(Bench& b, uint32_t interval) {
-  b.wr(host::kTestRepeat, interval);
-  auto enter = b.wr(host::kTestCtrl, host::kModeRepeat);
-  auto push = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kTestRepeat, interval);
+  auto enter = b.wr(txreg::kTestCtrl, txreg::kModeRepeat);
+  auto push = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(enter, "repeated-frame entry");
   return push;
@@ -1646,16 +1634,16 @@ void expect_waited_error(Bench& b, const XferPtr& x, const char* what) {
   if (x->waits != host::kRepeatPushWait + 1 || x->resp_cycles != 2) {
     b.fail("%s: %d waits, %d with HRESP high", what, x->waits, x->resp_cycles);
   }
-  auto e = b.rd(host::kError);
+  auto e = b.rd(txreg::kError);
   b.drain();
-  b.expect_read(e, host::kErrPushInvalid, what);
-  b.wr(host::kError, host::kErrAll);
+  b.expect_read(e, txreg::kErrPushInvalid, what);
+  b.wr(txreg::kError, txreg::kErrAll);
   b.drain();
 }
 
 // Leave the mode and let frame control take everything queued
 void settle(Bench& b) {
-  b.wr(host::kTestCtrl, 0);
+  b.wr(txreg::kTestCtrl, 0);
   b.drain();
   const FcPolicy saved = b.fc;
   b.fc.pop_percent = 100;
@@ -1663,8 +1651,8 @@ void settle(Bench& b) {
   for (int i = 0; i < 400 && (b.model.queue_size() || b.inflight() || b.repeat_held()); i++) b.step();
   if (b.model.queue_size() || b.inflight() || b.repeat_held()) b.fail("frame control did not settle");
   b.fc = saved;
-  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
-  b.wr(host::kError, host::kErrAll);
+  for (int i = 0; i < 8; i++) b.wr(txreg::kRecPop, 0);
+  b.wr(txreg::kError, txreg::kErrAll);
   b.drain();
 }
 
@@ -1672,13 +1660,13 @@ void test_repeat_push(Bench& b) {
   b.fc = FcPolicy{};
   b.fc.busy_while_inflight = false;
   b.stage_valid(0);
-  b.wr(host::kDTiming, 1);
-  b.wr(host::kDFrame, 20);
+  b.wr(txreg::kDTiming, 1);
+  b.wr(txreg::kDFrame, 20);
   b.drain();
 
   // Wait on the first push after entry only
   auto first = repeat_push(b, 0xFFFFFFFFu);
-  auto second = b.wr(host::kDescPush, 0);
+  auto second = b.wr(txreg::kDescPush, 0);
   b.drain();
   expect_waited_ok(b, first, "first repeat push");
   b.expect_ok(second, "second repeat push");
@@ -1686,45 +1674,45 @@ void test_repeat_push(Bench& b) {
   settle(b);
 
   // Wait again after a refused first push
-  b.wr(host::kDScrambler, 0);
+  b.wr(txreg::kDScrambler, 0);
   expect_waited_error(b, repeat_push(b, 0xFFFFFFFFu), "first repeat push with an invalid field");
-  b.wr(host::kDScrambler, 0x1234);
-  auto retry = b.wr(host::kDescPush, 0);
-  auto third = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDScrambler, 0x1234);
+  auto retry = b.wr(txreg::kDescPush, 0);
+  auto third = b.wr(txreg::kDescPush, 0);
   b.drain();
   expect_waited_ok(b, retry, "repeat push after a refusal");
   if (third->waits != 0) b.fail("push after the repeated one waited");
   settle(b);
 
   // Refuse a long frame, then take a shorter one that fits
-  b.wr(host::kDFrame, 1000);
-  b.wr(host::kDPhy, 0x5A0000);
+  b.wr(txreg::kDFrame, 1000);
+  b.wr(txreg::kDPhy, 0x5A0000);
   b.drain();
   const uint64_t long_air = b.model.staging().airtime();
-  b.wr(host::kDFrame, 100);
+  b.wr(txreg::kDFrame, 100);
   b.drain();
   const uint64_t short_air = b.model.staging().airtime();
-  b.wr(host::kDFrame, 1000);
+  b.wr(txreg::kDFrame, 1000);
   expect_waited_error(b, repeat_push(b, uint32_t(short_air)), "long frame against a short interval");
-  b.wr(host::kDFrame, 100);
-  auto fits = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDFrame, 100);
+  auto fits = b.wr(txreg::kDescPush, 0);
   b.drain();
   expect_waited_ok(b, fits, "short frame against its own airtime");
   if (long_air <= short_air) b.fail("airtime does not grow with the PSDU");
   settle(b);
 
   // End the wait by leaving or by an abort
-  b.wr(host::kTestCtrl, host::kModeRepeat);
-  b.wr(host::kTestCtrl, 0);
-  auto after_leave = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kTestCtrl, txreg::kModeRepeat);
+  b.wr(txreg::kTestCtrl, 0);
+  auto after_leave = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(after_leave, "push after leaving");
   if (after_leave->waits != 0) b.fail("push after leaving waited");
   settle(b);
-  b.wr(host::kTestCtrl, host::kModeRepeat);
-  b.wr(host::kCtrl, 1);
-  auto ctrl = b.rd(host::kTestCtrl);
-  auto after_abort = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kTestCtrl, txreg::kModeRepeat);
+  b.wr(txreg::kCtrl, 1);
+  auto ctrl = b.rd(txreg::kTestCtrl);
+  auto after_abort = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_read(ctrl, 0, "abort is a stop request in repeated-frame mode");
   b.expect_ok(after_abort, "push after an abort");
@@ -1732,9 +1720,9 @@ void test_repeat_push(Bench& b) {
   settle(b);
 
   // Reset in the middle of the wait, so the push is performed on the reset state
-  b.wr(host::kTestRepeat, 0xFFFFFFFFu);
-  b.wr(host::kTestCtrl, host::kModeRepeat);
-  auto held = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kTestRepeat, 0xFFFFFFFFu);
+  b.wr(txreg::kTestCtrl, txreg::kModeRepeat);
+  auto held = b.wr(txreg::kDescPush, 0);
   for (int i = 0; i < 100 && held->ap_cycle < 0; i++) b.step();
   b.idle(2);
   b.reset(3);
@@ -1748,22 +1736,22 @@ void test_repeat_airtime(Bench& b) {
   b.fc = FcPolicy{};
   b.fc.busy_while_inflight = false;
   b.stage_valid(0);
-  b.wr(host::kDTiming, 0);
+  b.wr(txreg::kDTiming, 0);
   b.drain();
   for (int psdu = 0; psdu <= 1023; psdu++) {
     // A PSDU of one byte is refused for itself, so its airtime cannot be seen
     if (psdu == 1) continue;
-    b.wr(host::kDFrame, uint32_t(psdu));
-    b.wr(host::kDPhy, (0x5Au << 16) | (uint32_t(b.rand_int(18)) << 8) | (uint32_t(b.rand_int(2)) << 4) |
-                          uint32_t(b.rand_int(3)));
-    b.wr(host::kDPreamble, b.chance(10) ? 1024 : 16 + b.rand_int(1009));
-    b.wr(host::kDSts, (uint32_t(b.rand_int(3)) << 4) | uint32_t(b.rand_int(3)));
+    b.wr(txreg::kDFrame, uint32_t(psdu));
+    b.wr(txreg::kDPhy,
+         (0x5Au << 16) | (uint32_t(b.rand_int(18)) << 8) | (uint32_t(b.rand_int(2)) << 4) | uint32_t(b.rand_int(3)));
+    b.wr(txreg::kDPreamble, b.chance(10) ? 1024 : 16 + b.rand_int(1009));
+    b.wr(txreg::kDSts, (uint32_t(b.rand_int(3)) << 4) | uint32_t(b.rand_int(3)));
     b.drain();
     const uint64_t airtime = b.model.staging().airtime();
     char name[48];
     std::snprintf(name, sizeof name, "PSDU %d interval A - 1", psdu);
     expect_waited_error(b, repeat_push(b, uint32_t(airtime - 1)), name);
-    b.wr(host::kTestCtrl, 0);
+    b.wr(txreg::kTestCtrl, 0);
     std::snprintf(name, sizeof name, "PSDU %d interval A", psdu);
     expect_waited_ok(b, repeat_push(b, uint32_t(airtime)), name);
     settle(b);
@@ -1775,8 +1763,8 @@ void test_release_keep(Bench& b) {
   b.fc = FcPolicy{};
   b.fc.busy_while_inflight = false;
   b.stage_valid(0);
-  b.wr(host::kDTiming, 1);
-  b.wr(host::kDFrame, 50);
+  b.wr(txreg::kDTiming, 1);
+  b.wr(txreg::kDFrame, 50);
   b.drain();
 
   // Keep the buffer owned through repetitions
@@ -1789,20 +1777,20 @@ void test_release_keep(Bench& b) {
   b.fc.rec_percent = 0;
   b.idle(4);
   if (!b.repeat_held()) b.fail("repeat context not taken");
-  auto records = b.rd(host::kStatus);
-  for (int i = 0; i < 8; i++) b.wr(host::kRecPop, 0);
-  b.wr(host::kError, host::kErrAll);
-  auto status = b.rd(host::kStatus);
-  auto write = b.wr(host::kTxBuf0 + 16, 0x12345678);
+  auto records = b.rd(txreg::kStatus);
+  for (int i = 0; i < 8; i++) b.wr(txreg::kRecPop, 0);
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto status = b.rd(txreg::kStatus);
+  auto write = b.wr(txreg::kTxBuf0 + 16, 0x12345678);
   b.drain();
   if (!(status->rdata & (1u << 11))) b.fail("buffer 0 free during repetitions");
   if (((records->rdata >> 4) & 0xF) == 0) b.fail("no repetition records");
-  expect_refusal(b, write, host::kErrBufOwned, "write to the repeated buffer");
+  expect_refusal(b, write, txreg::kErrBufOwned, "write to the repeated buffer");
 
   // Hold descriptors pushed behind the repeated one
   b.stage_valid(1);
-  b.wr(host::kDFrame, 0x1000 | 30);
-  auto behind = b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDFrame, 0x1000 | 30);
+  auto behind = b.wr(txreg::kDescPush, 0);
   b.drain();
   b.expect_ok(behind, "push behind the repeated descriptor");
   if (behind->waits != 0) b.fail("push behind the repeated descriptor waited");
@@ -1811,17 +1799,17 @@ void test_release_keep(Bench& b) {
 
   // Stop, and release once after the last repetition record
   b.fc.rec_percent = 100;
-  b.wr(host::kTestCtrl, 0);
+  b.wr(txreg::kTestCtrl, 0);
   b.drain();
   b.idle(40);
   if (b.repeat_held() || b.model.refs(0) != 0) b.fail("repeat reference not released");
-  auto active = b.rd(host::kTestCtrl);
+  auto active = b.rd(txreg::kTestCtrl);
   b.drain();
   b.expect_read(active, 0, "ACTIVE after the release");
   settle(b);
 
   // Release by the last repetition record, with keep clear
-  b.wr(host::kDFrame, 50);
+  b.wr(txreg::kDFrame, 50);
   expect_waited_ok(b, repeat_push(b, 0xFFFFFFFFu), "repeated descriptor again");
   b.fc.pop_percent = 100;
   b.fc.rep_percent = 30;
@@ -1829,7 +1817,7 @@ void test_release_keep(Bench& b) {
   b.idle(30);
   b.fc.rep_percent = 0;
   b.fc.release_by_record_percent = 100;
-  b.wr(host::kTestCtrl, 0);
+  b.wr(txreg::kTestCtrl, 0);
   b.drain();
   b.fc.rec_percent = 100;
   b.idle(40);
@@ -1843,10 +1831,10 @@ void test_release_keep(Bench& b) {
   b.idle(4);
   b.fc.pop_percent = 0;
   if (!b.repeat_held()) b.fail("repeat context not taken before the flush");
-  b.wr(host::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
   b.fc.auto_release = false;
-  b.wr(host::kTestCtrl, 0);
-  auto flush = b.wr(host::kCtrl, 2);
+  b.wr(txreg::kTestCtrl, 0);
+  auto flush = b.wr(txreg::kCtrl, 2);
   flush->on_after = [&b](In&) {
     b.later(1, [](In& in) {
       in.release = true;
@@ -1856,7 +1844,7 @@ void test_release_keep(Bench& b) {
   b.drain();
   b.idle(4);
   b.fc.auto_release = true;
-  auto freed = b.rd(host::kStatus);
+  auto freed = b.rd(txreg::kStatus);
   b.drain();
   if (freed->rdata & (1u << 11)) b.fail("buffer 0 owned after release and flush");
   if (b.model.refs(0) != 0) b.fail("model holds buffer 0 after release and flush");

@@ -110,7 +110,7 @@ Bench::Bench(VerilatedContext* context, uint64_t seed) : top_(new Val_rx_host_tb
   for (int b = 0; b < 2; b++) {
     for (uint32_t w = 0; w < 256; w++) {
       uint32_t value = rand32();
-      write((b ? reg::kBuf1 : reg::kBuf0) + 4 * w, value);
+      write((b ? AL_RX_BUF_OFFSET(1) : AL_RX_BUF_OFFSET(0)) + 4 * w, value);
       mirror_[static_cast<size_t>(b)][w] = value;
     }
   }
@@ -284,15 +284,15 @@ void Bench::expect_rx_en(int64_t from, int64_t to, bool level, const char* what)
 
 void Bench::configure(const Config& cfg) {
   bool ok = true;
-  ok &= write(reg::kOpenLo, static_cast<uint32_t>(cfg.open));
-  ok &= write(reg::kOpenHi, static_cast<uint32_t>((cfg.open >> 32) & 0xFF));
-  ok &= write(reg::kTimeout, cfg.timeout);
-  ok &= write(reg::kPhy, cfg.phy());
-  ok &= write(reg::kScrambler, cfg.scrambler);
-  ok &= write(reg::kAntd, cfg.antd);
-  ok &= write(reg::kAcq, cfg.acq());
-  ok &= write(reg::kCir, cfg.cir());
-  ok &= write(reg::kLead, cfg.lead);
+  ok &= write(AL_RX_W_OPEN_LO_OFFSET, static_cast<uint32_t>(cfg.open));
+  ok &= write(AL_RX_W_OPEN_HI_OFFSET, static_cast<uint32_t>((cfg.open >> 32) & 0xFF));
+  ok &= write(AL_RX_W_TIMEOUT_OFFSET, cfg.timeout);
+  ok &= write(AL_RX_W_PHY_OFFSET, cfg.phy());
+  ok &= write(AL_RX_W_SCRAMBLER_OFFSET, cfg.scrambler);
+  ok &= write(AL_RX_W_ANTD_OFFSET, cfg.antd);
+  ok &= write(AL_RX_W_ACQ_OFFSET, cfg.acq());
+  ok &= write(AL_RX_W_CIR_OFFSET, cfg.cir());
+  ok &= write(AL_RX_W_LEAD_OFFSET, cfg.lead);
   if (!ok) fail("configuration write got ERROR");
 }
 
@@ -311,7 +311,7 @@ Window Bench::start(const Config& cfg, bool at) {
   w.cfg = cfg;
   w.at = at;
   w.buffer = model_.free_buffer();
-  bool ok = write(reg::kCtrl, reg::kStart | (at ? reg::kAtTime : 0));
+  bool ok = write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START | (at ? AL_RX_CTRL_AT_TIME : 0));
   w.c_d = last_beat().data_cycle;
   if (!ok) fail("RX_START got ERROR");
   if (w.buffer < 0) fail("bench started a window with no free buffer");
@@ -321,13 +321,13 @@ Window Bench::start(const Config& cfg, bool at) {
 }
 
 bool Bench::start_refused(uint32_t expect_error_bit, const char* what) {
-  write(reg::kError, reg::kErrAll);
-  bool ok = write(reg::kCtrl, reg::kStart);
-  uint32_t error = read(reg::kError);
+  write(AL_RX_ERROR_OFFSET, kErrAll);
+  bool ok = write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START);
+  uint32_t error = read(AL_RX_ERROR_OFFSET);
   bool good = !ok && error == expect_error_bit;
   if (!good) fail("%s: start %s with ERROR 0x%02x, expected ERROR response and 0x%02x", what, ok ? "taken" : "refused",
                   error, expect_error_bit);
-  write(reg::kError, reg::kErrAll);
+  write(AL_RX_ERROR_OFFSET, kErrAll);
   return good;
 }
 
@@ -504,7 +504,7 @@ void Bench::play(const Window& w, const Plan& p) {
 // Apply a stop in a given cycle, its data phase one cycle earlier
 void Bench::stop_at(int64_t applied_cycle) {
   run_until(static_cast<uint64_t>(applied_cycle - 2));
-  bool ok = write(reg::kCtrl, reg::kStop);
+  bool ok = write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_STOP);
   if (!ok) fail("RX_STOP got ERROR");
   if (static_cast<int64_t>(last_beat().data_cycle) + 1 != applied_cycle)
     fail("bench could not place the stop in cycle %" PRId64, applied_cycle);
@@ -554,11 +554,11 @@ Outcome Bench::finish(Window& w, const Plan& p, const char* what, bool check_fro
 
 Record Bench::read_head() {
   Record r;
-  uint32_t status = read(reg::kRecStatus);
-  uint32_t ts_lo = read(reg::kRecTsLo);
-  uint32_t ts_hi = read(reg::kRecTsHi);
-  uint32_t path = read(reg::kRecPath);
-  uint32_t cfo = read(reg::kRecCfo);
+  uint32_t status = read(AL_RX_REC_STATUS_OFFSET);
+  uint32_t ts_lo = read(AL_RX_REC_TS_LO_OFFSET);
+  uint32_t ts_hi = read(AL_RX_REC_TS_HI_OFFSET);
+  uint32_t path = read(AL_RX_REC_PATH_OFFSET);
+  uint32_t cfo = read(AL_RX_REC_CFO_OFFSET);
   r.valid = (status & 1) != 0;
   r.status = static_cast<int>((status >> 1) & 7);
   r.buffer = static_cast<int>((status >> 4) & 1);
@@ -582,9 +582,9 @@ void Bench::check_head(const char* what) {
   Record want;
   if (!model_.fifo.empty()) want = model_.fifo.front();
   if (!(got == want)) fail("%s: head record\n      got  %s\n      want %s", what, got.text().c_str(), want.text().c_str());
-  uint32_t count = read(reg::kRecCount);
+  uint32_t count = read(AL_RX_REC_COUNT_OFFSET);
   if (count != model_.fifo.size()) fail("%s: REC_COUNT %u, expected %zu", what, count, model_.fifo.size());
-  uint32_t status = read(reg::kStatus);
+  uint32_t status = read(AL_RX_STATUS_OFFSET);
   uint32_t owned = (status >> 4) & 3;
   uint32_t held = (status >> 6) & 3;
   uint32_t want_owned = (model_.owned[0] ? 1u : 0u) | (model_.owned[1] ? 2u : 0u);
@@ -595,13 +595,13 @@ void Bench::check_head(const char* what) {
 
 void Bench::pop(const char* what) {
   check_head(what);
-  if (!write(reg::kRecPop, 0)) fail("%s: REC_POP got ERROR", what);
+  if (!write(AL_RX_REC_POP_OFFSET, 0)) fail("%s: REC_POP got ERROR", what);
   model_.pop();
 }
 
 void Bench::clear_errors() {
-  write(reg::kError, reg::kErrAll);
-  write(reg::kIrqStatus, 3);
+  write(AL_RX_ERROR_OFFSET, kErrAll);
+  write(AL_RX_IRQ_STATUS_OFFSET, 3);
   model_.overflow = false;
 }
 

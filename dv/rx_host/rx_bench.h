@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "../ahb/ahb_bfm.h"
+#include "al_uwb_rx_regs.h"
 
 class VerilatedContext;
 class Val_rx_host_tb;
@@ -31,51 +32,9 @@ constexpr int64_t kSymbolSamples = 1016;
 constexpr int64_t kSfdLimit = 1040;
 constexpr int kDepth = 4;
 
-namespace reg {
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kVersion = 0x004;
-constexpr uint32_t kCtrl = 0x008;
-constexpr uint32_t kStatus = 0x00C;
-constexpr uint32_t kIrqStatus = 0x010;
-constexpr uint32_t kIrqEnable = 0x014;
-constexpr uint32_t kError = 0x018;
-constexpr uint32_t kOpenLo = 0x100;
-constexpr uint32_t kOpenHi = 0x104;
-constexpr uint32_t kTimeout = 0x108;
-constexpr uint32_t kPhy = 0x10C;
-constexpr uint32_t kScrambler = 0x110;
-constexpr uint32_t kAntd = 0x114;
-constexpr uint32_t kAcq = 0x118;
-constexpr uint32_t kCir = 0x11C;
-constexpr uint32_t kLead = 0x120;
-constexpr uint32_t kRecStatus = 0x180;
-constexpr uint32_t kRecTsLo = 0x184;
-constexpr uint32_t kRecTsHi = 0x188;
-constexpr uint32_t kRecPath = 0x18C;
-constexpr uint32_t kRecCfo = 0x190;
-constexpr uint32_t kRecPop = 0x194;
-constexpr uint32_t kRecCount = 0x198;
-constexpr uint32_t kBuf0 = 0x800;
-constexpr uint32_t kBuf1 = 0xC00;
-
-constexpr uint32_t kIdValue = 0x414C5552;
-constexpr uint32_t kVersionValue = 0x00010002;
-constexpr uint32_t kStart = 1u << 0;
-constexpr uint32_t kStop = 1u << 1;
-constexpr uint32_t kAtTime = 1u << 4;
-constexpr uint32_t kStatusRxEn = 1u << 3;
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqError = 1u << 1;
-constexpr uint32_t kErrStartBusy = 1u << 0;
-constexpr uint32_t kErrNoBuffer = 1u << 1;
-constexpr uint32_t kErrConfigInvalid = 1u << 2;
-constexpr uint32_t kErrBufOwned = 1u << 3;
-constexpr uint32_t kErrBadAccess = 1u << 4;
-constexpr uint32_t kErrRecordOvf = 1u << 5;
-constexpr uint32_t kErrAll = 0x3F;
-constexpr uint32_t kAcqReset = 0x00081818;
-constexpr uint32_t kCirReset = 0x00308010;
-}  // namespace reg
+// Every bit of ERROR
+constexpr uint32_t kErrAll = AL_RX_ERROR_START_BUSY | AL_RX_ERROR_NO_BUFFER | AL_RX_ERROR_CONFIG_INVALID |
+                             AL_RX_ERROR_BUF_OWNED | AL_RX_ERROR_BAD_ACCESS | AL_RX_ERROR_RECORD_OVF;
 
 enum Phase { kIdle = 0, kPending = 1, kLead = 2, kSearch = 3, kSfd = 4, kData = 5, kDecode = 6 };
 enum Status { kOk = 0, kTimeout = 1, kSfdTimeout = 2, kPhrError = 3, kCrcError = 4, kBlocked = 5, kAborted = 6 };

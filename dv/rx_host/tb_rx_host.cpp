@@ -16,26 +16,8 @@
 
 using namespace rx;
 
-// Register header agrees with the bench
-static_assert(AL_RX_CTRL_OFFSET == reg::kCtrl && AL_RX_STATUS_OFFSET == reg::kStatus, "header");
-static_assert(AL_RX_IRQ_STATUS_OFFSET == reg::kIrqStatus && AL_RX_IRQ_ENABLE_OFFSET == reg::kIrqEnable, "header");
-static_assert(AL_RX_ERROR_OFFSET == reg::kError && AL_RX_W_OPEN_LO_OFFSET == reg::kOpenLo, "header");
-static_assert(AL_RX_W_OPEN_HI_OFFSET == reg::kOpenHi && AL_RX_W_TIMEOUT_OFFSET == reg::kTimeout, "header");
-static_assert(AL_RX_W_PHY_OFFSET == reg::kPhy && AL_RX_W_SCRAMBLER_OFFSET == reg::kScrambler, "header");
-static_assert(AL_RX_W_ANTD_OFFSET == reg::kAntd && AL_RX_W_ACQ_OFFSET == reg::kAcq, "header");
-static_assert(AL_RX_W_CIR_OFFSET == reg::kCir && AL_RX_W_LEAD_OFFSET == reg::kLead, "header");
-static_assert(AL_RX_REC_STATUS_OFFSET == reg::kRecStatus && AL_RX_REC_TS_LO_OFFSET == reg::kRecTsLo, "header");
-static_assert(AL_RX_REC_TS_HI_OFFSET == reg::kRecTsHi && AL_RX_REC_PATH_OFFSET == reg::kRecPath, "header");
-static_assert(AL_RX_REC_CFO_OFFSET == reg::kRecCfo && AL_RX_REC_POP_OFFSET == reg::kRecPop, "header");
-static_assert(AL_RX_REC_COUNT_OFFSET == reg::kRecCount && AL_RX_BUF_OFFSET(1) == reg::kBuf1, "header");
-static_assert(AL_RX_ID_VALUE == reg::kIdValue && AL_RX_VERSION_VALUE == reg::kVersionValue, "header");
-static_assert(AL_RX_CTRL_START == reg::kStart && AL_RX_CTRL_STOP == reg::kStop && AL_RX_CTRL_AT_TIME == reg::kAtTime,
-              "header");
-static_assert(AL_RX_ERROR_START_BUSY == reg::kErrStartBusy && AL_RX_ERROR_NO_BUFFER == reg::kErrNoBuffer, "header");
-static_assert(AL_RX_ERROR_CONFIG_INVALID == reg::kErrConfigInvalid && AL_RX_ERROR_BUF_OWNED == reg::kErrBufOwned,
-              "header");
-static_assert(AL_RX_ERROR_BAD_ACCESS == reg::kErrBadAccess && AL_RX_ERROR_RECORD_OVF == reg::kErrRecordOvf, "header");
-static_assert(AL_RX_W_ACQ_RESET == reg::kAcqReset && AL_RX_W_CIR_RESET == reg::kCirReset, "header");
+// Check the firmware header's identification, latencies and status codes
+static_assert(AL_RX_ID_VALUE == 0x414C5552u && AL_RX_VERSION_VALUE == 0x00010002u, "header");
 static_assert(AL_RX_START_LATENCY == kStartLatency && AL_RX_END_LATENCY == kEndLatency, "header");
 static_assert(AL_RX_OK == kOk && AL_RX_TIMEOUT == kTimeout && AL_RX_SFD_TIMEOUT == kSfdTimeout, "header");
 static_assert(AL_RX_PHR_ERROR == kPhrError && AL_RX_CRC_ERROR == kCrcError && AL_RX_BLOCKED == kBlocked, "header");
@@ -114,7 +96,8 @@ Plan frame_plan(Bench& b, const Window& w, int64_t from, bool crc_ok, int words)
 void check_buffer(Bench& b, int buffer, int words, const char* what) {
   for (int k = 0; k < words; k++) {
     bool error = false;
-    uint32_t value = b.read((buffer ? reg::kBuf1 : reg::kBuf0) + 4 * static_cast<uint32_t>(k), &error);
+    uint32_t value =
+        b.read((buffer ? AL_RX_BUF_OFFSET(1) : AL_RX_BUF_OFFSET(0)) + 4 * static_cast<uint32_t>(k), &error);
     uint32_t want = b.mirror()[static_cast<size_t>(buffer)][static_cast<size_t>(k)];
     if (error || value != want) {
       b.fail("%s: buffer %d word %d reads 0x%08x%s, expected 0x%08x", what, buffer, k, value, error ? " (ERROR)" : "",
@@ -136,18 +119,29 @@ void test_registers(Bench& b) {
     uint32_t addr;
     uint32_t value;
   };
-  const Reset resets[] = {{reg::kId, reg::kIdValue},  {reg::kVersion, reg::kVersionValue},
-                          {reg::kCtrl, 0},            {reg::kStatus, 0},
-                          {reg::kIrqStatus, 0},       {reg::kIrqEnable, 0},
-                          {reg::kError, 0},           {reg::kOpenLo, 0},
-                          {reg::kOpenHi, 0},          {reg::kTimeout, 0},
-                          {reg::kPhy, 0},             {reg::kScrambler, 0},
-                          {reg::kAntd, 0},            {reg::kAcq, reg::kAcqReset},
-                          {reg::kCir, reg::kCirReset}, {reg::kLead, 0},
-                          {reg::kRecStatus, 0},       {reg::kRecTsLo, 0},
-                          {reg::kRecTsHi, 0},         {reg::kRecPath, 0},
-                          {reg::kRecCfo, 0},          {reg::kRecPop, 0},
-                          {reg::kRecCount, 0}};
+  const Reset resets[] = {{AL_RX_ID_OFFSET, AL_RX_ID_VALUE},
+                          {AL_RX_VERSION_OFFSET, AL_RX_VERSION_VALUE},
+                          {AL_RX_CTRL_OFFSET, 0},
+                          {AL_RX_STATUS_OFFSET, 0},
+                          {AL_RX_IRQ_STATUS_OFFSET, 0},
+                          {AL_RX_IRQ_ENABLE_OFFSET, 0},
+                          {AL_RX_ERROR_OFFSET, 0},
+                          {AL_RX_W_OPEN_LO_OFFSET, 0},
+                          {AL_RX_W_OPEN_HI_OFFSET, 0},
+                          {AL_RX_W_TIMEOUT_OFFSET, 0},
+                          {AL_RX_W_PHY_OFFSET, 0},
+                          {AL_RX_W_SCRAMBLER_OFFSET, 0},
+                          {AL_RX_W_ANTD_OFFSET, 0},
+                          {AL_RX_W_ACQ_OFFSET, AL_RX_W_ACQ_RESET},
+                          {AL_RX_W_CIR_OFFSET, AL_RX_W_CIR_RESET},
+                          {AL_RX_W_LEAD_OFFSET, 0},
+                          {AL_RX_REC_STATUS_OFFSET, 0},
+                          {AL_RX_REC_TS_LO_OFFSET, 0},
+                          {AL_RX_REC_TS_HI_OFFSET, 0},
+                          {AL_RX_REC_PATH_OFFSET, 0},
+                          {AL_RX_REC_CFO_OFFSET, 0},
+                          {AL_RX_REC_POP_OFFSET, 0},
+                          {AL_RX_REC_COUNT_OFFSET, 0}};
   for (const auto& r : resets) {
     uint32_t v = b.expect_read(r.addr, false, "reset value");
     if (v != r.value) b.fail("register 0x%03x reads 0x%08x after reset, expected 0x%08x", r.addr, v, r.value);
@@ -158,10 +152,11 @@ void test_registers(Bench& b) {
     uint32_t addr;
     uint32_t mask;
   };
-  const Field fields[] = {{reg::kOpenLo, 0xFFFFFFFF}, {reg::kOpenHi, 0xFF},   {reg::kTimeout, 0xFFFFFFFF},
-                          {reg::kPhy, 0x00FF1F13},    {reg::kScrambler, 0x7FFF}, {reg::kAntd, 0xFFFF},
-                          {reg::kAcq, 0x003F3FFF},    {reg::kCir, 0xFFFF3F}, {reg::kLead, 0xFFF},
-                          {reg::kIrqEnable, 0x3}};
+  const Field fields[] = {{AL_RX_W_OPEN_LO_OFFSET, 0xFFFFFFFF}, {AL_RX_W_OPEN_HI_OFFSET, 0xFF},
+                          {AL_RX_W_TIMEOUT_OFFSET, 0xFFFFFFFF}, {AL_RX_W_PHY_OFFSET, 0x00FF1F13},
+                          {AL_RX_W_SCRAMBLER_OFFSET, 0x7FFF},   {AL_RX_W_ANTD_OFFSET, 0xFFFF},
+                          {AL_RX_W_ACQ_OFFSET, 0x003F3FFF},     {AL_RX_W_CIR_OFFSET, 0xFFFF3F},
+                          {AL_RX_W_LEAD_OFFSET, 0xFFF},         {AL_RX_IRQ_ENABLE_OFFSET, 0x3}};
   for (int round = 0; round < 6; round++) {
     for (const auto& f : fields) {
       uint32_t value = round == 0 ? 0xFFFFFFFF : (round == 1 ? 0 : b.rand32());
@@ -172,11 +167,12 @@ void test_registers(Bench& b) {
                value & f.mask);
     }
   }
-  b.write(reg::kIrqEnable, 0);
+  b.write(AL_RX_IRQ_ENABLE_OFFSET, 0);
 
   // Writes to read-only registers are ignored
-  const uint32_t read_only[] = {reg::kId, reg::kVersion, reg::kStatus, reg::kRecStatus, reg::kRecTsLo,
-                                reg::kRecTsHi, reg::kRecPath, reg::kRecCfo, reg::kRecCount};
+  const uint32_t read_only[] = {AL_RX_ID_OFFSET,         AL_RX_VERSION_OFFSET,   AL_RX_STATUS_OFFSET,
+                                AL_RX_REC_STATUS_OFFSET, AL_RX_REC_TS_LO_OFFSET, AL_RX_REC_TS_HI_OFFSET,
+                                AL_RX_REC_PATH_OFFSET,   AL_RX_REC_CFO_OFFSET,   AL_RX_REC_COUNT_OFFSET};
   for (uint32_t addr : read_only) {
     uint32_t before = b.read(addr);
     b.expect_write(addr, b.rand32(), false, "read-only write");
@@ -189,51 +185,61 @@ void test_registers(Bench& b) {
     bool write;
     uint8_t size;
   };
-  const Bad bad[] = {{0x01C, false, 2}, {0x01C, true, 2}, {0x0FC, false, 2}, {0x124, true, 2}, {0x19C, false, 2},
-                     {0x7FC, true, 2},  {0x400, false, 2}, {reg::kLead, true, 0}, {reg::kLead, true, 1},
-                     {reg::kOpenLo + 2, false, 2}, {reg::kBuf0 + 1, false, 1}, {reg::kBuf1 + 2, true, 2},
-                     {reg::kBuf0, false, 3}, {reg::kId, false, 3}};
-  b.write(reg::kLead, 0x5A5);
+  const Bad bad[] = {{0x01C, false, 2},
+                     {0x01C, true, 2},
+                     {0x0FC, false, 2},
+                     {0x124, true, 2},
+                     {0x19C, false, 2},
+                     {0x7FC, true, 2},
+                     {0x400, false, 2},
+                     {AL_RX_W_LEAD_OFFSET, true, 0},
+                     {AL_RX_W_LEAD_OFFSET, true, 1},
+                     {AL_RX_W_OPEN_LO_OFFSET + 2, false, 2},
+                     {AL_RX_BUF_OFFSET(0) + 1, false, 1},
+                     {AL_RX_BUF_OFFSET(1) + 2, true, 2},
+                     {AL_RX_BUF_OFFSET(0), false, 3},
+                     {AL_RX_ID_OFFSET, false, 3}};
+  b.write(AL_RX_W_LEAD_OFFSET, 0x5A5);
   for (const auto& a : bad) {
-    b.write(reg::kError, reg::kErrAll);
-    b.write(reg::kIrqStatus, 3);
+    b.write(AL_RX_ERROR_OFFSET, kErrAll);
+    b.write(AL_RX_IRQ_STATUS_OFFSET, 3);
     std::vector<Beat> beats(1);
     beats[0].addr = a.addr;
     beats[0].write = a.write;
     beats[0].size = a.size;
     beats[0].wdata = b.rand32();
     b.transfer(beats);
-    uint32_t error = b.read(reg::kError);
-    uint32_t irq = b.read(reg::kIrqStatus);
-    if (!beats[0].error || error != reg::kErrBadAccess || irq != reg::kIrqError)
+    uint32_t error = b.read(AL_RX_ERROR_OFFSET);
+    uint32_t irq = b.read(AL_RX_IRQ_STATUS_OFFSET);
+    if (!beats[0].error || error != AL_RX_ERROR_BAD_ACCESS || irq != AL_RX_IRQ_ERROR)
       b.fail("bad access 0x%03x write %d size %d: %s, ERROR 0x%02x, IRQ_STATUS 0x%x", a.addr, a.write, a.size,
              beats[0].error ? "ERROR" : "OKAY", error, irq);
   }
-  if (b.read(reg::kLead) != 0x5A5) b.fail("a refused narrow write reached W_LEAD");
+  if (b.read(AL_RX_W_LEAD_OFFSET) != 0x5A5) b.fail("a refused narrow write reached W_LEAD");
 
   // Narrow register reads return the whole word
   for (uint8_t size = 0; size < 2; size++) {
     bool error = false;
-    uint32_t v = b.read(reg::kId + (size == 0 ? 3 : 2), &error, size);
-    if (error || v != reg::kIdValue) b.fail("narrow read of ID returned 0x%08x", v);
+    uint32_t v = b.read(AL_RX_ID_OFFSET + (size == 0 ? 3 : 2), &error, size);
+    if (error || v != AL_RX_ID_VALUE) b.fail("narrow read of ID returned 0x%08x", v);
   }
 
   // W1C and the interrupt level
-  b.write(reg::kError, reg::kErrAll);
-  b.write(reg::kIrqStatus, 3);
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
+  b.write(AL_RX_IRQ_STATUS_OFFSET, 3);
   b.read(0x020);
-  b.write(reg::kIrqEnable, reg::kIrqError);
+  b.write(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_ERROR);
   b.idle(2);
   if (!b.top().o_irq) b.fail("o_irq low with IRQ_STATUS.ERROR enabled");
-  b.write(reg::kError, 0);
-  if (b.read(reg::kError) != reg::kErrBadAccess) b.fail("writing 0 to ERROR changed it");
-  b.write(reg::kError, reg::kErrBadAccess);
-  if (b.read(reg::kError) != 0) b.fail("W1C of ERROR.BAD_ACCESS did not clear it");
+  b.write(AL_RX_ERROR_OFFSET, 0);
+  if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_BAD_ACCESS) b.fail("writing 0 to ERROR changed it");
+  b.write(AL_RX_ERROR_OFFSET, AL_RX_ERROR_BAD_ACCESS);
+  if (b.read(AL_RX_ERROR_OFFSET) != 0) b.fail("W1C of ERROR.BAD_ACCESS did not clear it");
   if (!b.top().o_irq) b.fail("o_irq fell with IRQ_STATUS.ERROR still set");
-  b.write(reg::kIrqStatus, reg::kIrqError);
+  b.write(AL_RX_IRQ_STATUS_OFFSET, AL_RX_IRQ_ERROR);
   b.idle(2);
   if (b.top().o_irq) b.fail("o_irq high after IRQ_STATUS was cleared");
-  b.write(reg::kIrqEnable, 0);
+  b.write(AL_RX_IRQ_ENABLE_OFFSET, 0);
 
   // Buffers: words, narrow writes and narrow reads, with random idle and other-slave waits
   b.set_random_idle(true);
@@ -241,7 +247,7 @@ void test_registers(Bench& b) {
   for (int k = 0; k < 400; k++) {
     int buffer = b.rand_int(2);
     uint32_t word = static_cast<uint32_t>(b.rand_int(256));
-    uint32_t base = (buffer ? reg::kBuf1 : reg::kBuf0) + 4 * word;
+    uint32_t base = (buffer ? AL_RX_BUF_OFFSET(1) : AL_RX_BUF_OFFSET(0)) + 4 * word;
     uint32_t& m = b.mirror()[static_cast<size_t>(buffer)][word];
     int kind = b.rand_int(5);
     uint32_t value = b.rand32();
@@ -270,8 +276,8 @@ void test_registers(Bench& b) {
   b.set_random_idle(false);
   b.set_other_waits(0.0);
   for (int buffer = 0; buffer < 2; buffer++) check_buffer(b, buffer, 256, "buffer audit");
-  b.write(reg::kError, reg::kErrAll);
-  if (b.read(reg::kError) != 0) b.fail("ERROR not clear after the register checks");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
+  if (b.read(AL_RX_ERROR_OFFSET) != 0) b.fail("ERROR not clear after the register checks");
 }
 
 // Immediate windows: o_rx_en exactly RX_START_LATENCY after the start, T_open its lead later
@@ -287,10 +293,10 @@ void test_start_immediate(Bench& b) {
 
     // Start and read STATUS in the next cycle, the start still on its way
     std::vector<Beat> beats(2);
-    beats[0].addr = reg::kCtrl;
+    beats[0].addr = AL_RX_CTRL_OFFSET;
     beats[0].write = true;
-    beats[0].wdata = reg::kStart;
-    beats[1].addr = reg::kStatus;
+    beats[0].wdata = AL_RX_CTRL_START;
+    beats[1].addr = AL_RX_STATUS_OFFSET;
     b.transfer(beats);
     Window w;
     w.cfg = cfg;
@@ -371,24 +377,24 @@ void test_refusals(Bench& b) {
     Config c = good;
     bad.change(c);
     b.configure(c);
-    b.start_refused(reg::kErrConfigInvalid, bad.what);
+    b.start_refused(AL_RX_ERROR_CONFIG_INVALID, bad.what);
   }
   b.idle(20);
-  if (b.read(reg::kStatus) != 0 || b.top().o_rx_en) b.fail("a refused start opened a window");
+  if (b.read(AL_RX_STATUS_OFFSET) != 0 || b.top().o_rx_en) b.fail("a refused start opened a window");
 
   // A start while pending, and while the previous start is on its way
   b.configure(good);
   std::vector<Beat> beats(2);
-  beats[0].addr = reg::kCtrl;
+  beats[0].addr = AL_RX_CTRL_OFFSET;
   beats[0].write = true;
-  beats[0].wdata = reg::kStart | reg::kAtTime;
+  beats[0].wdata = AL_RX_CTRL_START | AL_RX_CTRL_AT_TIME;
   beats[1] = beats[0];
   Config far = good;
   far.open = (b.sys_time(b.cycle() + 60) + 80 * 100000) & kTimeMask;
   b.configure(far);
   b.transfer(beats);
   if (beats[0].error || !beats[1].error) b.fail("back-to-back starts: %d %d, expected OKAY then ERROR", beats[0].error, beats[1].error);
-  if (b.read(reg::kError) != reg::kErrStartBusy) b.fail("back-to-back start did not set START_BUSY");
+  if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_START_BUSY) b.fail("back-to-back start did not set START_BUSY");
   Window w;
   w.cfg = far;
   w.at = true;
@@ -397,21 +403,22 @@ void test_refusals(Bench& b) {
   b.model().take(w.buffer);
   b.predict_start(w);
   b.idle(10);
-  b.start_refused(reg::kErrStartBusy, "start while pending");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start while pending");
 
   // Busy is reported before an invalid configuration
   Config bad = far;
   bad.sfd = 0;
   b.configure(bad);
-  b.start_refused(reg::kErrStartBusy, "invalid start while pending");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "invalid start while pending");
   b.configure(far);
 
   // START with STOP refused: the stop is void too
-  b.write(reg::kError, reg::kErrAll);
-  if (b.write(reg::kCtrl, reg::kStart | reg::kStop)) b.fail("START and STOP on a pending window got OKAY");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
+  if (b.write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START | AL_RX_CTRL_STOP))
+    b.fail("START and STOP on a pending window got OKAY");
   b.idle(5);
-  if ((b.read(reg::kStatus) & 7) != kPending) b.fail("refused START and STOP stopped the window");
-  b.write(reg::kError, reg::kErrAll);
+  if ((b.read(AL_RX_STATUS_OFFSET) & 7) != kPending) b.fail("refused START and STOP stopped the window");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
 
   Plan p;
   p.stop = static_cast<int64_t>(b.cycle()) + 10;
@@ -427,15 +434,15 @@ void test_refusals(Bench& b) {
   Plan q = frame_plan(b, x, x.c_open + 100, true, 4);
   b.play(x, q);
   b.run_until(static_cast<uint64_t>(x.c_rise + 20));
-  b.start_refused(reg::kErrStartBusy, "start in LEAD");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start in LEAD");
   b.run_until(static_cast<uint64_t>(x.c_open + 50));
-  b.start_refused(reg::kErrStartBusy, "start in SEARCH");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start in SEARCH");
   b.run_until(static_cast<uint64_t>(q.lock + 5));
-  b.start_refused(reg::kErrStartBusy, "start in SFD");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start in SFD");
   b.run_until(static_cast<uint64_t>(q.sfd + 5));
-  b.start_refused(reg::kErrStartBusy, "start in DATA");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start in DATA");
   b.run_until(static_cast<uint64_t>(q.air_end + 5));
-  b.start_refused(reg::kErrStartBusy, "start in DECODE");
+  b.start_refused(AL_RX_ERROR_START_BUSY, "start in DECODE");
   b.finish(x, q, "window with refused starts");
   check_buffer(b, x.buffer, 4, "window with refused starts");
   b.check_head("window with refused starts");
@@ -446,9 +453,9 @@ void test_refusals(Bench& b) {
   b.play(y, r);
   b.finish(y, r, "second held window");
   b.check_head("both buffers held");
-  b.start_refused(reg::kErrNoBuffer, "start with both buffers held");
+  b.start_refused(AL_RX_ERROR_NO_BUFFER, "start with both buffers held");
   b.configure(bad);
-  b.start_refused(reg::kErrNoBuffer, "invalid start with both buffers held");
+  b.start_refused(AL_RX_ERROR_NO_BUFFER, "invalid start with both buffers held");
   b.configure(c);
   b.pop("first held record");
   Window z = open_window(b, c, false, 0);
@@ -467,7 +474,8 @@ void test_refusals(Bench& b) {
     Window n;
     n.cfg = t;
     n.buffer = b.model().free_buffer();
-    if (!b.write(reg::kCtrl, reg::kStart | reg::kStop)) b.fail("START and STOP on an idle receiver got ERROR");
+    if (!b.write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START | AL_RX_CTRL_STOP))
+      b.fail("START and STOP on an idle receiver got ERROR");
     n.c_d = b.last_beat().data_cycle;
     b.model().take(n.buffer);
     b.predict_start(n);
@@ -478,11 +486,11 @@ void test_refusals(Bench& b) {
   }
 
   // A stop while idle changes nothing
-  b.write(reg::kError, reg::kErrAll);
-  b.write(reg::kIrqStatus, 3);
-  if (!b.write(reg::kCtrl, reg::kStop)) b.fail("stop while idle got ERROR");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
+  b.write(AL_RX_IRQ_STATUS_OFFSET, 3);
+  if (!b.write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_STOP)) b.fail("stop while idle got ERROR");
   b.idle(10);
-  if (b.read(reg::kRecCount) != 0 || b.read(reg::kIrqStatus) != 0 || b.read(reg::kError) != 0)
+  if (b.read(AL_RX_REC_COUNT_OFFSET) != 0 || b.read(AL_RX_IRQ_STATUS_OFFSET) != 0 || b.read(AL_RX_ERROR_OFFSET) != 0)
     b.fail("stop while idle left a trace");
   b.outputs_left("refusals");
 }
@@ -790,18 +798,18 @@ void test_statuses(Bench& b) {
 // Buffer ownership and the hold until the pop
 
 void test_ownership(Bench& b) {
-  b.write(reg::kError, reg::kErrAll);
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
 
   // Reads around the start: before it OKAY, after it ERROR
   Config c = random_config(b);
   c.timeout = 2000000;
   b.configure(c);
   std::vector<Beat> beats(3);
-  beats[0].addr = reg::kBuf0 + 8;
-  beats[1].addr = reg::kCtrl;
+  beats[0].addr = AL_RX_BUF_OFFSET(0) + 8;
+  beats[1].addr = AL_RX_CTRL_OFFSET;
   beats[1].write = true;
-  beats[1].wdata = reg::kStart;
-  beats[2].addr = reg::kBuf0 + 12;
+  beats[1].wdata = AL_RX_CTRL_START;
+  beats[2].addr = AL_RX_BUF_OFFSET(0) + 12;
   b.transfer(beats);
   Window w;
   w.cfg = c;
@@ -812,8 +820,8 @@ void test_ownership(Bench& b) {
   if (w.buffer != 0) b.fail("first window did not take buffer 0");
   if (beats[0].error || beats[0].rdata != b.mirror()[0][2]) b.fail("read before the start: error %d", beats[0].error);
   if (!beats[2].error || beats[2].rdata != 0) b.fail("read after the start got %s", beats[2].error ? "ERROR with data" : "OKAY");
-  if (b.read(reg::kError) != reg::kErrBufOwned) b.fail("owned-buffer read did not set BUF_OWNED");
-  b.write(reg::kError, reg::kErrAll);
+  if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_BUF_OWNED) b.fail("owned-buffer read did not set BUF_OWNED");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
 
   // A window filling buffer 0, with host accesses refused and buffer 1 open
   int words = 24;
@@ -821,13 +829,13 @@ void test_ownership(Bench& b) {
   b.play(w, p);
   b.run_until(static_cast<uint64_t>(p.phr + 30));
   bool error = false;
-  b.read(reg::kBuf0 + 4, &error);
+  b.read(AL_RX_BUF_OFFSET(0) + 4, &error);
   if (!error) b.fail("read of an owned buffer got OKAY");
   uint32_t saved = b.mirror()[0][1];
-  if (b.write(reg::kBuf0 + 4, ~saved)) b.fail("write to an owned buffer got OKAY");
-  if (b.write(reg::kBuf0 + 4, ~saved, 0)) b.fail("byte write to an owned buffer got OKAY");
-  if (b.read(reg::kError) != reg::kErrBufOwned) b.fail("owned-buffer access did not set BUF_OWNED");
-  b.write(reg::kError, reg::kErrAll);
+  if (b.write(AL_RX_BUF_OFFSET(0) + 4, ~saved)) b.fail("write to an owned buffer got OKAY");
+  if (b.write(AL_RX_BUF_OFFSET(0) + 4, ~saved, 0)) b.fail("byte write to an owned buffer got OKAY");
+  if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_BUF_OWNED) b.fail("owned-buffer access did not set BUF_OWNED");
+  b.write(AL_RX_ERROR_OFFSET, kErrAll);
   check_buffer(b, 1, 8, "free buffer while the other is owned");
   b.finish(w, p, "first held window");
   check_buffer(b, 0, words, "held buffer before the pop");
@@ -842,7 +850,7 @@ void test_ownership(Bench& b) {
   b.run_until(static_cast<uint64_t>(q.phr + 40));
   check_buffer(b, 0, words, "held buffer during the next window");
   b.finish(v, q, "second held window");
-  b.start_refused(reg::kErrNoBuffer, "both buffers held");
+  b.start_refused(AL_RX_ERROR_NO_BUFFER, "both buffers held");
   b.pop("first held window");
   check_buffer(b, 1, 6, "second held buffer after the first pop");
   Window u = open_window(b, c, false, 0);
@@ -855,12 +863,12 @@ void test_ownership(Bench& b) {
 
   // Accesses in the cycles ownership ends: address phase in the ending cycle, in the record write, after it
   for (int offset = 0; offset < 3; offset++) {
-    b.write(reg::kError, reg::kErrAll);
+    b.write(AL_RX_ERROR_OFFSET, kErrAll);
     Window x = open_window(b, c, false, 0);
     Plan s = frame_plan(b, x, x.c_open + 20, true, 2);
     b.play(x, s);
     b.run_until(static_cast<uint64_t>(s.done + offset));
-    uint32_t base = x.buffer ? reg::kBuf1 : reg::kBuf0;
+    uint32_t base = x.buffer ? AL_RX_BUF_OFFSET(1) : AL_RX_BUF_OFFSET(0);
     std::vector<Beat> reads(2);
     reads[0].addr = base;
     reads[1].addr = base + 4;
@@ -903,7 +911,7 @@ void test_overflow(Bench& b) {
   Config c = random_config(b);
   c.timeout = 0;
   c.lead = 0;
-  b.write(reg::kIrqEnable, reg::kIrqDone | reg::kIrqError);
+  b.write(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE | AL_RX_IRQ_ERROR);
   b.clear_errors();
 
   auto timeout_window = [&](const char* what) {
@@ -914,12 +922,13 @@ void test_overflow(Bench& b) {
 
   for (int k = 0; k < kDepth; k++) timeout_window("filling the FIFO");
   b.check_head("full FIFO");
-  b.write(reg::kIrqStatus, 3);
+  b.write(AL_RX_IRQ_STATUS_OFFSET, 3);
   b.idle(3);
   auto dropped = timeout_window("record dropped");
   int64_t c_e = dropped.second.c_end;
-  if (b.read(reg::kError) != reg::kErrRecordOvf) b.fail("dropped record did not set RECORD_OVF");
-  if (b.read(reg::kIrqStatus) != reg::kIrqError) b.fail("dropped record: IRQ_STATUS 0x%x", b.read(reg::kIrqStatus));
+  if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_RECORD_OVF) b.fail("dropped record did not set RECORD_OVF");
+  if (b.read(AL_RX_IRQ_STATUS_OFFSET) != AL_RX_IRQ_ERROR)
+    b.fail("dropped record: IRQ_STATUS 0x%x", b.read(AL_RX_IRQ_STATUS_OFFSET));
   if (b.irq_at(c_e + 1) || !b.irq_at(c_e + 2)) b.fail("interrupt of the dropped record not in cycle c_e + 2");
   b.check_head("after the drop");
   b.clear_errors();
@@ -932,7 +941,7 @@ void test_overflow(Bench& b) {
     b.play(w, p);
     b.finish(w, p, "frame dropped");
     b.check_head("frame dropped");
-    if (b.read(reg::kError) != reg::kErrRecordOvf) b.fail("dropped frame did not set RECORD_OVF");
+    if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_RECORD_OVF) b.fail("dropped frame did not set RECORD_OVF");
     b.clear_errors();
   }
 
@@ -942,11 +951,11 @@ void test_overflow(Bench& b) {
     Plan p;
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
-    b.write(reg::kRecPop, 0);
+    b.write(AL_RX_REC_POP_OFFSET, 0);
     if (b.last_beat().data_cycle != static_cast<uint64_t>(o.c_end + 1)) b.fail("pop not in the record write cycle");
     b.model().pop();
     b.finish(w, p, "pop in the write cycle on a full FIFO");
-    if (b.read(reg::kError) != 0) b.fail("pop in the write cycle still overflowed");
+    if (b.read(AL_RX_ERROR_OFFSET) != 0) b.fail("pop in the write cycle still overflowed");
     b.check_head("pop in the write cycle on a full FIFO");
   }
   drain(b, "overflow");
@@ -958,7 +967,7 @@ void test_overflow(Bench& b) {
     Plan p;
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
-    b.write(reg::kRecPop, 0);
+    b.write(AL_RX_REC_POP_OFFSET, 0);
     if (b.last_beat().data_cycle != static_cast<uint64_t>(o.c_end + 1)) b.fail("empty pop not in the write cycle");
     b.finish(w, p, "pop of an empty FIFO");
     b.check_head("record written beside an empty pop");
@@ -972,10 +981,10 @@ void test_overflow(Bench& b) {
     Plan p;
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
-    b.write(reg::kIrqStatus, reg::kIrqDone);
+    b.write(AL_RX_IRQ_STATUS_OFFSET, AL_RX_IRQ_DONE);
     if (b.last_beat().data_cycle != static_cast<uint64_t>(o.c_end + 1)) b.fail("W1C not in the write cycle");
     b.finish(w, p, "W1C of DONE in the write cycle");
-    if (b.read(reg::kIrqStatus) != reg::kIrqDone) b.fail("W1C in the cycle DONE was set cleared it");
+    if (b.read(AL_RX_IRQ_STATUS_OFFSET) != AL_RX_IRQ_DONE) b.fail("W1C in the cycle DONE was set cleared it");
     b.pop("W1C of DONE in the write cycle");
   }
 
@@ -987,9 +996,9 @@ void test_overflow(Bench& b) {
     Plan p;
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
-    b.write(reg::kError, reg::kErrRecordOvf);
+    b.write(AL_RX_ERROR_OFFSET, AL_RX_ERROR_RECORD_OVF);
     b.finish(w, p, "W1C in the overflow cycle");
-    if (b.read(reg::kError) != reg::kErrRecordOvf) b.fail("W1C in the overflow cycle cleared RECORD_OVF");
+    if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_RECORD_OVF) b.fail("W1C in the overflow cycle cleared RECORD_OVF");
     drain(b, "overflow");
   }
 
@@ -1001,8 +1010,8 @@ void test_overflow(Bench& b) {
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
     std::vector<Beat> beats(2);
-    beats[0].addr = reg::kRecCount;
-    beats[1].addr = reg::kRecCount;
+    beats[0].addr = AL_RX_REC_COUNT_OFFSET;
+    beats[1].addr = AL_RX_REC_COUNT_OFFSET;
     b.transfer(beats);
     if (beats[0].rdata != 0 || beats[1].rdata != 1)
       b.fail("REC_COUNT %u then %u around the record write, expected 0 then 1", beats[0].rdata, beats[1].rdata);
@@ -1010,7 +1019,7 @@ void test_overflow(Bench& b) {
     if (b.irq_at(o.c_end + 1) || !b.irq_at(o.c_end + 2)) b.fail("DONE interrupt not in cycle c_e + 2");
     drain(b, "record latency");
   }
-  b.write(reg::kIrqEnable, 0);
+  b.write(AL_RX_IRQ_ENABLE_OFFSET, 0);
   b.clear_errors();
   b.outputs_left("overflow");
 }
@@ -1078,28 +1087,28 @@ void test_reset(Bench& b) {
 
     // The last reset cycle carries an address phase, the first cycle after it another
     std::vector<Beat> in_reset(1);
-    in_reset[0].addr = k == 1 ? reg::kStatus : reg::kLead;
+    in_reset[0].addr = k == 1 ? AL_RX_STATUS_OFFSET : AL_RX_W_LEAD_OFFSET;
     in_reset[0].write = k != 1;
     in_reset[0].wdata = 0x123;
     int64_t reset_start = static_cast<int64_t>(b.cycle());
     b.reset_with_transfers(4, in_reset);
     std::vector<Beat> after(2);
-    after[0].addr = reg::kAcq;
-    after[1].addr = reg::kLead;
+    after[0].addr = AL_RX_W_ACQ_OFFSET;
+    after[1].addr = AL_RX_W_LEAD_OFFSET;
     b.transfer(after);
     int64_t reset_end = static_cast<int64_t>(b.cycle());
     if (in_reset[0].error || after[0].error || after[1].error) b.fail("access around reset got ERROR");
     if (k == 1 && in_reset[0].rdata != 0) b.fail("STATUS read presented in reset returned 0x%x", in_reset[0].rdata);
-    if (after[0].rdata != reg::kAcqReset) b.fail("W_ACQ not at its reset value after reset");
+    if (after[0].rdata != AL_RX_W_ACQ_RESET) b.fail("W_ACQ not at its reset value after reset");
     uint32_t want_lead = k == 1 ? 0 : 0x123;
     if (after[1].rdata != want_lead) b.fail("W_LEAD reads 0x%x after reset, expected 0x%x", after[1].rdata, want_lead);
     b.expect_rx_en(reset_start + 1, reset_end, false, "reset in a window");
     b.idle(20);
-    if (b.read(reg::kStatus) != 0 || b.read(reg::kRecCount) != 0 || b.read(reg::kError) != 0)
+    if (b.read(AL_RX_STATUS_OFFSET) != 0 || b.read(AL_RX_REC_COUNT_OFFSET) != 0 || b.read(AL_RX_ERROR_OFFSET) != 0)
       b.fail("state left after reset");
     b.drop_outputs_before(b.cycle());
     if (k == 2) check_buffer(b, w.buffer, 5, "buffer contents across reset");
-    b.write(reg::kLead, 0);
+    b.write(AL_RX_W_LEAD_OFFSET, 0);
 
     // A whole window afterwards
     Window x = open_window(b, random_config(b), false, 0);
@@ -1131,15 +1140,16 @@ void test_start_meets_record(Bench& b) {
     Plan p;
     Outcome o = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(o.c_end));
-    bool ok = b.write(reg::kCtrl, reg::kStart);
+    bool ok = b.write(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START);
     uint64_t c_d = b.last_beat().addr_cycle + 1;
     if (c_d != static_cast<uint64_t>(o.c_end + 1)) b.fail("start not in the record write cycle");
     b.finish(w, p, "window ending under a start");
 
     // The ending window's buffer is still owned, so the start takes the other or none
     if (other_held) {
-      if (ok || b.read(reg::kError) != reg::kErrNoBuffer) b.fail("start in the write cycle with the other buffer held");
-      b.write(reg::kError, reg::kErrAll);
+      if (ok || b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_NO_BUFFER)
+        b.fail("start in the write cycle with the other buffer held");
+      b.write(AL_RX_ERROR_OFFSET, kErrAll);
     } else {
       if (!ok) b.fail("start in the record write cycle refused");
       Window n;

@@ -10,86 +10,13 @@
 #include <vector>
 
 #include "../ahb/ahb_bfm.h"
+#include "../common/tx_regs.h"
 #include "al_model.h"
 
 class VerilatedContext;
 class Val_uwb_tx;
 
-namespace reg {
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kVersion = 0x004;
-constexpr uint32_t kCtrl = 0x008;
-constexpr uint32_t kStatus = 0x00C;
-constexpr uint32_t kIrqStatus = 0x010;
-constexpr uint32_t kIrqEnable = 0x014;
-constexpr uint32_t kError = 0x018;
-constexpr uint32_t kSystimeLo = 0x020;
-constexpr uint32_t kSystimeHi = 0x024;
-constexpr uint32_t kTimeLoadLo = 0x028;
-constexpr uint32_t kTimeLoadHi = 0x02C;
-constexpr uint32_t kTimeLoad = 0x030;
-constexpr uint32_t kSeqNext = 0x034;
-constexpr uint32_t kSlotCtrl = 0x040;
-constexpr uint32_t kSlotStartLo = 0x044;
-constexpr uint32_t kSlotStartHi = 0x048;
-constexpr uint32_t kSlotPeriod = 0x04C;
-constexpr uint32_t kSlotCorr = 0x050;
-constexpr uint32_t kSlotJitterSeed = 0x054;
-constexpr uint32_t kSlotNextLo = 0x058;
-constexpr uint32_t kSlotNextHi = 0x05C;
-constexpr uint32_t kTestCtrl = 0x060;
-constexpr uint32_t kTestCw = 0x064;
-constexpr uint32_t kTestPn = 0x068;
-constexpr uint32_t kTestRepeat = 0x06C;
-constexpr uint32_t kDTiming = 0x100;
-constexpr uint32_t kDTimeLo = 0x104;
-constexpr uint32_t kDTimeHi = 0x108;
-constexpr uint32_t kDSlotOffset = 0x10C;
-constexpr uint32_t kDFrame = 0x110;
-constexpr uint32_t kDPhy = 0x114;
-constexpr uint32_t kDPreamble = 0x118;
-constexpr uint32_t kDSts = 0x11C;
-constexpr uint32_t kDStsKey0 = 0x120;
-constexpr uint32_t kDStsIv0 = 0x130;
-constexpr uint32_t kDStsIv2 = 0x138;
-constexpr uint32_t kDShape = 0x140;
-constexpr uint32_t kDAntd = 0x144;
-constexpr uint32_t kDTag = 0x148;
-constexpr uint32_t kDScrambler = 0x14C;
-constexpr uint32_t kDTxEn = 0x150;
-constexpr uint32_t kDescPush = 0x160;
-constexpr uint32_t kQueueStatus = 0x164;
-constexpr uint32_t kRecStatus = 0x180;
-constexpr uint32_t kRecTsLo = 0x184;
-constexpr uint32_t kRecTsHi = 0x188;
-constexpr uint32_t kRecPop = 0x18C;
-constexpr uint32_t kTxBuf0 = 0x800;
-constexpr uint32_t kTxBuf1 = 0xC00;
-
-// STATUS fields
-constexpr uint32_t kStatusBusy = 1u << 0;
-constexpr uint32_t kStatusBuf0 = 1u << 11;
-constexpr uint32_t kStatusBuf1 = 1u << 12;
-constexpr uint32_t kStatusSlotOn = 1u << 13;
-constexpr uint32_t kStatusTestActive = 1u << 14;
-
-// SLOT_CTRL and TEST_CTRL fields
-constexpr uint32_t kSlotEnable = 1u << 0;
-constexpr uint32_t kSlotJitter = 1u << 1;
-constexpr uint32_t kTestActive = 1u << 4;
-
-// ERROR bits
-constexpr uint32_t kErrPushInvalid = 1u << 0;
-constexpr uint32_t kErrPushFull = 1u << 1;
-constexpr uint32_t kErrTimeLoadBusy = 1u << 2;
-constexpr uint32_t kErrBufOwned = 1u << 3;
-constexpr uint32_t kErrBadAccess = 1u << 4;
-constexpr uint32_t kErrRecordOvf = 1u << 5;
-constexpr uint32_t kErrUnderrun = 1u << 6;
-constexpr uint32_t kErrSlotRefused = 1u << 7;
-constexpr uint32_t kErrModeRefused = 1u << 8;
-constexpr uint32_t kErrAll = 0x1FF;
-}  // namespace reg
+namespace reg = txreg;
 
 constexpr uint64_t kSampleMask = (uint64_t{1} << 36) - 1;
 constexpr int kPipe = 6;

@@ -25,82 +25,6 @@ constexpr uint64_t kSymbolUnits = 32512;
 constexpr uint64_t kPnFallMin = 8;   // cycles from c_s to tap 31 of the first word's last chip
 constexpr uint64_t kPnFallMax = 10;  // cycles from the last word's tap 0 to the enables' fall
 
-// Register map
-namespace regmap {
-constexpr uint32_t kId = 0x000;
-constexpr uint32_t kVersion = 0x004;
-constexpr uint32_t kCtrl = 0x008;
-constexpr uint32_t kStatus = 0x00C;
-constexpr uint32_t kIrqStatus = 0x010;
-constexpr uint32_t kIrqEnable = 0x014;
-constexpr uint32_t kError = 0x018;
-constexpr uint32_t kSystimeLo = 0x020;
-constexpr uint32_t kSystimeHi = 0x024;
-constexpr uint32_t kTimeLoadLo = 0x028;
-constexpr uint32_t kTimeLoadHi = 0x02C;
-constexpr uint32_t kTimeLoad = 0x030;
-constexpr uint32_t kSeqNext = 0x034;
-constexpr uint32_t kSlotCtrl = 0x040;
-constexpr uint32_t kSlotStartLo = 0x044;
-constexpr uint32_t kSlotStartHi = 0x048;
-constexpr uint32_t kSlotPeriod = 0x04C;
-constexpr uint32_t kSlotCorr = 0x050;
-constexpr uint32_t kSlotSeed = 0x054;
-constexpr uint32_t kSlotNextLo = 0x058;
-constexpr uint32_t kSlotNextHi = 0x05C;
-constexpr uint32_t kTestCtrl = 0x060;
-constexpr uint32_t kTestCw = 0x064;
-constexpr uint32_t kTestPn = 0x068;
-constexpr uint32_t kTestRepeat = 0x06C;
-constexpr uint32_t kDTiming = 0x100;
-constexpr uint32_t kDTimeLo = 0x104;
-constexpr uint32_t kDTimeHi = 0x108;
-constexpr uint32_t kDSlotOffset = 0x10C;
-constexpr uint32_t kDFrame = 0x110;
-constexpr uint32_t kDPhy = 0x114;
-constexpr uint32_t kDPreamble = 0x118;
-constexpr uint32_t kDSts = 0x11C;
-constexpr uint32_t kDKey0 = 0x120;
-constexpr uint32_t kDKey3 = 0x12C;
-constexpr uint32_t kDIv0 = 0x130;
-constexpr uint32_t kDShape = 0x140;
-constexpr uint32_t kDAntd = 0x144;
-constexpr uint32_t kDTag = 0x148;
-constexpr uint32_t kDScrambler = 0x14C;
-constexpr uint32_t kDTxEn = 0x150;
-constexpr uint32_t kDLoEn = 0x158;
-constexpr uint32_t kDescPush = 0x160;
-constexpr uint32_t kQueueStatus = 0x164;
-constexpr uint32_t kRecStatus = 0x180;
-constexpr uint32_t kRecTsLo = 0x184;
-constexpr uint32_t kRecTsHi = 0x188;
-constexpr uint32_t kRecPop = 0x18C;
-constexpr uint32_t kBuffer0 = 0x800;
-constexpr uint32_t kBuffer1 = 0xC00;
-}  // namespace regmap
-
-// ERROR and IRQ_STATUS bits
-constexpr uint32_t kErrPushInvalid = 1u << 0;
-constexpr uint32_t kErrPushFull = 1u << 1;
-constexpr uint32_t kErrTimeLoadBusy = 1u << 2;
-constexpr uint32_t kErrBufOwned = 1u << 3;
-constexpr uint32_t kErrBadAccess = 1u << 4;
-constexpr uint32_t kErrRecordOvf = 1u << 5;
-constexpr uint32_t kErrSlotRefused = 1u << 7;
-constexpr uint32_t kErrModeRefused = 1u << 8;
-constexpr uint32_t kIrqDone = 1u << 0;
-constexpr uint32_t kIrqError = 1u << 2;
-constexpr uint32_t kIrqAll = 0x7;
-
-// Record status codes
-constexpr int kStatusAborted = 2;
-constexpr int kStatusFlushed = 3;
-
-// Test modes
-constexpr uint32_t kModeCw = 1;
-constexpr uint32_t kModePn = 2;
-constexpr uint32_t kModeRepeat = 3;
-
 enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
 
 struct Register {
@@ -112,59 +36,59 @@ struct Register {
 
 // The register table
 const Register kRegisters[] = {
-    {regmap::kId, "ID", Access::kReadOnly, 0},
-    {regmap::kVersion, "VERSION", Access::kReadOnly, 0},
-    {regmap::kCtrl, "CTRL", Access::kWriteOnly, 0},
-    {regmap::kStatus, "STATUS", Access::kReadOnly, 0},
-    {regmap::kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, 0x7},
-    {regmap::kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, 0x7},
-    {regmap::kError, "ERROR", Access::kClearOnWrite, 0x1FF},
-    {regmap::kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
-    {regmap::kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
-    {regmap::kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, 0xFFFFFFF0},
-    {regmap::kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, 0xFF},
-    {regmap::kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
-    {regmap::kSeqNext, "SEQ_NEXT", Access::kReadWrite, 0xFF},
-    {regmap::kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, 0x1F03},
-    {regmap::kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, 0xFF},
-    {regmap::kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kSlotSeed, "SLOT_JITTER_SEED", Access::kReadWrite, 0xFFFF},
-    {regmap::kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
-    {regmap::kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
-    {regmap::kTestCtrl, "TEST_CTRL", Access::kReadWrite, 0x3},
-    {regmap::kTestCw, "TEST_CW", Access::kReadWrite, 0xFF},
-    {regmap::kTestPn, "TEST_PN", Access::kReadWrite, 0x3F017FFF},
-    {regmap::kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kDTiming, "D_TIMING", Access::kReadWrite, 0x3},
-    {regmap::kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kDTimeHi, "D_TIME_HI", Access::kReadWrite, 0xFF},
-    {regmap::kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kDFrame, "D_FRAME", Access::kReadWrite, 0x000113FF},
-    {regmap::kDPhy, "D_PHY", Access::kReadWrite, 0x00FF1F13},
-    {regmap::kDPreamble, "D_PREAMBLE", Access::kReadWrite, 0x7FF},
-    {regmap::kDSts, "D_STS", Access::kReadWrite, 0x33},
-    {regmap::kDKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFF},
-    {0x124, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFF},
-    {0x128, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFF},
-    {regmap::kDKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFF},
-    {regmap::kDIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFF},
-    {0x134, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFF},
-    {0x138, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFF},
-    {regmap::kDShape, "D_SHAPE", Access::kReadWrite, 0x3F01},
-    {regmap::kDAntd, "D_ANTD", Access::kReadWrite, 0xFFFF},
-    {regmap::kDTag, "D_TAG", Access::kReadWrite, 0xFFFF},
-    {regmap::kDScrambler, "D_SCRAMBLER", Access::kReadWrite, 0x7FFF},
-    {regmap::kDTxEn, "D_TX_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {0x154, "D_PA_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {regmap::kDLoEn, "D_LO_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {regmap::kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
-    {regmap::kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
-    {regmap::kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
-    {regmap::kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
-    {regmap::kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
-    {regmap::kRecPop, "REC_POP", Access::kWriteOnly, 0},
+    {reg::kId, "ID", Access::kReadOnly, 0},
+    {reg::kVersion, "VERSION", Access::kReadOnly, 0},
+    {reg::kCtrl, "CTRL", Access::kWriteOnly, 0},
+    {reg::kStatus, "STATUS", Access::kReadOnly, 0},
+    {reg::kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, 0x7},
+    {reg::kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, 0x7},
+    {reg::kError, "ERROR", Access::kClearOnWrite, 0x1FF},
+    {reg::kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
+    {reg::kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
+    {reg::kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, 0xFFFFFFF0},
+    {reg::kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, 0xFF},
+    {reg::kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
+    {reg::kSeqNext, "SEQ_NEXT", Access::kReadWrite, 0xFF},
+    {reg::kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, 0x1F03},
+    {reg::kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, 0xFF},
+    {reg::kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kSlotJitterSeed, "SLOT_JITTER_SEED", Access::kReadWrite, 0xFFFF},
+    {reg::kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
+    {reg::kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
+    {reg::kTestCtrl, "TEST_CTRL", Access::kReadWrite, 0x3},
+    {reg::kTestCw, "TEST_CW", Access::kReadWrite, 0xFF},
+    {reg::kTestPn, "TEST_PN", Access::kReadWrite, 0x3F017FFF},
+    {reg::kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDTiming, "D_TIMING", Access::kReadWrite, 0x3},
+    {reg::kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDTimeHi, "D_TIME_HI", Access::kReadWrite, 0xFF},
+    {reg::kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDFrame, "D_FRAME", Access::kReadWrite, 0x000113FF},
+    {reg::kDPhy, "D_PHY", Access::kReadWrite, 0x00FF1F13},
+    {reg::kDPreamble, "D_PREAMBLE", Access::kReadWrite, 0x7FF},
+    {reg::kDSts, "D_STS", Access::kReadWrite, 0x33},
+    {reg::kDStsKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFF},
+    {reg::kDStsKey0 + 4, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFF},
+    {reg::kDStsKey0 + 8, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFF},
+    {reg::kDStsKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFF},
+    {reg::kDStsIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDStsIv0 + 4, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDStsIv2, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFF},
+    {reg::kDShape, "D_SHAPE", Access::kReadWrite, 0x3F01},
+    {reg::kDAntd, "D_ANTD", Access::kReadWrite, 0xFFFF},
+    {reg::kDTag, "D_TAG", Access::kReadWrite, 0xFFFF},
+    {reg::kDScrambler, "D_SCRAMBLER", Access::kReadWrite, 0x7FFF},
+    {reg::kDTxEn, "D_TX_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {reg::kDPaEn, "D_PA_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {reg::kDLoEn, "D_LO_EN", Access::kReadWrite, 0x0FFF0FFF},
+    {reg::kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
+    {reg::kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
+    {reg::kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
+    {reg::kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
+    {reg::kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
+    {reg::kRecPop, "REC_POP", Access::kWriteOnly, 0},
 };
 constexpr size_t kRegisterCount = sizeof(kRegisters) / sizeof(kRegisters[0]);
 
@@ -175,56 +99,56 @@ const Register* find_register(uint32_t address) {
 }
 
 const char* register_name(uint32_t address) {
-  if (address >= regmap::kBuffer1) return "TX buffer 1";
-  if (address >= regmap::kBuffer0) return "TX buffer 0";
+  if (address >= reg::kTxBuf1) return "TX buffer 1";
+  if (address >= reg::kTxBuf0) return "TX buffer 0";
   const Register* r = find_register(address & ~3u);
   return r ? r->name : "unmapped";
 }
 
 // Staging registers D_TIMING to D_LO_EN
-constexpr size_t kStagingCount = (regmap::kDLoEn - regmap::kDTiming) / 4 + 1;
+constexpr size_t kStagingCount = (reg::kDLoEn - reg::kDTiming) / 4 + 1;
 using Staging = std::array<uint32_t, kStagingCount>;
 
-bool is_staging(uint32_t address) { return address >= regmap::kDTiming && address <= regmap::kDLoEn; }
-uint32_t& field(Staging& staging, uint32_t address) { return staging[(address - regmap::kDTiming) / 4]; }
-uint32_t field(const Staging& staging, uint32_t address) { return staging[(address - regmap::kDTiming) / 4]; }
+bool is_staging(uint32_t address) { return address >= reg::kDTiming && address <= reg::kDLoEn; }
+uint32_t& field(Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
+uint32_t field(const Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
 
 // Time from the first chip of the staged descriptor to its RMARKER
 uint64_t lead_span(const Staging& staging) {
-  return (static_cast<uint64_t>(field(staging, regmap::kDPreamble) & 0x7FF) + 8) * kSymbolUnits;
+  return (static_cast<uint64_t>(field(staging, reg::kDPreamble) & 0x7FF) + 8) * kSymbolUnits;
 }
 
 uint64_t staged_time(const Staging& staging) {
-  return (static_cast<uint64_t>(field(staging, regmap::kDTimeHi) & 0xFF) << 32) | field(staging, regmap::kDTimeLo);
+  return (static_cast<uint64_t>(field(staging, reg::kDTimeHi) & 0xFF) << 32) | field(staging, reg::kDTimeLo);
 }
 
 // Push checks on staged fields, the repetition interval aside
 bool fields_invalid(const Staging& staging, bool slot_on) {
-  uint32_t timing = field(staging, regmap::kDTiming) & 3;
+  uint32_t timing = field(staging, reg::kDTiming) & 3;
   if (timing == 3 || (timing == 2 && !slot_on)) return true;
-  uint32_t frame = field(staging, regmap::kDFrame);
+  uint32_t frame = field(staging, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
   bool header = (frame >> 16) & 1;
   if (length == 1 || (header && length >= 1 && length <= 4)) return true;
-  uint32_t phy = field(staging, regmap::kDPhy);
+  uint32_t phy = field(staging, reg::kDPhy);
   if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return true;
-  uint32_t preamble = field(staging, regmap::kDPreamble) & 0x7FF;
+  uint32_t preamble = field(staging, reg::kDPreamble) & 0x7FF;
   if (preamble < 16 || preamble > 1024) return true;
-  uint32_t sts = field(staging, regmap::kDSts);
+  uint32_t sts = field(staging, reg::kDSts);
   if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) return true;
-  return (field(staging, regmap::kDScrambler) & 0x7FFF) == 0;
+  return (field(staging, reg::kDScrambler) & 0x7FFF) == 0;
 }
 
 // Airtime of a valid staged descriptor in time units
 uint64_t airtime(const Staging& staging) {
-  uint64_t preamble = field(staging, regmap::kDPreamble) & 0x7FF;
-  uint32_t symbol_code = field(staging, regmap::kDPhy) & 3;
+  uint64_t preamble = field(staging, reg::kDPreamble) & 0x7FF;
+  uint32_t symbol_code = field(staging, reg::kDPhy) & 3;
   uint64_t symbol = symbol_code == 0 ? 512 : symbol_code == 1 ? 128 : 32;
   uint64_t phr_symbol = std::min<uint64_t>(4 * symbol, 512);
-  uint32_t sts = field(staging, regmap::kDSts);
+  uint32_t sts = field(staging, reg::kDSts);
   uint64_t segments = ((sts >> 4) & 3) == 0 ? 1 : ((sts >> 4) & 3) == 1 ? 2 : 4;
   uint64_t sts_chips = (sts & 3) == 0 ? 0 : 32768 * segments + 512 * (segments + 1);
-  uint64_t length = field(staging, regmap::kDFrame) & 0x3FF;
+  uint64_t length = field(staging, reg::kDFrame) & 0x3FF;
   uint64_t payload_chips = 0;
   if (length > 0) {
     uint64_t data = (8 * length + 5) / 6;
@@ -355,19 +279,19 @@ bool slot_frame_waiting(const State& s) {
 
 // Every ERROR event sets IRQ_STATUS.ERROR, also when its bit is already set
 void set_error(State& s, uint32_t bit) {
-  if ((s.error & bit) && !(s.irq & kIrqError)) s.error_repeats++;
+  if ((s.error & bit) && !(s.irq & reg::kIrqError)) s.error_repeats++;
   s.error |= bit;
-  s.irq |= kIrqError;
+  s.irq |= reg::kIrqError;
 }
 
 // A record stored in the FIFO, or dropped when it is full without DONE
 void write_record(State& s, const Completion& record) {
   if (s.records.size() < 8) {
     s.records.push_back(record);
-    s.irq |= kIrqDone;
+    s.irq |= reg::kIrqDone;
   } else {
-    if (!(s.irq & kIrqDone)) s.quiet_drops++;
-    set_error(s, kErrRecordOvf);
+    if (!(s.irq & reg::kIrqDone)) s.quiet_drops++;
+    set_error(s, reg::kErrRecordOvf);
     s.record_drops++;
   }
   s.refs[static_cast<size_t>(record.buffer)]--;
@@ -650,10 +574,10 @@ void Model::check(const Beat& beat) {
 
   uint32_t address = beat.addr & 0xFFF;
   bool aligned = beat.size <= 2 && (address & ((1u << beat.size) - 1)) == 0;
-  if (address >= regmap::kBuffer0) {
+  if (address >= reg::kTxBuf0) {
     uint64_t first = d - static_cast<uint64_t>(beat.waits);
     settle(first - 1);
-    int buffer = address >= regmap::kBuffer1 ? 1 : 0;
+    int buffer = address >= reg::kTxBuf1 ? 1 : 0;
     bool owned_before = state_.refs[static_cast<size_t>(buffer)] > 0;
     settle(first);
     buffer_access(beat, address, aligned, owned_before);
@@ -666,9 +590,9 @@ void Model::check(const Beat& beat) {
   const Register* r = find_register(address & ~3u);
   if (!aligned || !r || (beat.write && beat.size != 2)) {
     expect_response(beat, true, "BAD_ACCESS");
-    set_error(state_, kErrBadAccess);
+    set_error(state_, reg::kErrBadAccess);
     stats_.bad_access++;
-    if ((address & ~3u) == regmap::kDescPush && beat.write && state_.repeat_wait) stats_.narrow_repeat_pushes++;
+    if ((address & ~3u) == reg::kDescPush && beat.write && state_.repeat_wait) stats_.narrow_repeat_pushes++;
     return;
   }
 
@@ -683,16 +607,16 @@ void Model::check(const Beat& beat) {
 std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, uint64_t cycle) const {
   auto exact = [](uint32_t value) { return std::vector<Alternative>{{value, 0xFFFFFFFF, 0}}; };
   switch (address) {
-    case regmap::kId:
+    case reg::kId:
       return exact(0x414C5558);
-    case regmap::kVersion:
+    case reg::kVersion:
       return exact(0x00010002);
-    case regmap::kCtrl:
-    case regmap::kTimeLoad:
-    case regmap::kDescPush:
-    case regmap::kRecPop:
+    case reg::kCtrl:
+    case reg::kTimeLoad:
+    case reg::kDescPush:
+    case reg::kRecPop:
       return exact(0);
-    case regmap::kStatus: {
+    case reg::kStatus: {
       uint32_t value = busy(s) ? 1 : 0;
       value |= static_cast<uint32_t>(s.queue.size()) << 1;
       value |= static_cast<uint32_t>(s.records.size()) << 4;
@@ -704,37 +628,37 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       if (s.active) value |= 1u << 14;
       return exact(value);
     }
-    case regmap::kIrqStatus:
+    case reg::kIrqStatus:
       return exact(s.irq);
-    case regmap::kIrqEnable:
+    case reg::kIrqEnable:
       return exact(s.irq_enable);
-    case regmap::kError:
+    case reg::kError:
       return exact(s.error);
-    case regmap::kSystimeLo: {
+    case reg::kSystimeLo: {
       uint64_t t = time_at(cycle);
       return {{static_cast<uint32_t>(t), 0xFFFFFFFF, static_cast<uint32_t>(t >> 32) & 0xFF}};
     }
-    case regmap::kSystimeHi:
+    case reg::kSystimeHi:
       return exact(s.systime_copy);
-    case regmap::kTimeLoadLo:
+    case reg::kTimeLoadLo:
       return exact(s.time_load_lo);
-    case regmap::kTimeLoadHi:
+    case reg::kTimeLoadHi:
       return exact(s.time_load_hi);
-    case regmap::kSeqNext:
+    case reg::kSeqNext:
       return exact(s.seq_next);
-    case regmap::kSlotCtrl:
+    case reg::kSlotCtrl:
       return exact((s.slot_on ? 1u : 0u) | s.slot_fields);
-    case regmap::kSlotStartLo:
+    case reg::kSlotStartLo:
       return exact(s.slot_start_lo);
-    case regmap::kSlotStartHi:
+    case reg::kSlotStartHi:
       return exact(s.slot_start_hi);
-    case regmap::kSlotPeriod:
+    case reg::kSlotPeriod:
       return exact(s.slot_period);
-    case regmap::kSlotCorr:
+    case reg::kSlotCorr:
       return exact(s.slot_correction);
-    case regmap::kSlotSeed:
+    case reg::kSlotJitterSeed:
       return exact(s.slot_seed);
-    case regmap::kSlotNextLo: {
+    case reg::kSlotNextLo: {
       // The first pair is offered from SLOT_READY_LATENCY cycles after the enabling write
       if (!s.slot_on || cycle < s.run.enable_cycle + kSlotReadyLatency) return exact(0);
       uint64_t k = offered_index(s.run, cycle);
@@ -742,33 +666,33 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       uint32_t copy = static_cast<uint32_t>((start >> 32) & 0xFF) | static_cast<uint32_t>((k & 0xFFFFFF) << 8);
       return {{static_cast<uint32_t>(start), 0xFFFFFFFF, copy}};
     }
-    case regmap::kSlotNextHi:
+    case reg::kSlotNextHi:
       return exact(s.slot_on ? s.next_copy : 0);
-    case regmap::kTestCtrl:
+    case reg::kTestCtrl:
       return exact(s.mode | (s.active ? 0x10u : 0u));
-    case regmap::kTestCw:
+    case reg::kTestCw:
       return exact(s.test_cw);
-    case regmap::kTestPn:
+    case reg::kTestPn:
       return exact(s.test_pn);
-    case regmap::kTestRepeat:
+    case reg::kTestRepeat:
       return exact(s.test_repeat);
-    case regmap::kQueueStatus:
+    case reg::kQueueStatus:
       return exact(static_cast<uint32_t>(s.queue.size()));
-    case regmap::kRecStatus:
-    case regmap::kRecTsLo:
-    case regmap::kRecTsHi: {
+    case reg::kRecStatus:
+    case reg::kRecTsLo:
+    case reg::kRecTsHi: {
       // Every field reads 0 while the FIFO is empty
       if (s.records.empty()) return exact(0);
       const Completion& head = s.records.front();
-      if (address == regmap::kRecTsLo) return exact(static_cast<uint32_t>(head.timestamp));
-      if (address == regmap::kRecTsHi) return exact(static_cast<uint32_t>(head.timestamp >> 32) & 0xFF);
+      if (address == reg::kRecTsLo) return exact(static_cast<uint32_t>(head.timestamp));
+      if (address == reg::kRecTsHi) return exact(static_cast<uint32_t>(head.timestamp >> 32) & 0xFF);
       return exact(1u | (static_cast<uint32_t>(head.status) << 1) | (static_cast<uint32_t>(head.buffer) << 4) |
                    (head.seq << 8));
     }
     default:
       break;
   }
-  if (address >= regmap::kDKey0 && address <= regmap::kDKey3) return exact(0);
+  if (address >= reg::kDStsKey0 && address <= reg::kDStsKey3) return exact(0);
   if (is_staging(address)) return exact(field(s.staged, address));
   bench_.fail("register 0x%03x has no read rule in the model", address);
   return {{0, 0, 0}};
@@ -823,21 +747,21 @@ void Model::read_register(const Beat& beat, const Register& r) {
   }
 
   // Copies into the high registers
-  if (r.address == regmap::kSystimeLo) state_.systime_copy = hit.copy;
-  if (r.address == regmap::kSlotNextLo && state_.slot_on) {
+  if (r.address == reg::kSystimeLo) state_.systime_copy = hit.copy;
+  if (r.address == reg::kSlotNextLo && state_.slot_on) {
     state_.next_copy = hit.copy;
     state_.next_copied = true;
   }
 
   // Reads whose value the specification gives for an empty FIFO, a write-only register or a new run
-  bool record = r.address >= regmap::kRecStatus && r.address <= regmap::kRecTsHi;
+  bool record = r.address >= reg::kRecStatus && r.address <= reg::kRecTsHi;
   if (record && state_.records.empty()) stats_.empty_record_reads++;
   if (r.access == Access::kWriteOnly) stats_.write_only_reads++;
-  if (r.address == regmap::kSlotNextHi && state_.slot_on && !state_.next_copied) stats_.next_hi_before_copy++;
+  if (r.address == reg::kSlotNextHi && state_.slot_on && !state_.next_copied) stats_.next_hi_before_copy++;
 }
 
 void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned, bool owned_before) {
-  int buffer = address >= regmap::kBuffer1 ? 1 : 0;
+  int buffer = address >= reg::kTxBuf1 ? 1 : 0;
   bool owned_now = state_.refs[static_cast<size_t>(buffer)] > 0;
   bool owned = owned_before || owned_now;
   if (owned_before != owned_now) stats_.owned_edges++;
@@ -846,7 +770,7 @@ void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned, bool
   // The access check comes before ownership
   if (!aligned) {
     expect_response(beat, true, "BAD_ACCESS");
-    set_error(state_, kErrBadAccess);
+    set_error(state_, reg::kErrBadAccess);
     stats_.bad_access++;
     if (owned) stats_.owned_bad_access++;
     return;
@@ -855,7 +779,7 @@ void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned, bool
     expect_response(beat, true, "BUF_OWNED");
     if (!beat.write && beat.rdata != 0)
       bench_.fail("%s: owned buffer read returns 0x%08x, expected 0", describe(beat).c_str(), beat.rdata);
-    set_error(state_, kErrBufOwned);
+    set_error(state_, reg::kErrBufOwned);
     stats_.owned_refusals++;
     return;
   }
@@ -884,70 +808,70 @@ void Model::buffer_access(const Beat& beat, uint32_t address, bool aligned, bool
 bool Model::write_register(const Register& r, uint32_t value, uint64_t cycle) {
   State& s = state_;
   switch (r.address) {
-    case regmap::kCtrl:
+    case reg::kCtrl:
       control(value, cycle);
       return false;
-    case regmap::kIrqStatus:
-      s.irq &= ~(value & kIrqAll);
+    case reg::kIrqStatus:
+      s.irq &= ~(value & reg::kIrqAll);
       return false;
-    case regmap::kIrqEnable:
-      s.irq_enable = value & kIrqAll;
+    case reg::kIrqEnable:
+      s.irq_enable = value & reg::kIrqAll;
       return false;
-    case regmap::kError:
+    case reg::kError:
       s.error &= ~(value & 0x1FF);
       return false;
-    case regmap::kTimeLoadLo:
+    case reg::kTimeLoadLo:
       s.time_load_lo = value & r.mask;
       return false;
-    case regmap::kTimeLoadHi:
+    case reg::kTimeLoadHi:
       s.time_load_hi = value & r.mask;
       return false;
-    case regmap::kTimeLoad:
+    case reg::kTimeLoad:
       if (busy(s) || s.slot_on) {
-        set_error(s, kErrTimeLoadBusy);
+        set_error(s, reg::kErrTimeLoadBusy);
         stats_.time_refused++;
       } else {
         epochs_.push_back({cycle + 1, (static_cast<uint64_t>(s.time_load_hi) << 32) | s.time_load_lo});
         stats_.time_taken++;
       }
       return false;
-    case regmap::kSeqNext:
+    case reg::kSeqNext:
       s.seq_next = value & r.mask;
       return false;
-    case regmap::kSlotCtrl:
+    case reg::kSlotCtrl:
       return slot_control(value, cycle);
-    case regmap::kSlotStartLo:
-    case regmap::kSlotStartHi:
-    case regmap::kSlotPeriod:
-    case regmap::kSlotCorr:
-    case regmap::kSlotSeed: {
+    case reg::kSlotStartLo:
+    case reg::kSlotStartHi:
+    case reg::kSlotPeriod:
+    case reg::kSlotCorr:
+    case reg::kSlotJitterSeed: {
       if (s.slot_on) {
-        set_error(s, kErrSlotRefused);
+        set_error(s, reg::kErrSlotRefused);
         stats_.slot_refused++;
         return true;
       }
       uint32_t kept = value & r.mask;
-      if (r.address == regmap::kSlotStartLo) s.slot_start_lo = kept;
-      if (r.address == regmap::kSlotStartHi) s.slot_start_hi = kept;
-      if (r.address == regmap::kSlotPeriod) s.slot_period = kept;
-      if (r.address == regmap::kSlotCorr) s.slot_correction = kept;
-      if (r.address == regmap::kSlotSeed) s.slot_seed = kept;
+      if (r.address == reg::kSlotStartLo) s.slot_start_lo = kept;
+      if (r.address == reg::kSlotStartHi) s.slot_start_hi = kept;
+      if (r.address == reg::kSlotPeriod) s.slot_period = kept;
+      if (r.address == reg::kSlotCorr) s.slot_correction = kept;
+      if (r.address == reg::kSlotJitterSeed) s.slot_seed = kept;
       return false;
     }
-    case regmap::kTestCtrl:
+    case reg::kTestCtrl:
       return test_control(value, cycle);
-    case regmap::kTestCw:
+    case reg::kTestCw:
       s.test_cw = value & r.mask;
       return false;
-    case regmap::kTestPn:
+    case reg::kTestPn:
       s.test_pn = value & r.mask;
       return false;
-    case regmap::kTestRepeat:
+    case reg::kTestRepeat:
       s.test_repeat = value;
       return false;
-    case regmap::kDescPush:
+    case reg::kDescPush:
       return push(cycle);
-    case regmap::kRecPop:
+    case reg::kRecPop:
       if (!s.records.empty()) {
         s.records.pop_front();
         stats_.popped++;
@@ -983,7 +907,7 @@ void Model::control(uint32_t value, uint64_t cycle) {
     schedule(applied + kAbortHold, applied + kAbortHold, [](State& x, uint64_t) { x.hold = false; });
     if (s.armed) {
       Completion record;
-      record.status = kStatusAborted;
+      record.status = reg::kRecAborted;
       record.buffer = s.armed_entry.buffer;
       record.seq = s.armed_seq;
       record.timestamp = s.armed_entry.timing == 2 && !s.decided ? 0 : s.armed_entry.t_r;
@@ -994,7 +918,7 @@ void Model::control(uint32_t value, uint64_t cycle) {
       aborted = 1;
       stats_.records++;
     }
-    if (s.mode == kModeRepeat) {
+    if (s.mode == reg::kModeRepeat) {
       s.mode = 0;
       s.repeat_wait = false;
       s.active = false;
@@ -1007,7 +931,7 @@ void Model::control(uint32_t value, uint64_t cycle) {
     std::vector<Completion> flushed;
     for (const QueueEntry& e : s.queue) {
       Completion record;
-      record.status = kStatusFlushed;
+      record.status = reg::kRecFlushed;
       record.buffer = e.buffer;
       flushed.push_back(record);
     }
@@ -1021,14 +945,14 @@ void Model::control(uint32_t value, uint64_t cycle) {
   }
 
   // Queued descriptors are armed again when the hold ends, unless CW or PN holds them longer
-  bool test_output = s.active && (s.mode == kModeCw || s.mode == kModePn);
+  bool test_output = s.active && (s.mode == reg::kModeCw || s.mode == reg::kModePn);
   if (abort && !flush && !s.queue.empty() && !test_output) schedule_arm(arm_free_from_);
 }
 
 bool Model::push(uint64_t cycle) {
   State& s = state_;
   if (s.queue.size() >= 4) {
-    set_error(s, kErrPushFull);
+    set_error(s, reg::kErrPushFull);
     stats_.push_full++;
     return true;
   }
@@ -1039,7 +963,7 @@ bool Model::push(uint64_t cycle) {
     stats_.push_interval++;
   }
   if (invalid) {
-    set_error(s, kErrPushInvalid);
+    set_error(s, reg::kErrPushInvalid);
     stats_.push_invalid++;
     return true;
   }
@@ -1048,10 +972,10 @@ bool Model::push(uint64_t cycle) {
 
   // Latch the staged fields
   QueueEntry e;
-  e.buffer = static_cast<int>((field(s.staged, regmap::kDFrame) >> 12) & 1);
-  e.timing = field(s.staged, regmap::kDTiming) & 3;
-  e.antd = field(s.staged, regmap::kDAntd) & 0xFFFF;
-  e.slot_offset = field(s.staged, regmap::kDSlotOffset);
+  e.buffer = static_cast<int>((field(s.staged, reg::kDFrame) >> 12) & 1);
+  e.timing = field(s.staged, reg::kDTiming) & 3;
+  e.antd = field(s.staged, reg::kDAntd) & 0xFFFF;
+  e.slot_offset = field(s.staged, reg::kDSlotOffset);
   e.t_r = (staged_time(s.staged) + e.antd) & kTimeRange;
   bool idle_before = !s.armed && s.queue.empty() && !s.active && !s.hold;
   s.queue.push_back(e);
@@ -1074,7 +998,7 @@ bool Model::slot_control(uint32_t value, uint64_t cycle) {
   bool enable = value & 1;
   uint32_t fields = value & 0x1F02;
   auto refuse = [&]() {
-    set_error(s, kErrSlotRefused);
+    set_error(s, reg::kErrSlotRefused);
     stats_.slot_refused++;
     return true;
   };
@@ -1128,8 +1052,8 @@ bool Model::test_control(uint32_t value, uint64_t cycle) {
     return false;
   }
   if (mode == s.mode) return false;
-  if (s.mode != 0 || busy(s) || (mode == kModePn && (s.test_pn & 0x7FFF) == 0)) {
-    set_error(s, kErrModeRefused);
+  if (s.mode != 0 || busy(s) || (mode == reg::kModePn && (s.test_pn & 0x7FFF) == 0)) {
+    set_error(s, reg::kErrModeRefused);
     stats_.mode_refused++;
     return true;
   }
@@ -1138,10 +1062,10 @@ bool Model::test_control(uint32_t value, uint64_t cycle) {
   s.mode = mode;
   s.active = true;
   s.taken_repeat = s.test_repeat;
-  s.repeat_wait = mode == kModeRepeat;
+  s.repeat_wait = mode == reg::kModeRepeat;
   s.mode_entry = cycle;
   stats_.mode_entries++;
-  if (mode != kModeRepeat) output_windows_.push_back({cycle, UINT64_MAX});
+  if (mode != reg::kModeRepeat) output_windows_.push_back({cycle, UINT64_MAX});
   return false;
 }
 
@@ -1152,12 +1076,12 @@ void Model::leave_mode(uint64_t cycle) {
   uint32_t mode = s.mode;
   s.mode = 0;
   bool arm = !s.queue.empty() && !s.armed;
-  if (mode == kModeCw) {
+  if (mode == reg::kModeCw) {
     uint64_t fall = cycle + kCwLatency;
     schedule(fall, fall, [](State& x, uint64_t) { x.active = false; });
     if (!output_windows_.empty()) output_windows_.back().second = fall + 1;
     if (arm) schedule_arm(std::max(fall, arm_free_from_));
-  } else if (mode == kModePn) {
+  } else if (mode == reg::kModePn) {
     // The last word starts by max(c_s, c_l + PN_STOP_BOUND), and its enables fall within 10 cycles
     pn_leaving_ = true;
     pn_leave_cycle_ = cycle;
@@ -1341,9 +1265,9 @@ void Traffic::noise() {
 }
 
 uint32_t Traffic::any_register() {
-  static const uint32_t hot[] = {regmap::kStatus,      regmap::kError,     regmap::kIrqStatus,  regmap::kQueueStatus,
-                                 regmap::kRecStatus,   regmap::kSystimeLo, regmap::kSystimeHi,  regmap::kSlotNextLo,
-                                 regmap::kSlotNextHi,  regmap::kTestCtrl,  regmap::kSeqNext,    regmap::kSlotCtrl};
+  static const uint32_t hot[] = {reg::kStatus,     reg::kError,     reg::kIrqStatus, reg::kQueueStatus,
+                                 reg::kRecStatus,  reg::kSystimeLo, reg::kSystimeHi, reg::kSlotNextLo,
+                                 reg::kSlotNextHi, reg::kTestCtrl,  reg::kSeqNext,   reg::kSlotCtrl};
   if (chance(35)) return hot[below(sizeof hot / sizeof hot[0])];
   return kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
 }
@@ -1362,8 +1286,8 @@ void Traffic::random_reads(int count) {
 
 // Back-to-back reads of the registers that show holds, arms and test-mode exits
 void Traffic::watch(int count) {
-  static const uint32_t watched[] = {regmap::kStatus,    regmap::kStatus,   regmap::kQueueStatus,
-                                     regmap::kSeqNext,   regmap::kTestCtrl, regmap::kSystimeLo};
+  static const uint32_t watched[] = {reg::kStatus,  reg::kStatus,   reg::kQueueStatus,
+                                     reg::kSeqNext, reg::kTestCtrl, reg::kSystimeLo};
   for (int k = 0; k < count; k++) read(watched[below(sizeof watched / sizeof watched[0])]);
 }
 
@@ -1391,25 +1315,25 @@ uint64_t Traffic::next_data_cycle() const { return b_.cycle() + beats_.size() + 
 uint32_t Traffic::staging_value(uint32_t address) {
   uint32_t reserved = chance(40) ? random32() : 0;
   switch (address) {
-    case regmap::kDTiming:
+    case reg::kDTiming:
       return below(4) | (reserved & ~3u);
-    case regmap::kDFrame: {
+    case reg::kDFrame: {
       uint32_t length = chance(40) ? below(7) : chance(10) ? 1023 : below(1024);
       return length | (below(2) << 12) | (below(2) << 16) | (reserved & ~0x113FFu);
     }
-    case regmap::kDPhy: {
+    case reg::kDPhy: {
       uint32_t code = chance(70) ? below(18) : below(32);
       uint32_t sfd = chance(10) ? 0 : below(256);
       return below(4) | (below(2) << 4) | (code << 8) | (sfd << 16) | (reserved & ~0xFF1F13u);
     }
-    case regmap::kDPreamble: {
+    case reg::kDPreamble: {
       static const uint32_t edges[] = {0, 15, 16, 17, 1023, 1024, 1025, 2047};
       uint32_t preamble = chance(40) ? edges[below(8)] : 16 + below(1009);
       return preamble | (reserved & ~0x7FFu);
     }
-    case regmap::kDSts:
+    case reg::kDSts:
       return below(4) | (below(4) << 4) | (reserved & ~0x33u);
-    case regmap::kDScrambler: {
+    case reg::kDScrambler: {
       uint32_t pick = below(10);
       return pick == 0 ? 0 : pick == 1 ? 0x8000 : 1 + below(0x7FFF);
     }
@@ -1423,7 +1347,7 @@ uint32_t Traffic::staging_value(uint32_t address) {
 void Traffic::send() {
   bool narrow_push = false;
   for (const Beat& beat : beats_)
-    if (beat.write && (beat.addr & 0xFFF) == regmap::kDescPush && beat.size != 2) narrow_push = true;
+    if (beat.write && (beat.addr & 0xFFF) == reg::kDescPush && beat.size != 2) narrow_push = true;
   b_.set_push_waits(model_.state().repeat_wait && !narrow_push ? kRepeatPushWait : 0);
   b_.transfer(beats_);
   for (const Beat& beat : beats_) model_.check(beat);
@@ -1480,15 +1404,15 @@ void Traffic::op_reads() {
 }
 
 void Traffic::op_staging_write() {
-  static const uint32_t plain[] = {regmap::kTimeLoadLo, regmap::kTimeLoadHi, regmap::kTestCw,     regmap::kTestPn,
-                                   regmap::kTestRepeat, regmap::kIrqEnable,  regmap::kSlotStartLo, regmap::kSlotStartHi,
-                                   regmap::kSlotPeriod, regmap::kSlotCorr,   regmap::kSlotSeed};
+  static const uint32_t plain[] = {reg::kTimeLoadLo, reg::kTimeLoadHi, reg::kTestCw,        reg::kTestPn,
+                                   reg::kTestRepeat, reg::kIrqEnable,  reg::kSlotStartLo,   reg::kSlotStartHi,
+                                   reg::kSlotPeriod, reg::kSlotCorr,   reg::kSlotJitterSeed};
 
   // A write burst over the staging registers, past the unmapped words among them
   if (chance(15)) {
-    uint32_t start = regmap::kDTiming + 4 * below(18);
+    uint32_t start = reg::kDTiming + 4 * below(18);
     int length = 2 + static_cast<int>(below(5));
-    for (int k = 0; k < length && start + 4 * static_cast<uint32_t>(k) <= regmap::kDLoEn + 4; k++) {
+    for (int k = 0; k < length && start + 4 * static_cast<uint32_t>(k) <= reg::kDLoEn + 4; k++) {
       Beat beat;
       beat.addr = start + 4 * static_cast<uint32_t>(k);
       beat.trans = k == 0 ? kNonSeq : kSeq;
@@ -1503,7 +1427,7 @@ void Traffic::op_staging_write() {
   uint32_t address;
   if (chance(70)) {
     do {
-      address = regmap::kDTiming + 4 * below(static_cast<uint32_t>(kStagingCount));
+      address = reg::kDTiming + 4 * below(static_cast<uint32_t>(kStagingCount));
     } while (!find_register(address));
   } else {
     address = plain[below(sizeof plain / sizeof plain[0])];
@@ -1522,7 +1446,7 @@ void Traffic::op_bad_access() {
   uint32_t address = kRegisters[below(static_cast<uint32_t>(kRegisterCount))].address;
   uint32_t variant = below(5);
   if (repeat && chance(70)) {
-    address = regmap::kDescPush;
+    address = reg::kDescPush;
     variant = below(2);
   }
 
@@ -1577,7 +1501,7 @@ void Traffic::op_bad_access() {
       // Unaligned or too wide on a buffer, owned or free, which gets BAD_ACCESS alone
       int buffer = static_cast<int>(below(2));
       Beat beat;
-      beat.addr = (buffer ? regmap::kBuffer1 : regmap::kBuffer0) + 4 * below(256);
+      beat.addr = (buffer ? reg::kTxBuf1 : reg::kTxBuf0) + 4 * below(256);
       beat.write = chance(50);
       beat.wdata = random32();
       if (chance(50)) beat.size = static_cast<uint8_t>(3 + below(5));
@@ -1590,9 +1514,9 @@ void Traffic::op_bad_access() {
 }
 
 void Traffic::op_read_only_write() {
-  static const uint32_t read_only[] = {regmap::kId,         regmap::kVersion,     regmap::kStatus,     regmap::kSystimeLo,
-                                       regmap::kSystimeHi,  regmap::kSlotNextLo,  regmap::kSlotNextHi, regmap::kQueueStatus,
-                                       regmap::kRecStatus,  regmap::kRecTsLo,     regmap::kRecTsHi};
+  static const uint32_t read_only[] = {reg::kId,        reg::kVersion,    reg::kStatus,     reg::kSystimeLo,
+                                       reg::kSystimeHi, reg::kSlotNextLo, reg::kSlotNextHi, reg::kQueueStatus,
+                                       reg::kRecStatus, reg::kRecTsLo,    reg::kRecTsHi};
   uint32_t address = read_only[below(sizeof read_only / sizeof read_only[0])];
   write(address, chance(50) ? 0xFFFFFFFF : random32());
   read(address);
@@ -1601,96 +1525,100 @@ void Traffic::op_read_only_write() {
 
 void Traffic::op_clear() {
   uint32_t mask = chance(40) ? 0xFFFFFFFF : random32();
-  if (chance(50)) write(regmap::kError, mask);
-  else write(regmap::kIrqStatus, mask);
-  read(regmap::kError);
-  read(regmap::kIrqStatus);
+  if (chance(50))
+    write(reg::kError, mask);
+  else
+    write(reg::kIrqStatus, mask);
+  read(reg::kError);
+  read(reg::kIrqStatus);
   random_reads(static_cast<int>(below(2)));
 }
 
 void Traffic::op_time_load() {
   if (chance(80)) {
     uint32_t low = chance(20) ? 0xFFFFFFFF - below(1u << 20) : random32();
-    write(regmap::kTimeLoadLo, low);
-    write(regmap::kTimeLoadHi, chance(20) ? 0xFF | (random32() & ~0xFFu) : random32());
+    write(reg::kTimeLoadLo, low);
+    write(reg::kTimeLoadHi, chance(20) ? 0xFF | (random32() & ~0xFFu) : random32());
   }
-  write(regmap::kTimeLoad, random32());
-  read(regmap::kSystimeLo);
-  read(regmap::kSystimeHi);
-  read(regmap::kError);
+  write(reg::kTimeLoad, random32());
+  read(reg::kSystimeLo);
+  read(reg::kSystimeHi);
+  read(reg::kError);
   random_reads(static_cast<int>(below(2)));
 }
 
 // Valid values for every staged field that fails a push check
 void Traffic::make_valid() {
   const State& s = model_.state();
-  uint32_t timing = field(plan_, regmap::kDTiming) & 3;
-  if (timing == 3 || (timing == 2 && !s.slot_on)) stage(regmap::kDTiming, 1);
+  uint32_t timing = field(plan_, reg::kDTiming) & 3;
+  if (timing == 3 || (timing == 2 && !s.slot_on)) stage(reg::kDTiming, 1);
 
-  uint32_t frame = field(plan_, regmap::kDFrame);
+  uint32_t frame = field(plan_, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
   bool header = (frame >> 16) & 1;
   if (length == 1 || (header && length >= 1 && length <= 4) || chance(25)) {
     header = chance(50);
     length = chance(30) ? 0 : (header ? 5 : 2) + below(header ? 1019 : 1022);
-    stage(regmap::kDFrame, length | (below(2) << 12) | (header ? 1u << 16 : 0));
+    stage(reg::kDFrame, length | (below(2) << 12) | (header ? 1u << 16 : 0));
   }
 
-  uint32_t phy = field(plan_, regmap::kDPhy);
+  uint32_t phy = field(plan_, reg::kDPhy);
   if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0)
-    stage(regmap::kDPhy, below(3) | (below(2) << 4) | (below(18) << 8) | ((1 + below(255)) << 16));
+    stage(reg::kDPhy, below(3) | (below(2) << 4) | (below(18) << 8) | ((1 + below(255)) << 16));
 
-  uint32_t preamble = field(plan_, regmap::kDPreamble);
-  if (preamble < 16 || preamble > 1024) stage(regmap::kDPreamble, 16 + below(1009));
+  uint32_t preamble = field(plan_, reg::kDPreamble);
+  if (preamble < 16 || preamble > 1024) stage(reg::kDPreamble, 16 + below(1009));
 
-  uint32_t sts = field(plan_, regmap::kDSts);
-  if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) stage(regmap::kDSts, below(3) | (below(3) << 4));
+  uint32_t sts = field(plan_, reg::kDSts);
+  if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) stage(reg::kDSts, below(3) | (below(3) << 4));
 
-  if (field(plan_, regmap::kDScrambler) == 0) stage(regmap::kDScrambler, 1 + below(0x7FFF));
+  if (field(plan_, reg::kDScrambler) == 0) stage(reg::kDScrambler, 1 + below(0x7FFF));
 }
 
 // One field out of range
 void Traffic::break_field() {
   const State& s = model_.state();
-  uint32_t phy = field(plan_, regmap::kDPhy);
-  uint32_t frame = field(plan_, regmap::kDFrame) & ~0x103FFu;
-  uint32_t sts = field(plan_, regmap::kDSts);
+  uint32_t phy = field(plan_, reg::kDPhy);
+  uint32_t frame = field(plan_, reg::kDFrame) & ~0x103FFu;
+  uint32_t sts = field(plan_, reg::kDSts);
   switch (below(11)) {
     case 0:
-      stage(regmap::kDTiming, 3 | (random32() & ~3u));
+      stage(reg::kDTiming, 3 | (random32() & ~3u));
       break;
     case 1:
-      if (!s.slot_on) stage(regmap::kDTiming, 2);
-      else stage(regmap::kDTiming, 3);
+      if (!s.slot_on)
+        stage(reg::kDTiming, 2);
+      else
+        stage(reg::kDTiming, 3);
       break;
     case 2:
-      stage(regmap::kDFrame, frame | 1 | (below(2) << 16));
+      stage(reg::kDFrame, frame | 1 | (below(2) << 16));
       break;
     case 3:
-      stage(regmap::kDFrame, frame | (1 + below(4)) | (1u << 16));
+      stage(reg::kDFrame, frame | (1 + below(4)) | (1u << 16));
       break;
     case 4:
-      stage(regmap::kDPhy, phy | 3);
+      stage(reg::kDPhy, phy | 3);
       break;
     case 5:
-      stage(regmap::kDPhy, (phy & ~0x1F00u) | ((18 + below(14)) << 8));
+      stage(reg::kDPhy, (phy & ~0x1F00u) | ((18 + below(14)) << 8));
       break;
     case 6:
-      stage(regmap::kDPhy, phy & ~0xFF0000u);
+      stage(reg::kDPhy, phy & ~0xFF0000u);
       break;
     case 7: {
       static const uint32_t outside[] = {0, 15, 1025, 2047};
-      stage(regmap::kDPreamble, outside[below(4)]);
+      stage(reg::kDPreamble, outside[below(4)]);
       break;
     }
     case 8:
-      stage(regmap::kDSts, sts | 3);
+      stage(reg::kDSts, sts | 3);
       break;
     case 9:
-      stage(regmap::kDSts, sts | 0x30);
+      stage(reg::kDSts, sts | 0x30);
       break;
     default:
-      stage(regmap::kDScrambler, chance(50) ? 0 : 0x8000);
+      stage(reg::kDScrambler, chance(50) ? 0 : 0x8000);
       break;
   }
 }
@@ -1698,22 +1626,22 @@ void Traffic::break_field() {
 // An accepted descriptor must stay far in the future, so that no frame reaches the air
 void Traffic::make_safe() {
   const State& s = model_.state();
-  uint32_t timing = field(plan_, regmap::kDTiming) & 3;
+  uint32_t timing = field(plan_, reg::kDTiming) & 3;
   bool slot_ready = s.slot_on && s.run.far && b_.cycle() > s.run.enable_cycle + kSlotReadyLatency + 4;
   if (timing == 0 || (timing == 2 && !slot_ready)) {
-    stage(regmap::kDTiming, 1);
+    stage(reg::kDTiming, 1);
     timing = 1;
   }
   if (timing != 1) return;
-  uint64_t antd = field(plan_, regmap::kDAntd) & 0xFFFF;
+  uint64_t antd = field(plan_, reg::kDAntd) & 0xFFFF;
   uint64_t first = (staged_time(plan_) + antd - lead_span(plan_)) & kTimeRange;
   uint64_t now = model_.time_at(next_data_cycle() + 2);
   uint64_t ahead = (first - now) & kTimeRange;
   if (ahead >= kFarMin && ahead <= kHalfRange - kFarMin) return;
   first = (now + kFarMax + (rng_() & (kFarMin - 1))) & kTimeRange;
   uint64_t scheduled = (first + lead_span(plan_) - antd) & kTimeRange;
-  stage(regmap::kDTimeLo, static_cast<uint32_t>(scheduled));
-  stage(regmap::kDTimeHi, static_cast<uint32_t>(scheduled >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
+  stage(reg::kDTimeLo, static_cast<uint32_t>(scheduled));
+  stage(reg::kDTimeHi, static_cast<uint32_t>(scheduled >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
 }
 
 void Traffic::op_push() {
@@ -1732,10 +1660,10 @@ void Traffic::op_push() {
   if (taken && s.repeat_wait) break_field();
   else if (taken) make_safe();
 
-  write(regmap::kDescPush, random32());
-  if (chance(60)) read(regmap::kQueueStatus);
-  if (chance(60)) read(regmap::kError);
-  if (chance(50)) read(regmap::kStatus);
+  write(reg::kDescPush, random32());
+  if (chance(60)) read(reg::kQueueStatus);
+  if (chance(60)) read(reg::kError);
+  if (chance(50)) read(reg::kStatus);
   random_reads(static_cast<int>(below(2)));
 }
 
@@ -1749,28 +1677,28 @@ void Traffic::op_control() {
   // show that they set RECORD_OVF and IRQ_STATUS.ERROR but not DONE
   bool full = s.records.size() == 8;
   if (full && chance(70)) {
-    write(regmap::kIrqStatus, kIrqAll);
-    if (chance(50)) write(regmap::kError, 0x1FF);
+    write(reg::kIrqStatus, reg::kIrqAll);
+    if (chance(50)) write(reg::kError, 0x1FF);
   }
   static const uint32_t values[] = {1, 2, 3, 3, 3, 0};
   uint32_t value = chance(80) ? values[below(6)] : random32();
-  write(regmap::kCtrl, value);
-  if ((value & 1) && s.mode == kModeRepeat) read(regmap::kTestCtrl);
+  write(reg::kCtrl, value);
+  if ((value & 1) && s.mode == reg::kModeRepeat) read(reg::kTestCtrl);
 
   // Read the last flushed descriptor's buffer across its release, so that one access meets it,
   // or watch the end of an abort's hold
   if ((value & 2) && !s.queue.empty() && chance(60)) {
-    uint32_t base = s.queue.back().buffer ? regmap::kBuffer1 : regmap::kBuffer0;
+    uint32_t base = s.queue.back().buffer ? reg::kTxBuf1 : reg::kTxBuf0;
     for (int k = 0; k < 8; k++) read(base + 4 * below(256));
   } else if ((value & 1) && chance(s.queue.empty() ? 20 : 90)) {
     watch(20);
   }
   random_reads(static_cast<int>(below(3)));
-  read(regmap::kStatus);
-  read(regmap::kRecStatus);
+  read(reg::kStatus);
+  read(reg::kRecStatus);
   if (full) {
-    for (int k = 0; k < 4; k++) read(regmap::kIrqStatus);
-    read(regmap::kError);
+    for (int k = 0; k < 4; k++) read(reg::kIrqStatus);
+    read(reg::kError);
   }
 }
 
@@ -1782,18 +1710,21 @@ void Traffic::abort_then_request() {
     make_valid();
     make_safe();
   } else if (pick == 1 && chance(70)) {
-    write(regmap::kTimeLoadLo, random32());
-    write(regmap::kTimeLoadHi, random32());
+    write(reg::kTimeLoadLo, random32());
+    write(reg::kTimeLoadHi, random32());
   } else if (pick == 2 && chance(50)) {
-    write(regmap::kTestPn, (1 + below(0x7FFF)) | (random32() & ~0x7FFFu));
+    write(reg::kTestPn, (1 + below(0x7FFF)) | (random32() & ~0x7FFFu));
   }
-  write(regmap::kCtrl, 1 | (chance(30) ? 2u : 0u));
-  if (pick == 0) write(regmap::kDescPush, random32());
-  else if (pick == 1) write(regmap::kTimeLoad, random32());
-  else write(regmap::kTestCtrl, 1 + below(3));
+  write(reg::kCtrl, 1 | (chance(30) ? 2u : 0u));
+  if (pick == 0)
+    write(reg::kDescPush, random32());
+  else if (pick == 1)
+    write(reg::kTimeLoad, random32());
+  else
+    write(reg::kTestCtrl, 1 + below(3));
 
   watch(20);
-  read(regmap::kError);
+  read(reg::kError);
   model_.stats().abort_requests++;
 }
 
@@ -1802,20 +1733,20 @@ void Traffic::op_records() {
   int count = 1 + static_cast<int>(below(3));
   uint32_t pop = model_.state().records.size() >= 4 ? 40 : 85;
   for (int i = 0; i < count; i++) {
-    read(regmap::kRecStatus);
-    read(regmap::kRecTsLo);
-    read(regmap::kRecTsHi);
-    if (chance(pop)) write(regmap::kRecPop, random32());
+    read(reg::kRecStatus);
+    read(reg::kRecTsLo);
+    read(reg::kRecTsHi);
+    if (chance(pop)) write(reg::kRecPop, random32());
   }
-  read(regmap::kStatus);
+  read(reg::kStatus);
 }
 
 void Traffic::op_test_mode() {
   const State& s = model_.state();
-  if (chance(30)) write(regmap::kTestCw, random32());
+  if (chance(30)) write(reg::kTestCw, random32());
   if (chance(35)) {
     uint32_t seed = chance(30) ? 0 : random32() & 0x7FFF;
-    write(regmap::kTestPn, seed | (random32() & ~0x7FFFu));
+    write(reg::kTestPn, seed | (random32() & ~0x7FFFu));
   }
 
   // Mode: leave, repeat the mode set, or ask for another
@@ -1828,7 +1759,7 @@ void Traffic::op_test_mode() {
   }
 
   // Repetition interval around the airtime of the staged descriptor
-  if (mode == kModeRepeat && s.mode == 0 && chance(75)) {
+  if (mode == reg::kModeRepeat && s.mode == 0 && chance(75)) {
     uint32_t interval = random32();
     if (!fields_invalid(plan_, s.slot_on) && chance(70)) {
       uint64_t a = airtime(plan_);
@@ -1836,11 +1767,11 @@ void Traffic::op_test_mode() {
     } else if (chance(50)) {
       interval = below(1u << 20);
     }
-    write(regmap::kTestRepeat, interval);
+    write(reg::kTestRepeat, interval);
   }
-  write(regmap::kTestCtrl, mode | (chance(30) ? random32() & ~3u : 0));
-  read(regmap::kTestCtrl);
-  read(regmap::kStatus);
+  write(reg::kTestCtrl, mode | (chance(30) ? random32() & ~3u : 0));
+  read(reg::kTestCtrl);
+  read(reg::kStatus);
 
   // Watch the exit, past the latest fall of PN's enables
   if (mode == 0 && s.mode != 0 && chance(s.queue.empty() ? 30 : 90)) watch(36);
@@ -1868,9 +1799,9 @@ void Traffic::op_slot() {
     uint32_t seed = chance(15) ? 0 : random32() & 0xFFFF;
     int refused = 0;
     if (chance(85)) {
-      write(regmap::kSlotPeriod, period);
-      write(regmap::kSlotCorr, static_cast<uint32_t>(correction));
-      write(regmap::kSlotSeed, seed | (chance(30) ? random32() & ~0xFFFFu : 0));
+      write(reg::kSlotPeriod, period);
+      write(reg::kSlotCorr, static_cast<uint32_t>(correction));
+      write(reg::kSlotJitterSeed, seed | (chance(30) ? random32() & ~0xFFFFu : 0));
       refused += s.slot_on ? 3 : 0;
     }
     uint64_t lead = kSlotEnableLead * kUnitsPerCycle;
@@ -1889,43 +1820,43 @@ void Traffic::op_slot() {
     refused += s.slot_on ? 2 : 0;
     uint64_t enable_cycle = next_data_cycle() + 2 + static_cast<uint64_t>(refused);
     uint64_t start = (model_.time_at(enable_cycle) + ahead) & kTimeRange;
-    write(regmap::kSlotStartLo, static_cast<uint32_t>(start));
-    write(regmap::kSlotStartHi, static_cast<uint32_t>(start >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
-    write(regmap::kSlotCtrl, 1 | (jitter << 1) | (width << 8) | reserved);
+    write(reg::kSlotStartLo, static_cast<uint32_t>(start));
+    write(reg::kSlotStartHi, static_cast<uint32_t>(start >> 32) | (chance(30) ? random32() & ~0xFFu : 0));
+    write(reg::kSlotCtrl, 1 | (jitter << 1) | (width << 8) | reserved);
 
     // Read SLOT_NEXT_LO in every cycle up to the first pair, and SLOT_NEXT_HI before and after it
     if (chance(25)) {
-      read(regmap::kSlotNextHi);
-      for (int k = 0; k < kSlotReadyLatency + 3; k++) read(regmap::kSlotNextLo);
+      read(reg::kSlotNextHi);
+      for (int k = 0; k < kSlotReadyLatency + 3; k++) read(reg::kSlotNextLo);
     }
   } else if (variant < 75) {
     // Turn off, storing the jitter fields
-    write(regmap::kSlotCtrl, (jitter << 1) | (width << 8) | reserved);
+    write(reg::kSlotCtrl, (jitter << 1) | (width << 8) | reserved);
   } else if (variant < 90) {
     // Enabling write while on, with the fields kept or changed
     uint32_t fields = chance(60) ? s.slot_fields : (jitter << 1) | (width << 8);
-    write(regmap::kSlotCtrl, 1 | fields | reserved);
+    write(reg::kSlotCtrl, 1 | fields | reserved);
   } else {
-    write(regmap::kSlotPeriod, random32());
-    write(regmap::kSlotStartLo, random32());
+    write(reg::kSlotPeriod, random32());
+    write(reg::kSlotStartLo, random32());
   }
-  read(regmap::kSlotCtrl);
-  read(regmap::kStatus);
-  if (chance(50)) read(regmap::kSlotNextHi);
-  read(regmap::kSlotNextLo);
-  read(regmap::kSlotNextHi);
-  read(regmap::kError);
+  read(reg::kSlotCtrl);
+  read(reg::kStatus);
+  if (chance(50)) read(reg::kSlotNextHi);
+  read(reg::kSlotNextLo);
+  read(reg::kSlotNextHi);
+  read(reg::kError);
 }
 
 void Traffic::op_sequence() {
-  write(regmap::kSeqNext, random32());
-  read(regmap::kSeqNext, static_cast<uint8_t>(below(3)));
+  write(reg::kSeqNext, random32());
+  read(reg::kSeqNext, static_cast<uint8_t>(below(3)));
   random_reads(static_cast<int>(below(2)));
 }
 
 void Traffic::op_buffer() {
   int buffer = static_cast<int>(below(2));
-  uint32_t base = buffer ? regmap::kBuffer1 : regmap::kBuffer0;
+  uint32_t base = buffer ? reg::kTxBuf1 : reg::kTxBuf0;
 
   // An owned buffer gets one access, which must be refused
   if (buffer_owned(buffer)) {
@@ -1933,8 +1864,8 @@ void Traffic::op_buffer() {
     uint32_t offset = 4 * below(256) + (size == 0 ? below(4) : size == 1 ? 2 * below(2) : 0);
     if (chance(50)) write(base + offset, random32(), size);
     else read(base + offset, size);
-    read(regmap::kError);
-    read(regmap::kStatus);
+    read(reg::kError);
+    read(reg::kStatus);
     return;
   }
 
@@ -1973,8 +1904,8 @@ void Traffic::op_idle() {
 }
 
 void Traffic::op_irq_enable() {
-  write(regmap::kIrqEnable, random32());
-  read(regmap::kIrqEnable);
+  write(reg::kIrqEnable, random32());
+  read(reg::kIrqEnable);
   send();
   b_.idle(3);
   model_.check_irq_line();
@@ -1990,13 +1921,13 @@ void Traffic::op_overflow() {
   }
   make_valid();
   make_safe();
-  for (size_t k = s.queue.size(); k < 4; k++) write(regmap::kDescPush, random32());
+  for (size_t k = s.queue.size(); k < 4; k++) write(reg::kDescPush, random32());
   bool full = s.records.size() == 8;
-  if (full) write(regmap::kIrqStatus, kIrqAll);
-  write(regmap::kCtrl, 3);
-  for (int k = 0; k < 6; k++) read(k % 2 ? regmap::kIrqStatus : regmap::kStatus);
-  read(regmap::kError);
-  read(regmap::kRecStatus);
+  if (full) write(reg::kIrqStatus, reg::kIrqAll);
+  write(reg::kCtrl, 3);
+  for (int k = 0; k < 6; k++) read(k % 2 ? reg::kIrqStatus : reg::kStatus);
+  read(reg::kError);
+  read(reg::kRecStatus);
 }
 
 // Reset in mid-traffic, with an address phase in the last reset cycle or a transfer right after reset
@@ -2018,17 +1949,39 @@ void Traffic::reset() {
   std::printf("  reset for %d cycles in cycle %llu with an address phase in its last cycle\n", cycles,
               static_cast<unsigned long long>(start));
   switch (below(12)) {
-    case 0: write(regmap::kSeqNext, random32()); break;
-    case 1: write(regmap::kDescPush, random32()); break;
-    case 2: write(regmap::kTimeLoad, random32()); break;
-    case 3: write(regmap::kTestCtrl, 1 + below(3)); break;
-    case 4: write(regmap::kCtrl, 3); break;
-    case 5: write(regmap::kIrqEnable, 7); break;
-    case 6: write(regmap::kError, 0x1FF); break;
-    case 7: write(regmap::kDPhy, random32()); break;
-    case 8: write(regmap::kSeqNext, random32(), 0); break;
-    case 9: read(regmap::kSystimeLo); break;
-    case 10: read(regmap::kStatus); break;
+    case 0:
+      write(reg::kSeqNext, random32());
+      break;
+    case 1:
+      write(reg::kDescPush, random32());
+      break;
+    case 2:
+      write(reg::kTimeLoad, random32());
+      break;
+    case 3:
+      write(reg::kTestCtrl, 1 + below(3));
+      break;
+    case 4:
+      write(reg::kCtrl, 3);
+      break;
+    case 5:
+      write(reg::kIrqEnable, 7);
+      break;
+    case 6:
+      write(reg::kError, 0x1FF);
+      break;
+    case 7:
+      write(reg::kDPhy, random32());
+      break;
+    case 8:
+      write(reg::kSeqNext, random32(), 0);
+      break;
+    case 9:
+      read(reg::kSystimeLo);
+      break;
+    case 10:
+      read(reg::kStatus);
+      break;
     default: read(any_register()); break;
   }
   random_reads(1 + static_cast<int>(below(3)));
