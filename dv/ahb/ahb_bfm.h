@@ -29,9 +29,10 @@ struct Beat {
   uint64_t data_cycle = 0;  // last cycle of the data phase, the second of an ERROR's two cycles
 };
 
-// Master of one slave port, a base of the bench that supplies tick(), cycle(), rng(), fail()
-// and top_. Each bench instantiates it in its own source file, beside the Verilated header
-// that the test sources do not include.
+// Master of one bus, a base of the bench that supplies tick(), cycle(), rng(), fail() and top_.
+// The bus ends in one slave port, or in a decoder whose o_hreadyout is the ready of the slave
+// that owns the data phase. Each bench instantiates it in its own source file, beside the
+// Verilated header that the test sources do not include.
 template <class Bench, class Top>
 class Master {
  public:
@@ -51,6 +52,9 @@ class Master {
   // IDLE or BUSY beats ahead of some writes, and SEQ in place of NONSEQ
   void set_random_idle(bool on) { random_idle_ = on; }
 
+  // Address bits driven on i_haddr, wider than a slave's offset where a decoder picks the slave
+  void set_address_mask(uint32_t mask) { address_mask_ = mask; }
+
   // Wait states that writes to one register may take
   void set_write_waits(uint32_t addr, int waits) {
     waited_addr_ = addr & kAddrMask;
@@ -68,6 +72,7 @@ class Master {
 
   double other_wait_ = 0.0;
   bool random_idle_ = false;
+  uint32_t address_mask_ = kAddrMask;
   uint32_t waited_addr_ = ~0u;
   int write_waits_ = 0;
   bool dp_ours_ = false;    // the data phase in progress belongs to this slave
@@ -131,7 +136,7 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
   while (have_addr || have_data) {
     if (have_addr) {
       port().i_hsel = addr_beat.sel;
-      port().i_haddr = addr_beat.addr & kAddrMask;
+      port().i_haddr = addr_beat.addr & address_mask_;
       port().i_htrans = addr_beat.trans;
       port().i_hwrite = addr_beat.write;
       port().i_hsize = addr_beat.size;

@@ -4,8 +4,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <cstdarg>
-#include <cstdio>
 #include <stdexcept>
 #include <type_traits>
 
@@ -36,7 +34,7 @@ void set_lane(Bus& bus, int lane, int8_t value) {
 }  // namespace
 
 Bench::Bench(VerilatedContext* context, uint64_t seed, const std::string& name, int64_t time_base)
-    : top_(new Val_uwb_rx(context, "top")), name_(name), rng_(seed) {
+    : CaseLog(name), top_(new Val_uwb_rx(context, "top")), rng_(seed) {
   // System time on its 16-unit grid, ADC words on the even or odd cycles as a bit of the base says
   time_base_ = time_base - (((time_base % 16) + 16) % 16);
   adc_phase_ = (((time_base_ % kWordUnits) + kWordUnits) % kWordUnits + ((time_base_ >> 20) & 1) * kUnitsPerCycle) %
@@ -56,28 +54,6 @@ Bench::~Bench() {
   al_coverage_dump(top_->contextp(), "rx_top");
   top_->final();
   top_->contextp()->time(0);
-}
-
-void Bench::fail(const char* format, ...) {
-  failures_++;
-  if (failures_ > 60) return;
-  char text[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("  FAIL [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
-  std::fflush(stdout);
-}
-
-void Bench::note(const char* format, ...) {
-  char text[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("  [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
-  std::fflush(stdout);
 }
 
 uint64_t Bench::cycle_at(double time) const {

@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "../ahb/ahb_bfm.h"
+#include "../common/case_log.h"
 #include "al_uwb_rx_regs.h"
 #include "rx_sources.h"
 
@@ -45,7 +46,7 @@ inline int64_t time_diff(uint64_t a, uint64_t b) {
 
 inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
 
-class Bench : public ahb::Master<Bench, Val_uwb_rx> {
+class Bench : public ahb::Master<Bench, Val_uwb_rx>, public runner::CaseLog<Bench> {
  public:
   Bench(VerilatedContext* context, uint64_t seed, const std::string& name, int64_t time_base);
   ~Bench();
@@ -90,13 +91,8 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx> {
   bool rx_en_since(uint64_t cycle, bool* level, uint64_t* at) const;  // first edge at or after cycle
 
   // Results
-  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  bool failed() const { return failures_ > 0; }
-  int failures() const { return failures_; }
   std::mt19937_64& rng() { return rng_; }
   uint64_t random() { return rng_(); }
-  const std::string& name() const { return name_; }
 
  private:
   friend class ahb::Master<Bench, Val_uwb_rx>;
@@ -105,14 +101,12 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx> {
   void monitor();
 
   std::unique_ptr<Val_uwb_rx> top_;
-  std::string name_;
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   int64_t time_base_ = 0;
   uint64_t watchdog_ = 0;
   bool in_reset_ = false;
   uint64_t reset_end_ = 0;
-  int failures_ = 0;
 
   // ADC and transmitter enable
   std::shared_ptr<Source> source_;

@@ -18,8 +18,9 @@ module al_sys_tb
     input  logic [        2:0] i_hburst,
     input  logic [        3:0] i_hprot,
     input  logic [       31:0] i_hwdata,
+    input  logic               i_hready,
     output logic [       31:0] o_hrdata,
-    output logic               o_hready,
+    output logic               o_hreadyout,
     output logic               o_hresp,
     output logic               o_tx_irq,
     output logic               o_rx_irq,
@@ -113,7 +114,7 @@ module al_sys_tb
         o_hresp  = 1'b0;
       end
     endcase
-    o_hready = hready;
+    o_hreadyout = hready;
   end
 
   al_uwb_tx u_tx (
@@ -175,6 +176,10 @@ module al_sys_tb
   // One slave owns a data phase at a time
   a_owner_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(data_owner_r));
+
+  // The master returns the ready of the slave that owns the data phase
+  a_ready_returned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_hready == hready);
 
   // A stalled data phase keeps its owner
   a_owner_held :

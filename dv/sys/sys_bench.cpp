@@ -2,8 +2,6 @@
 
 #include "sys_bench.h"
 
-#include <cstdarg>
-#include <cstdio>
 #include <stdexcept>
 
 #include "../cov/coverage_dump.h"
@@ -38,14 +36,16 @@ void Timeline::word(int64_t time, rxtb::AdcWord& i, rxtb::AdcWord& q) {
   source->word(time, i, q);
 }
 
-// Construction and reports
+// Construction
 
 SysBench::SysBench(VerilatedContext* context, uint64_t seed, const std::string& name)
-    : top_(new Val_sys_tb(context, "top")), name_(name), rng_(seed) {
+    : CaseLog(name), top_(new Val_sys_tb(context, "top")), rng_(seed) {
+  set_address_mask(kAddressMask);
   top_->i_clk = 0;
   top_->i_rst_n = 0;
   top_->i_hsel = 0;
-  top_->i_htrans = kIdle;
+  top_->i_htrans = ahb::kIdle;
+  top_->i_hready = 1;
   top_->i_adc_valid = 0;
   top_->eval();
   reset(8);
@@ -55,28 +55,6 @@ SysBench::~SysBench() {
   al_coverage_dump(top_->contextp(), "sys");
   top_->final();
   top_->contextp()->time(0);
-}
-
-void SysBench::fail(const char* format, ...) {
-  failures_++;
-  if (failures_ > 60) return;
-  char text[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("  FAIL [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
-  std::fflush(stdout);
-}
-
-void SysBench::note(const char* format, ...) {
-  char text[1024];
-  va_list args;
-  va_start(args, format);
-  std::vsnprintf(text, sizeof text, format, args);
-  va_end(args);
-  std::printf("  [%s] cycle %llu: %s\n", name_.c_str(), static_cast<unsigned long long>(cycle_), text);
-  std::fflush(stdout);
 }
 
 // Time
@@ -142,21 +120,12 @@ void SysBench::tick() {
   }
   drive_adc();
   top_->i_clk = 0;
-  top_->eval();
-  hready_ = top_->o_hready != 0;
-  sampled_rdata_ = top_->o_hrdata;
-  sampled_resp_ = top_->o_hresp != 0;
+  sample_bus();
   monitor();
   top_->i_clk = 1;
   top_->eval();
   cycle_++;
   top_->contextp()->time(cycle_);
-}
-
-void SysBench::idle(uint64_t cycles) {
-  top_->i_hsel = 0;
-  top_->i_htrans = kIdle;
-  for (uint64_t n = 0; n < cycles; n++) tick();
 }
 
 void SysBench::run_until(uint64_t cycle) {
@@ -228,62 +197,6 @@ void SysBench::monitor() {
   }
 }
 
-// Bus functional model: one master, address and data phases overlapped
-
-void SysBench::transfer(std::vector<Beat>& beats) {
-  size_t next = 0;
-  bool have_data = false;
-  size_t data_index = 0;
-  while (next < beats.size() || have_data) {
-    bool have_addr = next < beats.size();
-    if (have_addr) {
-      const Beat& beat = beats[next];
-      top_->i_hsel = 1;
-      top_->i_haddr = beat.addr & 0x1FFF;
-      top_->i_htrans = kNonSeq;
-      top_->i_hwrite = beat.write;
-      top_->i_hsize = 2;
-      top_->i_hburst = 0;
-      top_->i_hprot = 3;
-    } else {
-      top_->i_hsel = 0;
-      top_->i_htrans = kIdle;
-    }
-    top_->i_hwdata = (have_data && beats[data_index].write) ? beats[data_index].wdata : static_cast<uint32_t>(rng_());
-    tick();
-
-    if (have_data && !hready_) beats[data_index].waits++;
-    if (!hready_) continue;
-    if (have_data) {
-      Beat& beat = beats[data_index];
-      beat.rdata = sampled_rdata_;
-      beat.error = sampled_resp_;
-      beat.data_cycle = sampled_resp_ ? cycle_ - 2 : cycle_ - 1;
-      last_beat_ = beat;
-    }
-    have_data = have_addr;
-    data_index = next;
-    if (have_addr) next++;
-  }
-  top_->i_hsel = 0;
-  top_->i_htrans = kIdle;
-}
-
-uint32_t SysBench::read(uint32_t addr, bool* error) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  transfer(beats);
-  if (error) *error = beats[0].error;
-  return beats[0].rdata;
-}
-
-bool SysBench::write(uint32_t addr, uint32_t data) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].write = true;
-  beats[0].wdata = data;
-  transfer(beats);
-  return !beats[0].error;
-}
-
 }  // namespace sys
+
+template class ahb::Master<sys::SysBench, Val_sys_tb>;

@@ -11,6 +11,8 @@
 #include <string>
 #include <vector>
 
+#include "../ahb/ahb_bfm.h"
+#include "../common/case_log.h"
 #include "rx_sources.h"
 
 class VerilatedContext;
@@ -28,6 +30,7 @@ constexpr int kLanes = 5;
 // Both blocks on one bus, the receiver above the transmitter
 constexpr uint32_t kTxBase = 0x0000;
 constexpr uint32_t kRxBase = 0x1000;
+constexpr uint32_t kAddressMask = 0x1FFF;
 
 // Signed difference of two 40-bit times
 inline int64_t time_diff(uint64_t a, uint64_t b) {
@@ -37,18 +40,7 @@ inline int64_t time_diff(uint64_t a, uint64_t b) {
 
 inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
 
-enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
-
-struct Beat {
-  uint32_t addr = 0;
-  bool write = false;
-  uint32_t wdata = 0;
-  // Results
-  uint32_t rdata = 0;
-  bool error = false;
-  int waits = 0;
-  uint64_t data_cycle = 0;  // the cycle that ends the data phase, or the first of an ERROR's two cycles
-};
+using ahb::Beat;
 
 struct Edge {
   uint64_t cycle = 0;
@@ -68,14 +60,13 @@ class Timeline : public rxtb::Source {
   std::vector<std::pair<int64_t, std::shared_ptr<rxtb::Source>>> parts_;
 };
 
-class SysBench {
+class SysBench : public ahb::Master<SysBench, Val_sys_tb>, public runner::CaseLog<SysBench> {
  public:
   SysBench(VerilatedContext* context, uint64_t seed, const std::string& name);
   ~SysBench();
 
   // Clock, reset and the bench's own count of the system time, unwrapped
   void tick();
-  void idle(uint64_t cycles);
   void run_until(uint64_t cycle);
   void reset(int cycles);
   uint64_t cycle() const { return cycle_; }
@@ -85,12 +76,6 @@ class SysBench {
   int64_t word_grid(int64_t time) const;           // latest ADC word time at or before time
   void follow_time_load(uint64_t data_cycle, uint64_t value);
   void set_watchdog(uint64_t cycles) { watchdog_ = cycle_ + cycles; }
-
-  // Bus
-  void transfer(std::vector<Beat>& beats);
-  uint32_t read(uint32_t addr, bool* error = nullptr);
-  bool write(uint32_t addr, uint32_t data);
-  const Beat& last_beat() const { return last_beat_; }
 
   // ADC, one word every second cycle while o_rx_en is high
   void set_source(std::shared_ptr<rxtb::Source> source) { source_ = std::move(source); }
@@ -103,21 +88,18 @@ class SysBench {
   const std::vector<int64_t>& rmarkers() const { return rmarkers_; }         // absolute sample of each pulse
 
   // Results
-  void fail(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  void note(const char* format, ...) __attribute__((format(printf, 2, 3)));
-  bool failed() const { return failures_ > 0; }
   std::mt19937_64& rng() { return rng_; }
 
  private:
+  friend class ahb::Master<SysBench, Val_sys_tb>;
+
   void drive_adc();
   void monitor();
 
   std::unique_ptr<Val_sys_tb> top_;
-  std::string name_;
   std::mt19937_64 rng_;
   uint64_t cycle_ = 0;
   uint64_t watchdog_ = 0;
-  int failures_ = 0;
 
   // Reset and time
   bool in_reset_ = false;
@@ -126,12 +108,6 @@ class SysBench {
   int64_t base_time_ = 0;
   int64_t last_time_ = 0;
   bool last_time_valid_ = false;
-
-  // Bus state
-  bool hready_ = true;
-  uint32_t sampled_rdata_ = 0;
-  bool sampled_resp_ = false;
-  Beat last_beat_;
 
   // ADC
   std::shared_ptr<rxtb::Source> source_;
@@ -146,3 +122,5 @@ class SysBench {
 };
 
 }  // namespace sys
+
+extern template class ahb::Master<sys::SysBench, Val_sys_tb>;
