@@ -1,7 +1,6 @@
 // Receiver top-level test driver
 
 #include <algorithm>
-#include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
@@ -9,23 +8,12 @@
 #include <string>
 #include <vector>
 
+#include "../common/case_run.h"
 #include "Val_uwb_rx.h"
 #include "rx_cases.h"
 #include "verilated.h"
 
-namespace {
-
-uint64_t name_seed(const std::string& name) {
-  uint64_t h = 1469598103934665603ull;
-  for (char c : name) h = (h ^ static_cast<uint8_t>(c)) * 1099511628211ull;
-  return h;
-}
-
-double seconds_since(std::chrono::steady_clock::time_point start) {
-  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-}
-
-}  // namespace
+using runner::name_seed;
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -101,36 +89,14 @@ int main(int argc, char** argv) {
   }
 
   // Directed cases, each on a fresh instance
-  int passed = 0;
-  int failed = 0;
-  auto start = std::chrono::steady_clock::now();
-  for (const auto& c : cases) {
-    if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), c.name) == wanted.end()) continue;
-    auto t0 = std::chrono::steady_clock::now();
-    std::printf("test %s%s%s\n", c.name.c_str(), c.covers.empty() ? "" : ", covers review ", c.covers.c_str());
-    std::fflush(stdout);
-    bool ok = false;
-    uint64_t cycles = 0;
-    try {
-      int64_t base = c.time_base != 0 ? c.time_base : static_cast<int64_t>(name_seed(c.name) >> 25);
-      rxtb::Bench bench(context.get(), name_seed(c.name), c.name, base);
-      bench.set_watchdog(watchdog);
-      c.run(bench);
-      ok = !bench.failed();
-      cycles = bench.cycle();
-    } catch (const std::exception& error) {
-      std::printf("  stopped: %s\n", error.what());
-    }
-    std::printf("%s %s (%llu cycles, %.1f s)\n", ok ? "PASS" : "FAIL", c.name.c_str(),
-                static_cast<unsigned long long>(cycles), seconds_since(t0));
-    std::fflush(stdout);
-    (ok ? passed : failed)++;
-  }
-  if (passed + failed == 0) {
-    std::printf("no test matched\n0 passed, 1 failed\n");
-    return 1;
-  }
-  std::printf("directed tests took %.1f s\n", seconds_since(start));
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return runner::run_directed(
+      cases, wanted, [](const rxtb::Case& c) { return c.covers.empty() ? "" : ", covers review " + c.covers; },
+      [&](const rxtb::Case& c, uint64_t& cycles) {
+        int64_t base = c.time_base != 0 ? c.time_base : static_cast<int64_t>(name_seed(c.name) >> 25);
+        rxtb::Bench bench(context.get(), name_seed(c.name), c.name, base);
+        bench.set_watchdog(watchdog);
+        c.run(bench);
+        cycles = bench.cycle();
+        return !bench.failed();
+      });
 }

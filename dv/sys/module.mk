@@ -5,7 +5,8 @@ SYS_BIN := $(SYS_DIR)/Val_sys_tb
 SYS_SRC := dv/sys/sys_bench.cpp dv/sys/sys_firmware.cpp dv/sys/sys_main.cpp dv/rx_tb/rx_sources.cpp \
 	dv/rx_channel/channel.cpp
 SYS_HDR := dv/sys/sys_bench.h dv/sys/sys_firmware.h dv/rx_tb/rx_sources.h dv/rx_channel/channel.h \
-	sw/al_uwb_tx_regs.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/ahb/ahb_bfm.h dv/common/case_log.h
+	sw/al_uwb_tx_regs.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/ahb/ahb_bfm.h dv/common/case_log.h \
+	dv/common/case_run.h
 SYS_F := rtl/al_uwb_tx.f rtl/al_uwb_rx.f dv/models/models.f
 SYS_RTL := $(shell cat $(SYS_F) 2>/dev/null | awk '!seen[$$0]++')
 SYS_ARGS := +verilator+rand+reset+2 +verilator+seed+11 --coef $(COEF_TABLE)

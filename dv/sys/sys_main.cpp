@@ -1,7 +1,6 @@
 // Tag system test
 
 #include <algorithm>
-#include <chrono>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -12,6 +11,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/case_run.h"
 #include "Val_sys_tb.h"
 #include "al_model.h"
 #include "channel.h"
@@ -426,12 +426,6 @@ std::vector<Test> all_tests() {
   return {{"slot_from_beacon", slot_from_beacon}, {"slot_across_wrap", slot_across_wrap}};
 }
 
-uint64_t name_seed(const std::string& name) {
-  uint64_t h = 1469598103934665603ull;
-  for (char c : name) h = (h ^ static_cast<uint8_t>(c)) * 1099511628211ull;
-  return h;
-}
-
 }  // namespace
 
 }  // namespace sys
@@ -466,33 +460,14 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-  int passed = 0;
-  int failed = 0;
-  for (const auto& t : tests) {
-    if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), t.name) == wanted.end()) continue;
-    auto start = std::chrono::steady_clock::now();
-    std::printf("test %s\n", t.name.c_str());
-    std::fflush(stdout);
-    bool ok = false;
-    uint64_t cycles = 0;
-    try {
-      sys::SysBench bench(context.get(), sys::name_seed(t.name), t.name);
-      bench.set_watchdog(sys::kWatchdog);
-      t.run(bench);
-      ok = !bench.failed();
-      cycles = bench.cycle();
-    } catch (const std::exception& error) {
-      std::printf("  stopped: %s\n", error.what());
-    }
-    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-    std::printf("%s %s (%" PRIu64 " cycles, %.1f s)\n", ok ? "PASS" : "FAIL", t.name.c_str(), cycles, seconds);
-    std::fflush(stdout);
-    (ok ? passed : failed)++;
-  }
-  if (passed + failed == 0) {
-    std::printf("no test matched\n0 passed, 1 failed\n");
-    return 1;
-  }
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  // Directed cases, each on a fresh instance
+  return runner::run_directed(
+      tests, wanted, [](const sys::Test&) { return ""; },
+      [&](const sys::Test& t, uint64_t& cycles) {
+        sys::SysBench bench(context.get(), runner::name_seed(t.name), t.name);
+        bench.set_watchdog(sys::kWatchdog);
+        t.run(bench);
+        cycles = bench.cycle();
+        return !bench.failed();
+      });
 }

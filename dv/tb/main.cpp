@@ -10,24 +10,13 @@
 #include <string>
 #include <vector>
 
+#include "../common/case_run.h"
 #include "Val_uwb_tx.h"
 #include "bench.h"
 #include "tests.h"
 #include "verilated.h"
 
-namespace {
-
-uint64_t name_seed(const std::string& name) {
-  uint64_t h = 1469598103934665603ull;
-  for (char c : name) h = (h ^ static_cast<uint8_t>(c)) * 1099511628211ull;
-  return h;
-}
-
-double seconds_since(std::chrono::steady_clock::time_point start) {
-  return std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
-}
-
-}  // namespace
+using runner::seconds_since;
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -71,12 +60,9 @@ int main(int argc, char** argv) {
     return 1;
   }
 
-  int passed = 0;
-  int failed = 0;
-  auto start = std::chrono::steady_clock::now();
-
   // Random schedules, counted per frame
   if (random) {
+    auto start = std::chrono::steady_clock::now();
     std::string name = "random-" + std::to_string(seed);
     std::printf("%s: %d frames\n", name.c_str(), frames);
     std::fflush(stdout);
@@ -93,40 +79,20 @@ int main(int argc, char** argv) {
       result.failed_frames = std::max(1, frames - result.frames + result.failed_frames);
       result.frames = frames;
     }
-    passed = result.frames - result.failed_frames;
-    failed = result.failed_frames + (result.frames < frames ? frames - result.frames : 0);
+    int passed = result.frames - result.failed_frames;
+    int failed = result.failed_frames + (result.frames < frames ? frames - result.frames : 0);
     std::printf("%d passed, %d failed\n", passed, failed);
     return failed ? 1 : 0;
   }
 
   // Directed tests, each on a fresh instance
-  std::vector<Test> tests = all_tests(build);
-  for (const auto& t : tests) {
-    if (!wanted.empty() && std::find(wanted.begin(), wanted.end(), t.name) == wanted.end()) continue;
-    auto t0 = std::chrono::steady_clock::now();
-    std::printf("test %s%s%s\n", t.name.c_str(), t.review.empty() ? "" : ", covers ", t.review.c_str());
-    std::fflush(stdout);
-    bool ok = false;
-    uint64_t cycles = 0;
-    try {
-      Bench bench(context.get(), name_seed(t.name), t.name);
-      bench.set_watchdog(20000000);
-      t.run(bench);
-      ok = !bench.failed();
-      cycles = bench.total_cycles();
-    } catch (const std::exception& error) {
-      std::printf("  stopped: %s\n", error.what());
-    }
-    std::printf("%s %s (%llu cycles, %.1f s)\n", ok ? "PASS" : "FAIL", t.name.c_str(),
-                static_cast<unsigned long long>(cycles), seconds_since(t0));
-    std::fflush(stdout);
-    (ok ? passed : failed)++;
-  }
-  if (passed + failed == 0) {
-    std::printf("no test matched\n0 passed, 1 failed\n");
-    return 1;
-  }
-  std::printf("directed tests took %.1f s\n", seconds_since(start));
-  std::printf("%d passed, %d failed\n", passed, failed);
-  return failed ? 1 : 0;
+  return runner::run_directed(
+      all_tests(build), wanted, [](const Test& t) { return t.review.empty() ? "" : ", covers " + t.review; },
+      [&](const Test& t, uint64_t& cycles) {
+        Bench bench(context.get(), runner::name_seed(t.name), t.name);
+        bench.set_watchdog(20000000);
+        t.run(bench);
+        cycles = bench.total_cycles();
+        return !bench.failed();
+      });
 }
