@@ -1043,6 +1043,64 @@ transmitter never sends builds it from the reference model's functions
 with chosen RS symbols inverted before the encoder.
 
 .. list-table::
+   * - edge_sfd_limit_found, edge_sfd_limit_late
+     - a composed preamble of about 1,050 symbols from before the window, with
+       ``N`` = 12 and ``N_v`` = 6, whose SFD ends so that it is decided 20
+       cycles before or 20 cycles after the word that holds sample
+       ``1016 (d + N + 1040)`` (``d = 0``, and the decision latency measured
+       first on a 128-symbol beacon with the same arrival). The first must be
+       received with its timestamp, PSDU and peak magnitude, the second must
+       end SFD_TIMEOUT within 64 cycles after that word.
+   * - edge_reload_32, edge_reload_64, edge_reload_128
+     - five beacons each, the SFD's last symbol on raked symbols ``c - 2`` to
+       ``c + 2`` of a weight reload at count ``c``, so that the reload falls
+       on the symbol before, on and after the deciding symbol whatever the
+       first raked symbol is to within one. Every beacon must be received,
+       with lock in window symbol ``N + N_v`` and the peak magnitude checked.
+   * - edge_noise_extremes
+     - two paths 10 samples apart at 13 dB with about 20 summed symbols, the
+       later path near 24 times the noise floor and ``FP`` at 0x50: ``NOISE``
+       at 0 and 0x80 must take the first path (near 12 times the floor), and
+       0xFF must take the later one. The channel model's window sums give the
+       ratios and the expected path, which must clear every threshold by 20%.
+       Then ``NOISE`` 0xFF on a clean single path, with its peak magnitude.
+   * - edge_noise_written_open
+     - three windows of edge_noise_extremes's channel with ``W_CIR`` written
+       and read back in ``SFD``: each must take the path of the ``NOISE`` it
+       started with (0xFF, then 0x80, then 0xFF), and the next window the
+       written one
+   * - edge_reset_window_sum, edge_stop_window_sum
+     - a 512-symbol preamble reset or stopped with about 45 symbols in the
+       window sum. After the reset the first configuration write has its
+       address phase in the last reset cycle and the next in the first cycle
+       after it, and the start follows within ten cycles. After the stop the
+       next start's data phase is the ABORTED record's write cycle, so it
+       takes buffer 1. Each next window sums about 10 symbols of a clean
+       beacon, whose timestamp and peak magnitude show that nothing of the
+       first window's sum, count or offset remained.
+   * - edge_first_path_27
+     - two clean paths, the first at 0.6 of the later one and 27 samples
+       (864 units) before it, the farthest that the window placement
+       searches, at 0 ppm and at +40 ppm. The first path must give the
+       timestamp.
+   * - edge_fp_full
+     - two clean paths 10 samples apart, the first at 0.6 of the later one:
+       ``FP`` at 0xFF must take the later path, and at 0x80 the first
+   * - edge_half_sample_1024_plus, edge_half_sample_1024_inverse
+     - a 1,024-symbol preamble in a clean channel with carrier and clock at
+       +40 ppm, and with the carrier at -40 ppm against the clock at +40 ppm,
+       whose timestamp must lie within half an ADC sample (16 units) of the
+       arrival, as the interface specification gives it for a clean channel
+
+Where an edge case checks the record's peak magnitude, the expected value is
+the window sum of the path's strongest tap taken from the channel's quantised
+ADC samples: each symbol's 127 pulses with their signs, derotated by the
+channel's carrier at the symbol's centre, summed from the nominal first raked
+symbol to the SFD's last (the last 128 in a longer sum) and divided by their
+number. The record must lie between 0.92 and 1.01 times that value at 0 ppm,
+where ``cmag`` alone moves it, and down to 0.82 times with a carrier and clock
+offset, where the grid keeps the path only within half a sample. A count that
+is wrong by one symbol in a sum of 10 moves it by about 10%.
    :header-rows: 1
 
    * - Cover point

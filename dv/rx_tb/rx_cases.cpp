@@ -377,6 +377,7 @@ std::vector<Case> directed_cases() {
   add_host_cases(list);
   add_cover_cases(list);
   add_sync_cases(list);
+  add_edge_cases(list);
   return list;
 }
 
