@@ -1031,18 +1031,6 @@ Receiver top-level cases
    * - sync_mid_preamble_few
      - windows opened late in a 128-symbol preamble so that about 4, 8 (clean)
        and 6 (10 dB) symbols are raked before the SFD
-
-Receiver cover points
-~~~~~~~~~~~~~~~~~~~~~
-
-Each cover point of the receiver is reached by a directed case of
-``test-rx-top`` and checked there against what was sent and against the
-receiver's interface specification. A case that needs a frame the
-transmitter never sends builds it from the reference model's functions
-(PHR bits, RS parity, coded payload symbols and the convolutional encoder),
-with chosen RS symbols inverted before the encoder.
-
-.. list-table::
    * - edge_sfd_limit_found, edge_sfd_limit_late
      - a composed preamble of about 1,050 symbols from before the window, with
        ``N`` = 12 and ``N_v`` = 6, whose SFD ends so that it is decided 20
@@ -1101,6 +1089,18 @@ number. The record must lie between 0.92 and 1.01 times that value at 0 ppm,
 where ``cmag`` alone moves it, and down to 0.82 times with a carrier and clock
 offset, where the grid keeps the path only within half a sample. A count that
 is wrong by one symbol in a sum of 10 moves it by about 10%.
+
+Receiver cover points
+~~~~~~~~~~~~~~~~~~~~~
+
+Each cover point of the receiver is reached by a directed case of
+``test-rx-top`` and checked there against what was sent and against the
+receiver's interface specification. A case that needs a frame the
+transmitter never sends builds it from the reference model's functions
+(PHR bits, RS parity, coded payload symbols and the convolutional encoder),
+with chosen RS symbols inverted before the encoder.
+
+.. list-table::
    :header-rows: 1
 
    * - Cover point
