@@ -1079,6 +1079,14 @@ Receiver top-level cases
        +40 ppm, and with the carrier at -40 ppm against the clock at +40 ppm,
        whose timestamp must lie within half an ADC sample (16 units) of the
        arrival, as the interface specification gives it for a clean channel
+   * - edge_estimate_extremes
+     - ``E`` at 1 on a 128-symbol preamble at -40 ppm and at 63 on a
+       256-symbol preamble at +40 ppm, both clean and received with their
+       timestamp and peak magnitude
+   * - edge_acquisition_one
+     - ``N`` and ``N_v`` at 1, so that lock comes two symbols into the
+       preamble, at 0 ppm and at +40 ppm, each received with its timestamp
+       and peak magnitude
 
 Where an edge case checks the record's peak magnitude, the expected value is
 the window sum of the path's strongest tap taken from the channel's quantised

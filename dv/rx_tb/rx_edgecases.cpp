@@ -312,10 +312,10 @@ int preamble_symbol_at(const Seen& s, int64_t window_symbol) {
 // 128 of them in a longer sum). The phase
 // loop's reference turns the sum by a constant, which moves cmag by up to 3%, and a grid that
 // keeps the path within half a sample loses up to 13% against the ideal sum where the path drifts.
-void check_peak(Bench& b, Seen& s, const char* what, double low) {
+void check_peak(Bench& b, Seen& s, const char* what, double low, int64_t lock_to_rake = kLockToRake) {
   if (!s.r.valid || s.r.status != AL_RX_OK || s.lock < 0) return;
   int end = s.preamble + kSfdSymbols;
-  int first = std::max(preamble_symbol_at(s, s.lock + kLockToRake), end - 128);
+  int first = std::max(preamble_symbol_at(s, s.lock + lock_to_rake), end - 128);
   double best = 0.0;
   int best_delta = 0;
   Complex sum;
@@ -716,6 +716,45 @@ void fp_full(Bench& b) {
   two_clean_paths(h, 10.0 * kSampleUnits, 0x80, 0.0, true, "FP 0x80");
 }
 
+// Cases: estimate and acquisition lengths at their limits
+
+// One clean beacon with W_CIR.SYMBOLS (E) and W_ACQ's N and N_v as given
+void settings_beacon(Host& h, int estimate, int symbols, int verify, double ppm, int preamble, const char* what) {
+  Bench& b = h.bench();
+  Shot x;
+  x.desc = pick(b, 128, preamble > 128 ? 0 : 1, preamble, 10, sfd_of(b), preamble > 128 ? 0 : 1);
+  x.air.tau = 64.0 * fraction(b);
+  x.air.carrier_ppm = ppm;
+  x.air.clock_ppm = ppm;
+  x.air.carrier_phase = kTwoPi * fraction(b);
+  x.payload_seed = b.random();
+  x.open_to_first = static_cast<int64_t>((1.0 + 3.0 * fraction(b)) * kSym);
+  x.acq = acq_with(symbols, verify);
+  x.cir = (AL_RX_W_CIR_RESET & ~AL_RX_W_CIR_SYMBOLS_MASK) | static_cast<uint32_t>(estimate);
+  b.note("%s: E = %d, N = %d, N_v = %d, %.0f ppm", what, estimate, symbols, verify, ppm);
+  Seen s = shoot(h, x, what);
+  if (s.r.status != AL_RX_OK) b.fail("%s: beacon not received", what);
+  check_peak(b, s, what, ppm == 0.0 ? 0.95 : 0.85, 1 + 9 + estimate + 1);
+}
+
+// E at 1 and 63, the limits of W_CIR.SYMBOLS, at both offset limits
+void estimate_extremes(Bench& b) {
+  Host h(b);
+  h.init();
+  watchdog_for(b, 170 + 300);
+  settings_beacon(h, 1, 24, 8, -40.0, 128, "E 1");
+  settings_beacon(h, 63, 24, 8, 40.0, 256, "E 63");
+}
+
+// N and N_v at 1, so that lock comes two symbols into the preamble, at 0 ppm and at +40 ppm
+void acquisition_one(Bench& b) {
+  Host h(b);
+  h.init();
+  watchdog_for(b, 2 * 170);
+  settings_beacon(h, 16, 1, 1, 0.0, 128, "N 1");
+  settings_beacon(h, 16, 1, 1, 40.0, 128, "N 1, 40 ppm");
+}
+
 // Cases: reset and stop in the window sum
 
 // A long preamble whose window is locked and summing, then a beacon whose window sums about 10
@@ -952,6 +991,8 @@ void add_edge_cases(std::vector<Case>& list) {
   add("edge_stop_window_sum", stop_window_sum, "");
   add("edge_first_path_27", first_path_27, "");
   add("edge_fp_full", fp_full, "row 19");
+  add("edge_estimate_extremes", estimate_extremes, "");
+  add("edge_acquisition_one", acquisition_one, "");
   add("edge_half_sample_1024_plus", [](Bench& b) { half_sample_1024(b, 40.0, 40.0); }, "row 18");
   add("edge_half_sample_1024_inverse", [](Bench& b) { half_sample_1024(b, -40.0, 40.0); }, "row 18");
 }
