@@ -21,13 +21,17 @@ $(RX_SYNC_BIN): $(RX_SYNC_RTL) $(RX_SYNC_BENCH) dv/rx_sync/waivers.vlt dv/cov/co
 	  --top-module al_rx_sync_tb --Mdir $(RX_SYNC_DIR) -o Val_rx_sync_tb \
 	  dv/rx_sync/waivers.vlt $(RX_SYNC_RTL) $(RX_SYNC_BENCH)
 
-.PHONY: test-rx-sync test-rx-sync-sweep
+.PHONY: test-rx-sync test-rx-sync-sweep test-rx-sync-edges
 test-rx-sync: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS)
 
 # Random windows over every setting, outside the test list
 test-rx-sync-sweep: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --sweep
+
+# The rake window's edge cases at eight arrival draws, outside the test list
+test-rx-sync-edges: $(RX_SYNC_BIN)
+	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --edges 8
 
 TESTS += test-rx-sync
 

@@ -30,6 +30,9 @@ constexpr int kWordUnits = 160;
 constexpr int kLanes = 5;
 constexpr int kRakeTaps = 32;
 constexpr int kPeakUnits = 240;
+constexpr int kBankTaps = 128;
+constexpr int kRakeLead = 4;        // window start before the placement path
+constexpr int kPlacementSpan = 27;  // taps before the strongest path that the placement searches
 
 // Limits of the checks
 constexpr double kArrivalLimit = 32.0;      // units, one ADC sample
@@ -59,6 +62,8 @@ struct Case {
   int fp_threshold = 0x40;
   int noise_multiple = 0x30;
   std::vector<al_channel::Path> paths{al_channel::Path{}};
+  size_t first_path = 0;            // path that the final first-path rule must find
+  double estimate_strongest = 0.0;  // strongest gain in the first estimate, when a later path clears after it
   double ebn0_db = -1.0;       // noise at this Eb/N0 when not negative
   enum class Stop { kNone, kAbortInEstimate, kResetInEstimate, kAbortInSearch, kResetInSearch } stop = Stop::kNone;
 };
@@ -456,6 +461,48 @@ void print_trace(const Observed& obs) {
   }
 }
 
+// First path of the final decision on the window sum's magnitudes
+struct FirstPath {
+  int tap = 0;
+  int frac = 0;
+  bool qualified = false;
+};
+
+FirstPath decide_first_path(const std::vector<int64_t>& m, int64_t floor, int fp_threshold, int noise_multiple) {
+  FirstPath result;
+  const int taps = static_cast<int>(m.size());
+  auto at = [&](int j) { return j < 0 || j >= taps ? int64_t{0} : m[j]; };
+
+  // Find the strongest tap, the earliest of equals, and both thresholds
+  int strongest = 0;
+  for (int j = 1; j < taps; j++)
+    if (m[j] > m[strongest]) strongest = j;
+  const int64_t fraction = m[strongest] * fp_threshold / 256;
+  const int64_t noise = floor * noise_multiple / 16;
+
+  // Take the earliest local peak that reaches both, else the strongest tap
+  result.tap = strongest;
+  for (int j = 0; j < taps; j++) {
+    if (at(j) > at(j - 1) && at(j) >= at(j + 1) && m[j] >= fraction && m[j] >= noise) {
+      result.tap = j;
+      result.qualified = true;
+      break;
+    }
+  }
+
+  // Place the parabola's vertex through the tap and its neighbours, 1/32 sample
+  const int64_t a = at(result.tap - 1);
+  const int64_t b = at(result.tap);
+  const int64_t c = at(result.tap + 1);
+  const int64_t curve = 2 * b - a - c;
+  if (curve != 0) {
+    const int64_t slope = c >= a ? c - a : a - c;
+    const int64_t units = (32 * slope + curve) / (2 * curve);
+    result.frac = static_cast<int>(c >= a ? units : -units);
+  }
+  return result;
+}
+
 // Figures gathered over the cases
 struct Summary {
   double worst_arrival = 0.0;
@@ -487,6 +534,9 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   const al_channel::Truth& truth = channel.truth();
   const double eps = k.clock_ppm * 1e-6;
   const double first_rx = channel.to_rx(static_cast<double>(truth.t_first) + k.tau);
+  const double path_arrival_rx =
+      k.first_path == 0 ? truth.arrival_rx
+                        : channel.to_rx(truth.arrival + k.paths[k.first_path].delay - k.paths.front().delay);
   const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
   const bool expect_sfd = k.silent_after < 0 && k.stop == Case::Stop::kNone;
   int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
@@ -506,7 +556,7 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   bool ok = true;
   std::string why;
   auto fail = [&](const std::string& text) {
-    if (ok) why = text;
+    why += (ok ? "" : "; ") + text;
     ok = false;
   };
 
@@ -547,6 +597,14 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     cfo_error = turn_difference(obs.cfo / 65536.0, cfo_true);
     if (std::fabs(cfo_error) > kCfoLimit) fail("CFO estimate off by " + std::to_string(cfo_error) + " turns");
     if (obs.cir_beats != kRakeTaps) fail(std::to_string(obs.cir_beats) + " CIR stream beats");
+
+    // Window placement: 4 taps before the placement path, no earlier than 27 taps before the strongest
+    // path, and inside the bank's 128 taps
+    const int placed = std::min(std::max({obs.fp_tap - kRakeLead, obs.peak_tap - kPlacementSpan, 0}),
+                                kBankTaps - kRakeTaps);
+    if (obs.window != placed)
+      fail("window at tap " + std::to_string(obs.window) + " for placement path " + std::to_string(obs.fp_tap) +
+           " and strongest tap " + std::to_string(obs.peak_tap));
   }
 
   double arrival_error = 0.0;
@@ -557,15 +615,15 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     if (obs.lost_count) fail("preamble reported lost");
     if (ok) {
       // RMARKER arrival on the receiver clock, in the design's time
-      const int64_t expected = (static_cast<int64_t>(std::llround(truth.arrival_rx)) + k.time_offset) & kTimeMask;
+      const int64_t expected = (static_cast<int64_t>(std::llround(path_arrival_rx)) + k.time_offset) & kTimeMask;
       arrival_error = static_cast<double>(time_difference(obs.arrival, expected)) -
-                      (truth.arrival_rx - std::round(truth.arrival_rx));
+                      (path_arrival_rx - std::round(path_arrival_rx));
       if (std::fabs(arrival_error) > kArrivalLimit)
         fail("RMARKER off by " + std::to_string(arrival_error) + " units");
 
       // Candidate start of PHR symbol 0 with the first path's tap, fraction and timing, against the RMARKER chip's peak
       const double origin = static_cast<double>(time_difference(obs.origin - k.time_offset, 0));
-      const double peak_index = (truth.arrival_rx + kPeakUnits - origin) / 32.0;
+      const double peak_index = (path_arrival_rx + kPeakUnits - origin) / 32.0;
       const double path_index =
           static_cast<double>(obs.sfd_start) + obs.sfd_fp_rake + obs.final_frac / 32.0 + obs.sfd_timing / 4096.0;
       start_error = path_index - peak_index;
@@ -573,6 +631,21 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
         fail("PHR start and first-path position off by " + std::to_string(start_error) + " samples");
       if (obs.sfd_fp_index != obs.window + obs.sfd_fp_rake)
         fail("first-path index " + std::to_string(obs.sfd_fp_index) + " is not the window start plus its rake tap");
+
+      // First path, fraction and peak field by the final rule, on the sum's magnitudes and floor
+      std::vector<int64_t> magnitudes;
+      for (double value : obs.final_magnitudes) magnitudes.push_back(static_cast<int64_t>(value));
+      if (magnitudes.size() != kRakeTaps) {
+        fail("window sum magnitudes not read");
+      } else {
+        const FirstPath rule =
+            decide_first_path(magnitudes, static_cast<int64_t>(obs.noise_floor), k.fp_threshold, k.noise_multiple);
+        const int64_t rule_peak = obs.final_count > 0 ? magnitudes[rule.tap] / obs.final_count : -1;
+        if (obs.sfd_fp_rake != rule.tap || obs.final_frac != rule.frac || obs.sfd_peak != rule_peak)
+          fail("first path on rake tap " + std::to_string(obs.sfd_fp_rake) + " " + std::to_string(obs.final_frac) +
+               "/32, peak " + std::to_string(obs.sfd_peak) + ", where the rule gives tap " +
+               std::to_string(rule.tap) + " " + std::to_string(rule.frac) + "/32, peak " + std::to_string(rule_peak));
+      }
 
       // Every rake symbol up to the SFD's last is summed. The weights are loaded at the estimate, when
       // the count reaches 32 and 64 and at every further multiple of 64 before the SFD, and once more
@@ -591,13 +664,14 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       // Peak field, the mean first-path magnitude per summed symbol, against the estimate's strongest tap
       // per symbol, from the paths' gains. Sampling keeps 0.87 to 1 of a pulse's peak, the magnitude is
       // within 3 percent and the path moves by up to half a sample within the sum, hence the margins.
-      double first_gain = std::abs(k.paths.front().gain);
-      double strongest_gain = 0.0;
-      for (const al_channel::Path& path : k.paths) strongest_gain = std::max(strongest_gain, std::abs(path.gain));
+      double first_gain = std::abs(k.paths[k.first_path].gain);
+      double strongest_gain = k.estimate_strongest;
+      if (strongest_gain <= 0.0)
+        for (const al_channel::Path& path : k.paths) strongest_gain = std::max(strongest_gain, std::abs(path.gain));
       const double expected_ratio = first_gain / strongest_gain;
       const double per_symbol = static_cast<double>(obs.peak) * 16.0 / k.cir_symbols;
       const double ratio = per_symbol > 0 ? static_cast<double>(obs.sfd_peak) / per_symbol : 0.0;
-      if (ratio < 0.8 * expected_ratio || ratio > std::min(1.1, 1.25 * expected_ratio))
+      if (ratio < 0.8 * expected_ratio || ratio > std::min(1.1 * std::max(1.0, expected_ratio), 1.25 * expected_ratio))
         fail("peak field " + std::to_string(obs.sfd_peak) + " against the strongest " + std::to_string(per_symbol) +
              " a symbol, paths' ratio " + std::to_string(expected_ratio));
 
@@ -605,14 +679,17 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       sfd_cfo_error = turn_difference(obs.sfd_cfo / 4096.0, cfo_true);
       if (std::fabs(sfd_cfo_error) > kCfoLimit) fail("SFD CFO off by " + std::to_string(sfd_cfo_error) + " turns");
       // Phase of the first-path tap with the phase handed on, against the carrier at the mean time of the
-      // pulses of a symbol centred at the candidate start, whose chip 0 lies 508 samples before it
+      // pulses of a symbol centred at the candidate start, whose chip 0 lies 508 samples before it, turned
+      // by the path's own gain
       int last_symbol = obs.trace.empty() ? 0 : obs.trace.back().symbol;
       const double mean_index = path_index - 508.0 + 504.0;
       const double mean_true = channel.to_true(origin + 32.0 * mean_index);
       const double carrier = k.carrier_ppm * 1e-6 * 0.25 * (mean_true - static_cast<double>(truth.t_first)) +
-                             k.carrier_phase / (2.0 * M_PI);
-      const double tap_phase =
-          obs.cir.empty() ? 0.0 : std::arg(obs.cir[obs.sfd_fp_rake % kRakeTaps]) / (2.0 * M_PI);
+                             (k.carrier_phase + std::arg(k.paths[k.first_path].gain)) / (2.0 * M_PI);
+      // A path that clears after the estimate is missing from its CIR, so its phase comes from the final weights
+      const bool cleared_late = k.estimate_strongest > 0.0 && k.paths[k.first_path].early_chips > 0;
+      const std::vector<std::complex<double>>& taps = cleared_late ? obs.final_weights : obs.cir;
+      const double tap_phase = taps.empty() ? 0.0 : std::arg(taps[obs.sfd_fp_rake % kRakeTaps]) / (2.0 * M_PI);
       phase_error = turn_difference(tap_phase + obs.sfd_phase / 65536.0, carrier);
       if (std::fabs(phase_error) > kPhaseLimit) fail("phase at the PHR start off by " + std::to_string(phase_error));
       if (obs.candidates < 8) fail(std::to_string(obs.candidates) + " candidates");
@@ -670,9 +747,11 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   char figures[400];
   snprintf(figures, sizeof figures,
            " | lock %.1f, rake %.1f symbols; CFO %+.5f turns; placed on tap %d, window %d; first path %d %+d/32 "
-           "over %d symbols, peak %d; steps +%d -%d; RMARKER %+.1f units, start %+.2f samples, phase %+.4f",
+           "on rake tap %d over %d symbols, peak %d; steps +%d -%d; RMARKER %+.1f units, start %+.2f samples, "
+           "phase %+.4f",
            lock_symbols, rake_symbols, cfo_error, obs.fp_tap, obs.window, obs.sfd_fp_index, obs.final_frac,
-           obs.final_count, obs.sfd_peak, obs.steps_late, obs.steps_early, arrival_error, start_error, phase_error);
+           obs.sfd_fp_rake, obs.final_count, obs.sfd_peak, obs.steps_late, obs.steps_early, arrival_error,
+           start_error, phase_error);
   tally.record(name + figures + (ok ? "" : ": " + why), ok);
   if (!ok) print_trace(obs);
   summary.windows++;
@@ -699,6 +778,7 @@ int main(int argc, char** argv) {
   int noise_fp = 0x60;
   int noise_preamble = 128;
   bool one_crystal = false;
+  int edge_draws = 1;
   for (int a = 1; a < argc; a++) {
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
@@ -708,6 +788,7 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--preamble") == 0 && a + 1 < argc) noise_preamble = std::atoi(argv[a + 1]);
     if (std::strcmp(argv[a], "--one-crystal") == 0) one_crystal = true;
+    if (std::strcmp(argv[a], "--edges") == 0 && a + 1 < argc) edge_draws = std::max(1, std::atoi(argv[a + 1]));
   }
   Tally tally;
   Summary summary;
@@ -918,6 +999,97 @@ int main(int argc, char** argv) {
     snprintf(text, sizeof text, "refined carrier offset at Eb/N0 11 dB: median error %.4f turns over %zu of %d windows",
              median, errors.size(), windows);
     tally.record(text, median <= kRefinedCfoLimit && static_cast<int>(errors.size()) >= windows - 2);
+  }
+
+  // Edges of the rake window, drawn from a generator of their own so that the sweep's windows stay as they
+  // were. Further draws outside CI give other arrival phases.
+  for (int draw = 0; draw < edge_draws; draw++) {
+    std::mt19937 own(2718 + draw);
+    std::swap(bench.rng(), own);
+    const double chips_per_symbol = kSymbolUnits / 64.0;
+
+    // The first path 27 samples before a stronger one, at the far end of the placement span: the window
+    // starts on it, so it is decided on rake tap 0 with no tap before it
+    {
+      Case k;
+      k.name = "two paths, first at 0.7 and 27 samples early";
+      k.code = 11;
+      k.sfd = 0x20;
+      k.shape = 0;
+      k.tau = 2750.0;
+      k.carrier_ppm = 18.0;
+      k.clock_ppm = -22.0;
+      k.carrier_phase = phase(bench.rng());
+      k.fp_threshold = 0x80;
+      k.paths = {al_channel::Path{0.0, {0.7, 0.0}}, al_channel::Path{27.0 * 32.0, {0.0, 1.0}}};
+      run_and_check(bench, k, tally, summary);
+    }
+
+    // A path 27 samples after the placed one clears after the first estimate and is 1.5 times as
+    // strong. The earlier path stays below the fraction of 0.94 in the full sum at every sample phase,
+    // so the later one, on rake tap 31 with no tap after it, is the first path.
+    {
+      Case k;
+      k.name = "path 27 samples late clears after the estimate";
+      k.code = 13;
+      k.sfd = 0x04;
+      k.shape = 1;
+      k.tau = 4100.0;
+      k.carrier_ppm = -15.0;
+      k.clock_ppm = -15.0;
+      k.carrier_phase = phase(bench.rng());
+      k.fp_threshold = 0xF0;
+      al_channel::Path later{27.0 * 32.0, {1.5, 0.0}};
+      later.early_chips = static_cast<size_t>(50 * chips_per_symbol);
+      later.early_scale = 0.0;
+      k.paths = {al_channel::Path{0.0, {1.0, 0.0}}, later};
+      k.first_path = 1;
+      k.estimate_strongest = 1.0;
+      run_and_check(bench, k, tally, summary);
+    }
+
+    // A path 7 samples before the acquired one clears after lock and is the strongest in the estimate.
+    // The first path lies 24 samples before it and 31 before the acquired path, so the window's start
+    // falls before bank tap 0 and is clamped there.
+    {
+      Case k;
+      k.name = "stronger path clears between lock and estimate";
+      k.code = 1;
+      k.sfd = 0x40;
+      k.shape = 0;
+      k.tau = 800.0;
+      k.carrier_ppm = 10.0;
+      k.clock_ppm = 10.0;
+      k.carrier_phase = phase(bench.rng());
+      k.fp_threshold = 0x60;
+      al_channel::Path stronger{24.0 * 32.0, {0.0, -1.2}};
+      stronger.early_chips = static_cast<size_t>(33 * chips_per_symbol);
+      stronger.early_scale = 0.0;
+      k.paths = {al_channel::Path{0.0, {0.6, 0.0}}, stronger, al_channel::Path{31.0 * 32.0, {1.0, 0.0}}};
+      run_and_check(bench, k, tally, summary);
+    }
+
+    // A stronger path 93 samples after the acquired one clears after lock. It is the first path of the
+    // estimate's span, so the window would start past bank tap 96 and is clamped there, leaving the
+    // acquired path outside it.
+    {
+      Case k;
+      k.name = "stronger path 93 samples late clears between lock and estimate";
+      k.code = 17;
+      k.sfd = 0x02;
+      k.shape = 1;
+      k.tau = 333.0;
+      k.carrier_ppm = -30.0;
+      k.clock_ppm = -30.0;
+      k.carrier_phase = phase(bench.rng());
+      al_channel::Path stronger{93.0 * 32.0, {-0.8, 0.9}};
+      stronger.early_chips = static_cast<size_t>(33 * chips_per_symbol);
+      stronger.early_scale = 0.0;
+      k.paths = {al_channel::Path{0.0, {1.0, 0.0}}, stronger};
+      k.first_path = 1;
+      run_and_check(bench, k, tally, summary);
+    }
+    std::swap(bench.rng(), own);
   }
 
   // Longer sweep outside CI: random windows over every setting
