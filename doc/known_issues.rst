@@ -162,8 +162,32 @@ Beacon receiver
        ``test-rx-sync`` reads three of its registers by hierarchical path,
        which ties its structure to the bench.
    * - Window unit lines not reached
-     - The flat-curve arm of the final fraction and a first path on window
-       tap 0 or tap 31 are reachable but reached by no test.
+     - ``test-rx-sync`` decides first paths on rake taps 0 and 31. Tap 31
+       needs a path that clears after the estimate, because the window
+       starts no earlier than 27 taps before the strongest path. Two arms
+       of ``al_rx_sfd_window`` stay unreached because no input can reach
+       them. The flat-curve arm of the final fraction needs a zero
+       curvature, but a qualifying tap exceeds its left neighbour and the
+       strongest tap is the earliest of its value, so the curvature is zero
+       only for an all-zero sum, which a window that finds the SFD does
+       not hold. The negative saturation of a reloaded weight needs a part
+       below -2048 after the shift, which the shift taken from the largest
+       part's magnitude never leaves. Both need an exclusion with this
+       reason.
+   * - First path at the rake window's edges
+     - The final fraction takes the neighbour outside the window as zero,
+       which moves a first path on rake tap 31 early and one on tap 0 late.
+       Over eight arrival draws of ``test-rx-sync-edges``, a first path on
+       tap 31 gave RMARKERs 12 to 27 units early and PHR starts 0.37 to 0.86
+       sample early, and one on tap 0 (27 samples before a stronger path)
+       gave PHR starts up to 0.60 sample late. These miss the bench's limit
+       of a quarter sample in 8 and 4 of the draws. ``test-rx-sync`` runs the
+       first draw, whose tap-31 window fails. With a stronger path that
+       clears between lock and estimate, a first path on rake taps 0 to 2
+       started 0.10 to 0.30 sample late, beyond a quarter sample in 5 draws,
+       and its peak field fell 20% short in one, for reasons not yet found.
+       Where such a path lands on bank tap 127, the last tap of a window
+       clamped at 96, the preamble was reported lost in 2 of 8 draws.
    * - Drift limit of the demodulator
      - The demodulator limits the drift it takes from the SFD unit to 61 ppm.
        Since the timing loop starts from the drift that the carrier estimate

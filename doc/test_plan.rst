@@ -390,17 +390,29 @@ Receiver test targets
        ``h[f_r]`` with ``o_sfd_phase`` within 1/64 turn of the carrier, the net
        grid steps within 1.5 of the path's drift, the 32-beat CIR stream,
        candidates at least 64 cycles ahead, no bank error and no lost event.
+       Every window also checks the window start against the placement rule,
+       and the final first path's tap, fraction and peak field exactly
+       against the final rule applied to the window sum's magnitudes and
+       noise floor as the bench reads them after the decision.
        Stopped windows check that nothing is output after the stop. Every
        grid stop must come with an SFD or lost event, reset and abort
        included. Two-path windows also check the first path's peak field
        against the paths' gains, one with the first path 25 samples ahead of
-       a stronger one. Sixteen noisy windows at Eb/N0 11 dB with 32 estimate
-       symbols must give a median offset error of at most 0.007 turn, the
-       refined estimate's figure. The acquisition time is printed. Under a
-       cycle watchdog, about 30 s.
+       a stronger one and one 27 samples ahead, decided on rake tap 0. Paths
+       that clear during the preamble reach the window's other edges: one
+       27 samples after the placed path, 1.25 times as strong and cleared
+       after the estimate, is decided on rake tap 31, and a stronger path
+       that clears between lock and estimate clamps the window start at bank
+       tap 0 (with the first path on rake tap 0) or, 93 samples after the
+       acquired path, at bank tap 96. Sixteen noisy windows at Eb/N0 11 dB
+       with 32 estimate symbols must give a median offset error of at most
+       0.007 turn, the refined estimate's figure. The acquisition time is
+       printed. Under a cycle watchdog, about 30 s.
      - the channel model's truth: the true arrival on the receiver clock, the
-       carrier and clock offsets, the carrier phase and the first path's
-       delay
+       carrier and clock offsets, the carrier phase and the delay and gain of
+       the path that the final rule must find. The bench's own model of the
+       placement and final first-path rules gives the window start, tap,
+       fraction and peak field.
    * - ``test-rx-demod``
      - the bank, the demodulator and the decode path on the channel model's
        words, with the SFD unit's values computed from the channel's truth,
@@ -562,6 +574,10 @@ The targets below run outside ``make ci``.
        256 and 1,024 symbols, any code, byte, delay, offset and opening up to
        60 symbols into the preamble). ``--noise N EBN0`` adds ``N`` windows
        with white noise, which are measured and not judged.
+     - as ``test-rx-sync``
+   * - ``test-rx-sync-edges``
+     - the windows of ``test-rx-sync`` and its four window-edge cases at
+       seven more arrival draws
      - as ``test-rx-sync``
    * - ``test-rx-demod-sweep``
      - 200 random frames over every mode, offsets within +-40 ppm, estimate
