@@ -1103,6 +1103,13 @@ Receiver top-level cases
      - ``N`` and ``N_v`` at 1, so that lock comes two symbols into the
        preamble, at 0 ppm and at +40 ppm, each received with its timestamp
        and peak magnitude
+   * - edge_stop_at_sfd
+     - a clean beacon received once to find the cycle in which its SFD is
+       found, then sent twice more so that the receiver repeats that window
+       cycle for cycle (lock in the same cycle), with RX_STOP applied in the
+       cycle that finds the SFD and in the cycle before. The first ABORTED
+       record must carry the timestamp, first path, peak and carrier offset
+       of the reference, the second none of them.
 
 Where an edge case checks the record's peak magnitude, the expected value is
 the window sum of the path's strongest tap taken from the channel's quantised

@@ -716,6 +716,95 @@ void fp_full(Bench& b) {
   two_clean_paths(h, 10.0 * kSampleUnits, 0x80, 0.0, true, "FP 0x80");
 }
 
+// Cases: a stop in the cycle that finds the SFD
+
+// A reference window finds the SFD some cycles after its start. The same beacon and window are
+// then sent twice more from a cycle of the same parity, so that the receiver repeats them cycle
+// for cycle, with a stop applied in the cycle that finds the SFD and in the cycle before. A value
+// found in the cycle that ends the window is still recorded, so the first ABORTED record carries
+// the timestamp, first path, peak and carrier offset, and the second carries none.
+void stop_at_sfd(Bench& b) {
+  Host h(b);
+  h.init();
+  watchdog_for(b, 3 * 170);
+  Shot x;
+  x.desc = pick(b, 128, 1, 128, 10, sfd_of(b), 1);
+  x.air.tau = 64.0 * fraction(b);
+  x.air.carrier_ppm = 20.0;
+  x.air.clock_ppm = 20.0;
+  x.air.carrier_phase = kTwoPi * fraction(b);
+  x.payload_seed = b.random();
+  x.open_to_first = 2 * kSym;
+  if (b.cycle() % 2) b.idle(1);
+  Seen reference = shoot(h, x, "reference");
+  if (reference.sfd_found < 0 || reference.r.status != AL_RX_OK) {
+    b.fail("the reference beacon was not received");
+    return;
+  }
+  int64_t found = reference.sfd_found - static_cast<int64_t>(reference.w.c_d);
+  int64_t lock = static_cast<int64_t>(reference.w.first(kPhaseSfd)) - static_cast<int64_t>(reference.w.c_d);
+  b.note("reference: lock %" PRId64 " and SFD %" PRId64 " cycles after the start's data phase", lock, found);
+
+  for (int64_t early : {0, 1}) {
+    char what[48];
+    std::snprintf(what, sizeof what, "stop applied %" PRId64 " cycles before the SFD", early);
+    bool sent = false;
+    uint64_t data_phase = 0;
+    Shot y = x;
+    y.status = AL_RX_ABORTED;
+    y.hook = [&](Window& now) {
+      if (!sent && b.cycle() + 2 + static_cast<uint64_t>(early) == now.c_d + static_cast<uint64_t>(found)) {
+        sent = true;
+        h.inject(write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_STOP), [&](const Beat& done) {
+          if (done.error) b.fail("RX_STOP got ERROR");
+          data_phase = done.data_cycle;
+        });
+      }
+    };
+    if (b.cycle() % 2) b.idle(1);
+    Seen s = shoot(h, y, what);
+
+    // Premises: the window repeats the reference, and the stop is applied where planned
+    int64_t seen_lock =
+        s.w.saw(kPhaseSfd) ? static_cast<int64_t>(s.w.first(kPhaseSfd)) - static_cast<int64_t>(s.w.c_d) : -1;
+    uint64_t applied = data_phase + 1;
+    b.note("%s: lock %" PRId64 " cycles after the start, stop applied %" PRId64 " cycles after it, window ended %" PRId64
+           " cycles after it",
+           what, seen_lock, static_cast<int64_t>(applied - s.w.c_d), static_cast<int64_t>(s.w.c_e - s.w.c_d));
+    if (!sent || seen_lock != lock)
+      b.fail("%s: premise: the window does not repeat the reference (lock %" PRId64 " against %" PRId64 ")", what,
+             seen_lock, lock);
+    if (static_cast<int64_t>(applied - s.w.c_d) != found - early)
+      b.fail("%s: premise: stop applied %" PRId64 " cycles after the start, planned %" PRId64, what,
+             static_cast<int64_t>(applied - s.w.c_d), found - early);
+    if (s.w.c_e != applied) b.fail("%s: window ended in cycle %" PRIu64 ", the stop applied in %" PRIu64, what, s.w.c_e,
+                                   applied);
+    if (s.w.saw(kPhaseData)) b.fail("%s: DATA seen after the stop", what);
+
+    // The record's SFD fields
+    const Record& r = s.r;
+    b.note("%s: record %s, timestamp 0x%010" PRIx64 ", first path %d, peak %d, CFO %d (reference 0x%010" PRIx64
+           ", %d, %d, %d)",
+           what, status_name(r.status), r.ts, r.fp_index, r.peak, r.cfo, reference.r.ts, reference.r.fp_index,
+           reference.r.peak, reference.r.cfo);
+    if (early == 1) {
+      if (r.ts != 0 || r.words[3] != 0 || r.cfo != 0)
+        b.fail("%s: ABORTED record carries SFD fields although the window ended before the SFD", what);
+      continue;
+    }
+    double expect = arrival_time(*s.source, s.preamble, 0.0);
+    int64_t whole = static_cast<int64_t>(std::floor(expect));
+    double error = static_cast<double>(time_diff(r.ts, wrap(whole))) - (expect - static_cast<double>(whole));
+    if (std::fabs(error) > 32.0)
+      b.fail("%s: ABORTED record's timestamp is %.1f units from the arrival; the SFD found in the ending cycle must be "
+             "recorded",
+             what, error);
+    if (r.fp_index != reference.r.fp_index || r.peak != reference.r.peak || r.cfo != reference.r.cfo)
+      b.fail("%s: ABORTED record's first path %d, peak %d and CFO %d differ from the reference's %d, %d and %d", what,
+             r.fp_index, r.peak, r.cfo, reference.r.fp_index, reference.r.peak, reference.r.cfo);
+  }
+}
+
 // Cases: estimate and acquisition lengths at their limits
 
 // One clean beacon with W_CIR.SYMBOLS (E) and W_ACQ's N and N_v as given
@@ -991,6 +1080,7 @@ void add_edge_cases(std::vector<Case>& list) {
   add("edge_stop_window_sum", stop_window_sum, "");
   add("edge_first_path_27", first_path_27, "");
   add("edge_fp_full", fp_full, "row 19");
+  add("edge_stop_at_sfd", stop_at_sfd, "");
   add("edge_estimate_extremes", estimate_extremes, "");
   add("edge_acquisition_one", acquisition_one, "");
   add("edge_half_sample_1024_plus", [](Bench& b) { half_sample_1024(b, 40.0, 40.0); }, "row 18");
