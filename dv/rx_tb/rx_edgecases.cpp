@@ -309,9 +309,9 @@ int preamble_symbol_at(const Seen& s, int64_t window_symbol) {
 
 // The record's peak magnitude against the window sum of the strongest tap of a single path over
 // the symbols from the nominal first raked symbol to the SFD's last, per summed symbol (the last
-// 128 of them in a longer sum). The phase
-// loop's reference turns the sum by a constant, which moves cmag by up to 3%, and a grid that
-// keeps the path within half a sample loses up to 13% against the ideal sum where the path drifts.
+// 128 of them in a longer sum). The phase loop's reference turns the sum by a constant, which
+// moves cmag by up to 3%, and a grid that keeps the path within half a sample loses up to 13%
+// against the ideal sum where the path drifts.
 void check_peak(Bench& b, Seen& s, const char* what, double low, int64_t lock_to_rake = kLockToRake) {
   if (!s.r.valid || s.r.status != AL_RX_OK || s.lock < 0) return;
   int end = s.preamble + kSfdSymbols;
