@@ -4,7 +4,8 @@ Known issues
 This list holds every missed target, every failing or missing test and every
 weakness found in the code on the main line, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
-and it names none at present. Every feature of the transmitter's
+at present only ``test-rx-sync-edges`` (First path at the rake window's
+edges, below). Every feature of the transmitter's
 requirements and of the beacon receiver's plan is built. The receiver misses
 its AWGN target in the 512-chip, 124.8 MHz mode, as listed at the end, and
 the changes since release 1.1 have not yet been released.
@@ -181,8 +182,10 @@ Beacon receiver
        tap 31 gave RMARKERs 12 to 27 units early and PHR starts 0.37 to 0.86
        sample early, and one on tap 0 (27 samples before a stronger path)
        gave PHR starts up to 0.60 sample late. These miss the bench's limit
-       of a quarter sample in 8 and 4 of the draws. ``test-rx-sync`` runs the
-       first draw, whose tap-31 window fails. With a stronger path that
+       of a quarter sample in 8 and 4 of the draws. ``test-rx-sync-edges``
+       runs these cases in ``make ci`` and is listed as a known failure.
+       ``test-rx-sync`` runs the first draw of the other three edge cases,
+       which pass. With a stronger path that
        clears between lock and estimate, a first path on rake taps 0 to 2
        started 0.10 to 0.30 sample late, beyond a quarter sample in 5 draws,
        and its peak field fell 20% short in one, for reasons not yet found.

@@ -29,11 +29,11 @@ test-rx-sync: $(RX_SYNC_BIN)
 test-rx-sync-sweep: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --sweep
 
-# The rake window's edge cases at eight arrival draws, outside the test list
+# The rake window's edge cases at eight arrival draws, the tap-31 case among them; listed as a known failure
 test-rx-sync-edges: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --edges 8
 
-TESTS += test-rx-sync
+TESTS += test-rx-sync test-rx-sync-edges
 
 # Design read of the channel estimate and the SFD unit as synthesis sees them, outside the test list
 RX_CHEST_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_corr_bank_pkg.sv rtl/al_ram_sp.sv \
