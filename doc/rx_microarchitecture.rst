@@ -963,9 +963,10 @@ parabola through the three magnitudes, rounded to a unit, at most 16.
 Rake window and timing gain
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The window starts 4 taps before the placement path,
-``w = min(max(f - 4, 0), 96)``. Its taps are scaled so that the largest part
-lies below 2^11. With ``s`` the position of ``M``'s top bit minus 10 when
+The window starts 4 taps before the placement path, but no earlier than 27
+taps before the strongest path, so that at least 4 taps follow it:
+``w = min(max(f - 4, p_max - 27, 0), 96)``. Its taps are scaled so that the
+largest part lies below 2^11. With ``s`` the position of ``M``'s top bit minus 10 when
 ``M >= 2^11`` and 0 otherwise,
 ``h[j] = sat12((a[w + j] + 2^(s-1)) >>> s)`` (no rounding term for ``s = 0``)
 for ``j = -1 .. 32``, zero outside the CIR, and ``d[j] = h[j+1] - h[j-1]`` for
