@@ -151,8 +151,8 @@ Beacon receiver
        symbol raked with new weights, from that one symbol, so it is noisy at
        low SNR.
    * - Timing margin of the receiver
-     - Synthesis meets 399.36 MHz with +79.0 ps (``make synth-rx``) and the
-       layout with +252.9 ps (``make pnr-rx``), but the channel estimate's
+     - Synthesis meets 399.36 MHz with +93.1 ps (``make synth-rx``) and the
+       layout with +229.0 ps (``make pnr-rx``), but the channel estimate's
        carrier-offset multiplier has come within 1 ps after synthesis with
        unrelated edits elsewhere, and synthesis's estimate of the layout
        left only 8 ps on the path from the window unit's first-path index to

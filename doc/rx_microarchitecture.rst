@@ -2598,7 +2598,7 @@ acquisition's energy memory were flop banks, which made up about 40% of the
 gates. With those memories in macros, ``make synth-rx`` gives the figures
 below. The search keeps 5,534 registers and acquisition 930, against 34,619
 and 13,410 before. The last column adds the window sum, its weight reloads
-and the final first-path decision of the SFD unit.
+and the final first-path decision of the SFD unit, as released in 1.2.
 
 .. list-table::
    :header-rows: 1
@@ -2610,7 +2610,7 @@ and the final first-path decision of the SFD unit.
    * - cells
      - 328,011
      - 176,969
-     - 219,163
+     - 219,473
    * - registers
      - 82,243
      - 40,678
@@ -2618,11 +2618,11 @@ and the final first-path decision of the SFD unit.
    * - area (um2)
      - 49,070
      - 28,757, of which 2,429 are 26 macros
-     - 35,038
+     - 35,075
    * - worst setup slack (SS)
      - +93.6 ps
      - +104.1 ps
-     - +79.0 ps
+     - +93.1 ps
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
 constraints (750 ps input delay), the worst slacks were 127 ps for ``al_rx_front`` and 355 ps for

@@ -187,10 +187,10 @@ at Eb/N0 8 dB were lost at a reduced count, against at most 1%
 | Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches), measured before the synchronisation rework | | `test-rx-curves` (outside CI) |
 | Line and branch coverage of the receiver's RTL (Verilator, points excluded with reasons) | 99.7% lines (4,317 of 4,329), 99.1% branches (1,564 of 1,578) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
-| Cells, area (slow corner) | 219,163 cells, 35,038 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +79.0 ps | >= 0 | `synth-rx` |
-| Routed nets, router DRC | 255,276 of 255,276, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +252.9 / +636.1 ps setup, +44.0 / +14.4 ps hold | >= 0 | `pnr` |
+| Cells, area (slow corner) | 219,473 cells, 35,075 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.1 ps | >= 0 | `synth-rx` |
+| Routed nets, router DRC | 255,151 of 255,151, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +229.0 / +598.1 ps setup, +43.5 / +11.1 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
 | Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr` |
 
@@ -205,9 +205,9 @@ at Eb/N0 8 dB were lost at a reduced count, against at most 1%
 | Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,287), 100% branches (937) | 90% each | `coverage` |
 | Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI, proved equivalent by eqy in about 25 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
-| Cells, area (slow corner) | 40,352 cells, 6,443 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +90.2 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 63,141 of 63,141, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +47.8 / +519.8 ps setup, +36.4 / +3.9 ps hold | >= 0 | `pnr` |
+| Cells, area (slow corner) | 41,686 cells, 6,514 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +120.0 ps | >= 0 | `synth` |
+| Routed nets, router DRC | 61,691 of 61,691, 0 | all, 0 | `pnr` |
+| Setup and hold slack after layout, WC and BC | +74.1 / +546.1 ps setup, +31.9 / +15.5 ps hold | >= 0 | `pnr` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
 | Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr` |
