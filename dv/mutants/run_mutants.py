@@ -87,27 +87,32 @@ def cache_settings(work):
     return ["CXX=ccache g++"], env
 
 
-# The test field is a make command line: a target, perhaps with variable settings
+# The test field is a make command line: a target, perhaps with variable settings.
+# The time returned is that of the make run alone, not of the wait for a slot.
 def run_make(dest, work, name, test, timeout, poll=1.0):
     log_path = os.path.join(work, name + ".log")
     cache_args, env = cache_settings(work)
     command = ["make", "--no-print-directory", f"JOBS={1 if slots.enabled() else 2}"] + cache_args + shlex.split(test)
+    slot = slots.acquire(poll)
+    start = time.time()
     try:
         with open(log_path, "w") as log:
-            proc = slots.run(
+            proc = subprocess.run(
                 command,
-                poll=poll,
                 cwd=dest,
-                env=env,
+                env=slots.child_env(env) if slot else env,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
                 timeout=timeout,
             )
     except subprocess.TimeoutExpired:
-        return "TIMEOUT", "", log_path
+        return "TIMEOUT", "", log_path, time.time() - start
+    finally:
+        if slot:
+            slot.close()
     outcome, detail = judge_log(log_path, proc.returncode)
-    return outcome, detail, log_path
+    return outcome, detail, log_path, time.time() - start
 
 
 # Sort a finished run into PASSED, FAILED, BUILD-ERROR, NO-SUMMARY or NO-CASES
@@ -139,15 +144,12 @@ def judge_log(log_path, returncode):
     return "PASSED", ""
 
 
-# Run one test on an unchanged copy. Clean runs poll for a slot more often than
-# the rows, so they start first and fill the compiler cache for the mutated copies.
+# Run one test on an unchanged copy
 def run_clean(root, work, test, timeout):
     name = "clean-" + re.sub(r"[^\w.-]+", "_", test)
     dest = os.path.join(work, name)
     make_copy(root, dest)
-    start = time.time()
-    outcome, detail, log_path = run_make(dest, work, name, test, timeout, poll=0.2)
-    elapsed = time.time() - start
+    outcome, detail, log_path, elapsed = run_make(dest, work, name, test, timeout, poll=0.5)
     reasons = {
         "PASSED": "",
         "FAILED": detail,
@@ -178,9 +180,13 @@ def run_proof(root, build, work, row, timeout):
     return ("EQUIVALENT" if proc.returncode == 0 else "PROOF-FAILED"), log_path
 
 
+def needs_proof(row):
+    return row["waiver"].startswith("proved by make ")
+
+
 def run_row(root, build, work, row, timeout):
     row, verdict, log_path = run_test_row(root, work, row, timeout)
-    if verdict == "SURVIVED" and row["waiver"].startswith("proved by make "):
+    if verdict == "SURVIVED" and needs_proof(row):
         verdict, log_path = run_proof(root, build, work, row, timeout)
     return row, verdict, log_path
 
@@ -190,7 +196,8 @@ def run_test_row(root, work, row, timeout):
     make_copy(root, dest)
     if not apply_fault(dest, row):
         return row, "LINE-GONE", ""
-    outcome, _, log_path = run_make(dest, work, row["id"], row["test"], timeout)
+    poll = 0.2 if needs_proof(row) else 1.0
+    outcome, _, log_path, _ = run_make(dest, work, row["id"], row["test"], timeout, poll=poll)
     verdicts = {
         "PASSED": "SURVIVED",
         "FAILED": "KILLED",
@@ -208,7 +215,7 @@ def report_row(row, verdict, clean_reason):
         print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} UNDECIDED, "
               f"on the unchanged design the test {clean_reason} (mutated copy {verdict})", flush=True)
         return row, "UNDECIDED", False
-    waived = verdict.startswith("SURVIVED") and row["waiver"] and not row["waiver"].startswith("proved by make ")
+    waived = verdict.startswith("SURVIVED") and row["waiver"] and not needs_proof(row)
     shown = verdict + (" (waived)" if waived else "")
     print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
     return row, verdict, bool(waived)
@@ -244,24 +251,30 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    # Run the rows and the clean runs side by side, two make jobs each, the clean
-    # runs queued first; with shared slots every run waits for a slot of its own
-    # and builds with one job
+    # Run the rows and the clean runs side by side, two make jobs each; with shared
+    # slots every run waits for a slot of its own and builds with one job. Start the
+    # rows that end in a proof first, because their proofs are the longest runs, then
+    # the clean runs, then the other rows.
     tests = sorted({row["test"] for row in rows})
     workers = len(rows) + len(tests) if slots.enabled() else max(1, args.jobs // 2)
     print(f"running {len(rows)} mutants and {len(tests)} tests on the unchanged design, " +
           (f"{os.environ.get('AL_SLOT_COUNT')} slots shared" if slots.enabled() else f"{workers} at a time"), flush=True)
     clean = {}
+    clean_time = 0.0
     waiting = {test: [] for test in tests}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
-        futures = [pool.submit(run_clean, root, work, test, args.timeout) for test in tests]
-        futures += [pool.submit(run_row, root, build, work, row, args.timeout) for row in rows]
+        proof_rows = [row for row in rows if needs_proof(row)]
+        other_rows = [row for row in rows if not needs_proof(row)]
+        futures = [pool.submit(run_row, root, build, work, row, args.timeout) for row in proof_rows]
+        futures += [pool.submit(run_clean, root, work, test, args.timeout) for test in tests]
+        futures += [pool.submit(run_row, root, build, work, row, args.timeout) for row in other_rows]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             if isinstance(result[0], str):
                 test, outcome, reason, elapsed, log_path = result
                 clean[test] = reason if outcome != "PASSED" else ""
+                clean_time += elapsed
                 shown = "passed" if outcome == "PASSED" else "FAILED, " + reason
                 print(f"unchanged design  {test:14s} {shown} in {elapsed:.0f} s", flush=True)
                 finished = waiting.pop(test)
@@ -281,10 +294,12 @@ def main():
     failed = len(results) - killed - proved - waived - undecided
     broken = sorted(test for test, reason in clean.items() if reason)
     print(f"killed {killed}, proved equivalent {proved}, waived {waived}, undecided {undecided}, other {failed}")
+    print(f"{len(tests)} tests on the unchanged design ran for {clean_time:.0f} s in all")
     if broken:
         print("tests that do not pass on the unchanged design: " + ", ".join(broken))
     print(f"{killed + proved + waived} passed, {failed + undecided} failed")
     return 1 if failed or undecided or broken else 0
+
 
 if __name__ == "__main__":
     sys.exit(main())
