@@ -26,13 +26,7 @@ int main(int argc, char** argv) {
   rxtb::LinkOptions options;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
-    auto value = [&]() -> std::string {
-      if (i + 1 >= argc) {
-        std::fprintf(stderr, "missing value for %s\n", arg.c_str());
-        std::exit(2);
-      }
-      return argv[++i];
-    };
+    auto value = [&]() { return runner::option_value(argc, argv, i); };
     if (arg == "--test") wanted.push_back(value());
     else if (arg == "--list") list = true;
     else if (arg == "--link") link = true;

@@ -31,13 +31,7 @@ int main(int argc, char** argv) {
   int frames = 0;
   for (int i = 1; i < argc; i++) {
     std::string arg = argv[i];
-    auto value = [&]() -> std::string {
-      if (i + 1 >= argc) {
-        std::fprintf(stderr, "missing value for %s\n", arg.c_str());
-        std::exit(2);
-      }
-      return argv[++i];
-    };
+    auto value = [&]() { return runner::option_value(argc, argv, i); };
     if (arg == "--coef") coef_path = value();
     else if (arg == "--build") build = value();
     else if (arg == "--test") wanted.push_back(value());
