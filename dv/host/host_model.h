@@ -23,58 +23,33 @@ constexpr uint32_t kPeriodMin = 65536;
 // Bits a write stores, for registers that are plain storage
 inline uint32_t store_mask(uint32_t off) {
   switch (off) {
-    case txreg::kIrqEnable:
-      return 0x7;
-    case txreg::kTimeLoadLo:
-      return 0xFFFFFFF0u;
-    case txreg::kTimeLoadHi:
-      return 0xFF;
-    case txreg::kSeqNext:
-      return 0xFF;
-    case txreg::kSlotStartLo:
-      return 0xFFFFFFFFu;
-    case txreg::kSlotStartHi:
-      return 0xFF;
-    case txreg::kSlotPeriod:
-      return 0xFFFFFFFFu;
-    case txreg::kSlotCorr:
-      return 0xFFFFFFFFu;
-    case txreg::kSlotJitterSeed:
-      return 0xFFFF;
-    case txreg::kTestCw:
-      return 0xFF;
-    case txreg::kTestPn:
-      return 0x3F017FFF;
-    case txreg::kTestRepeat:
-      return 0xFFFFFFFFu;
-    case txreg::kDTiming:
-      return 0x3;
-    case txreg::kDTimeLo:
-      return 0xFFFFFFFFu;
-    case txreg::kDTimeHi:
-      return 0xFF;
-    case txreg::kDSlotOffset:
-      return 0xFFFFFFFFu;
-    case txreg::kDFrame:
-      return 0x113FF;
-    case txreg::kDPhy:
-      return 0xFF1F13;
-    case txreg::kDPreamble:
-      return 0x7FF;
-    case txreg::kDSts:
-      return 0x33;
-    case txreg::kDShape:
-      return 0x3F01;
-    case txreg::kDAntd:
-      return 0xFFFF;
-    case txreg::kDTag:
-      return 0xFFFF;
-    case txreg::kDScrambler:
-      return 0x7FFF;
+    case txreg::kIrqEnable: return 0x7;
+    case txreg::kTimeLoadLo: return 0xFFFFFFF0u;
+    case txreg::kTimeLoadHi: return 0xFF;
+    case txreg::kSeqNext: return 0xFF;
+    case txreg::kSlotStartLo: return 0xFFFFFFFFu;
+    case txreg::kSlotStartHi: return 0xFF;
+    case txreg::kSlotPeriod: return 0xFFFFFFFFu;
+    case txreg::kSlotCorr: return 0xFFFFFFFFu;
+    case txreg::kSlotJitterSeed: return 0xFFFF;
+    case txreg::kTestCw: return 0xFF;
+    case txreg::kTestPn: return 0x3F017FFF;
+    case txreg::kTestRepeat: return 0xFFFFFFFFu;
+    case txreg::kDTiming: return 0x3;
+    case txreg::kDTimeLo: return 0xFFFFFFFFu;
+    case txreg::kDTimeHi: return 0xFF;
+    case txreg::kDSlotOffset: return 0xFFFFFFFFu;
+    case txreg::kDFrame: return 0x113FF;
+    case txreg::kDPhy: return 0xFF1F13;
+    case txreg::kDPreamble: return 0x7FF;
+    case txreg::kDSts: return 0x33;
+    case txreg::kDShape: return 0x3F01;
+    case txreg::kDAntd: return 0xFFFF;
+    case txreg::kDTag: return 0xFFFF;
+    case txreg::kDScrambler: return 0x7FFF;
     case txreg::kDTxEn:
     case txreg::kDPaEn:
-    case txreg::kDLoEn:
-      return 0x0FFF0FFF;
+    case txreg::kDLoEn: return 0x0FFF0FFF;
     default:
       if (off >= txreg::kDStsKey0 && off <= 0x138) return 0xFFFFFFFFu;
       return 0;
@@ -111,8 +86,7 @@ inline bool mapped(uint32_t off) {
     case txreg::kSlotCtrl:
     case txreg::kSlotNextLo:
     case txreg::kSlotNextHi:
-    case txreg::kTestCtrl:
-      return true;
+    case txreg::kTestCtrl: return true;
     default: return store_mask(off) != 0;
   }
 }
@@ -758,64 +732,39 @@ class Model {
 
   uint32_t read_reg(uint32_t off, const In& in, bool busy, bool active) const {
     switch (off) {
-      case txreg::kId:
-        return 0x414C5558;
-      case txreg::kVersion:
-        return txreg::kVersionValue;
+      case txreg::kId: return 0x414C5558;
+      case txreg::kVersion: return txreg::kVersionValue;
       case txreg::kStatus:
         return (busy ? txreg::kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
                (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0) |
                (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0);
-      case txreg::kIrqStatus:
-        return irq_status_;
-      case txreg::kIrqEnable:
-        return irq_enable_;
-      case txreg::kError:
-        return error_;
-      case txreg::kSystimeLo:
-        return uint32_t(in.time);
-      case txreg::kSystimeHi:
-        return systime_hi_;
-      case txreg::kTimeLoadLo:
-        return time_load_lo_;
-      case txreg::kTimeLoadHi:
-        return time_load_hi_;
-      case txreg::kSeqNext:
-        return uint32_t(seq_);
-      case txreg::kSlotCtrl:
-        return (slot_on_ ? 1u : 0u) | (slot_.jitter ? 2u : 0u) | (uint32_t(slot_.width) << 8);
-      case txreg::kSlotStartLo:
-        return uint32_t(slot_.start);
-      case txreg::kSlotStartHi:
-        return uint32_t(slot_.start >> 32) & 0xFF;
-      case txreg::kSlotPeriod:
-        return slot_.period;
-      case txreg::kSlotCorr:
-        return slot_.corr;
-      case txreg::kSlotJitterSeed:
-        return slot_.seed;
-      case txreg::kSlotNextLo:
-        return slot_on_ ? uint32_t(in.slot_next) : 0;
-      case txreg::kSlotNextHi:
-        return slot_next_hi_;
-      case txreg::kTestCtrl:
-        return uint32_t(mode_) | (active ? txreg::kTestActive : 0);
-      case txreg::kTestCw:
-        return test_cw_;
-      case txreg::kTestPn:
-        return test_pn_;
-      case txreg::kTestRepeat:
-        return test_interval_;
-      case txreg::kQueueStatus:
-        return uint32_t(queue_.size());
+      case txreg::kIrqStatus: return irq_status_;
+      case txreg::kIrqEnable: return irq_enable_;
+      case txreg::kError: return error_;
+      case txreg::kSystimeLo: return uint32_t(in.time);
+      case txreg::kSystimeHi: return systime_hi_;
+      case txreg::kTimeLoadLo: return time_load_lo_;
+      case txreg::kTimeLoadHi: return time_load_hi_;
+      case txreg::kSeqNext: return uint32_t(seq_);
+      case txreg::kSlotCtrl: return (slot_on_ ? 1u : 0u) | (slot_.jitter ? 2u : 0u) | (uint32_t(slot_.width) << 8);
+      case txreg::kSlotStartLo: return uint32_t(slot_.start);
+      case txreg::kSlotStartHi: return uint32_t(slot_.start >> 32) & 0xFF;
+      case txreg::kSlotPeriod: return slot_.period;
+      case txreg::kSlotCorr: return slot_.corr;
+      case txreg::kSlotJitterSeed: return slot_.seed;
+      case txreg::kSlotNextLo: return slot_on_ ? uint32_t(in.slot_next) : 0;
+      case txreg::kSlotNextHi: return slot_next_hi_;
+      case txreg::kTestCtrl: return uint32_t(mode_) | (active ? txreg::kTestActive : 0);
+      case txreg::kTestCw: return test_cw_;
+      case txreg::kTestPn: return test_pn_;
+      case txreg::kTestRepeat: return test_interval_;
+      case txreg::kQueueStatus: return uint32_t(queue_.size());
       case txreg::kRecStatus:
         if (recs_.empty()) return 0;
         return 1u | (uint32_t(recs_.front().status) << 1) | (uint32_t(recs_.front().buffer) << 4) |
                (uint32_t(recs_.front().seq) << 8);
-      case txreg::kRecTsLo:
-        return recs_.empty() ? 0 : uint32_t(recs_.front().ts);
-      case txreg::kRecTsHi:
-        return recs_.empty() ? 0 : uint32_t((recs_.front().ts >> 32) & 0xFF);
+      case txreg::kRecTsLo: return recs_.empty() ? 0 : uint32_t(recs_.front().ts);
+      case txreg::kRecTsHi: return recs_.empty() ? 0 : uint32_t((recs_.front().ts >> 32) & 0xFF);
       default:
         if (is_staging(off)) return staging_.get(off) & rw_mask(off);
         return 0;
