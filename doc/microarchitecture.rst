@@ -433,7 +433,7 @@ at every block start, which relies on the frame context holding them until
 the last word.
 
 TDMA slot timer (``al_slot_timer``, ``al_slot_seq``)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``al_slot_seq`` holds ``(S, F)``, the jitter LFSR and a short look-ahead of
 slot starts. ``i_enable`` with ``i_cfg`` starts it at slot 0 and forms the
