@@ -278,7 +278,9 @@ the symbol budget before the SFD search held. Four faults were found.
        The timestamp adds the timing loop's offset at the SFD against its
        mean over the summed symbols.
      - ``test-rx-top``: sync_1024_plus_40, sync_1024_minus_40 (clean
-       channel, timestamp within one sample, PSDU exact); ``test-rx-link``
+       channel, timestamp within one sample, PSDU exact),
+       edge_half_sample_1024_plus and edge_half_sample_1024_inverse (within
+       half a sample); ``test-rx-link``
        (outside CI): AWGN at Eb/N0 8 dB
    * - Two paths, the first at half the amplitude of the later one and 10
        samples earlier, at Eb/N0 10 dB. If the final first-path rule also
@@ -290,7 +292,8 @@ the symbol budget before the SFD search held. Four faults were found.
      - The window is placed by a looser rule (a lower fraction and no noise
        multiple). Only the final decision, on the full sum, applies the
        first-path fraction and the noise multiple.
-     - ``test-rx-top``: sync_first_path_full_sum, sync_noise_tap;
+     - ``test-rx-top``: sync_first_path_full_sum, sync_noise_tap,
+       edge_first_path_27, edge_fp_full, edge_noise_extremes;
        ``test-rx-link`` (outside CI): two-path beacons at 10 dB with the
        first path at half the later one, timestamps within two samples
        reported
@@ -303,7 +306,8 @@ the symbol budget before the SFD search held. Four faults were found.
      - The SFD limit is counted from the end of the detecting integration:
        SFD_TIMEOUT at window symbol ``d + N + 1,040``.
      - ``test-rx-top``: sync_limit_first_last, sync_limit_first_first,
-       sync_limit_no_sfd; ``test-rx-host`` (the limit with no SFD, an SFD
+       sync_limit_no_sfd, edge_sfd_limit_found and edge_sfd_limit_late (an
+       SFD decided just before and just after the limit); ``test-rx-host`` (the limit with no SFD, an SFD
        in the limit cycle, 1,024-symbol preambles whose first symbol is the
        first and the last of the detecting integration)
    * - The candidate bursts of PHR symbol 0 leave the bank 65 to 150 cycles
@@ -318,4 +322,6 @@ the symbol budget before the SFD search held. Four faults were found.
      - ``test-rx-demod`` (weight loads during the search, final weights
        larger and smaller than those in use); ``test-rx-top``: the
        clean-channel cases at both rates and burst modes,
-       sync_reload_in_sfd; ``test-rx-link`` (outside CI)
+       sync_reload_in_sfd, edge_reload_32, edge_reload_64 and
+       edge_reload_128 (the SFD's last symbol two symbols either side of a
+       reload); ``test-rx-link`` (outside CI)

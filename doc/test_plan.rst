@@ -594,8 +594,10 @@ The targets below run outside ``make ci``.
        CRC_ERROR or a wrong PSDU), and lock after the first preamble symbol
        inside the window (mean and maximum, from the cycle before
        ``STATUS.PHASE`` reads ``SFD``). ``LINK_TWO_PATH`` two-path beacons
-       (1,000) at 10 dB with a second path 40 to 800 units late at 0.3 to 0.9
-       of the first's amplitude: frame-error rate at most 1%.
+       (1,000) at 10 dB whose first path has half the later one's amplitude
+       and comes 5 to 25 samples (160 to 800 units) before it, inside the
+       rake window: frame-error rate at most 1%, and the share of timestamps
+       within two samples of the first path is reported.
        ``LINK_NOISE`` windows (1,000) of 100 us on noise alone at the
        8 dB noise level of each mode in turn: no record other than TIMEOUT.
        Every window that runs to the decoders ends within 2,000 cycles of
