@@ -5,10 +5,10 @@ This list holds every missed target, every failing or missing test and every
 weakness found in the code on the main line, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
 at present only ``test-rx-sync-edges`` (First path at the rake window's
-edges, below). Every feature of the transmitter's
-requirements and of the beacon receiver's plan is built. The receiver misses
-its AWGN target in the 512-chip, 124.8 MHz mode, as listed at the end, and
-the changes since release 1.1 have not yet been released.
+edges, below). Every feature of the transmitter's requirements and of the
+beacon receiver's plan is built. Release 1.2 misses the receiver's AWGN
+target in the 512-chip, 124.8 MHz mode, and its lost-preamble check stops
+working after the first weight reload, as listed under Beacon receiver.
 
 Transmitter weaknesses
 ----------------------
@@ -77,61 +77,71 @@ Transmitter weaknesses
        needs about three CPU hours, so on a 2-core machine it takes about
        90 minutes, close to CI's limit of two hours. This was estimated from
        the CPU time of the 8-core run and not measured.
-   * - Transmitter layout after the shared host blocks
-     - The transmitter now uses the shared interrupt and error module and
-       the AHB-Lite slave's shared ports. Its layout was run again on that
-       code (``make pnr-tx``) and meets its figures, but the change has not
-       been released, so ``VERSION`` still reads 1.1.
-
-Beacon receiver
----------------
-
-.. list-table::
-   :header-rows: 1
-
    * - Item
      - Reason and effect
    * - AWGN target missed
-     - ``test-rx-link`` at reduced counts (120 beacons at Eb/N0 8 dB with
-       offsets across +/-40 ppm, 30 of each rate and burst mode) lost 6, a
-       frame-error rate of 5.0% against at most 1%. All six were in the
-       512-chip, 124.8 MHz mode (6 of its 30), all after the SFD, and the
-       other three modes received 90 of 90. Every received timestamp (114 of
-       114) was within two samples. At exactly +40 and -40 ppm in that mode
-       5 and 4 of 20 beacons were lost, 0 and 1 of them before the SFD. Two
-       attempts were made on the revised synchronisation path: the window sum
-       with reloaded weights and the final first-path rule (frame errors in
-       that mode went from 6 of 20 to 6 of 30, timestamps from 98.6% to 100%),
-       and the demodulator's timing hand-over at the SFD, which changed none
-       of 48 beacons' outcomes in that mode. The figure was measured on the
-       code before the timing hand-over.
+     - ``test-rx-link`` at the plan's full counts on release 1.2 lost 30 of
+       1,000 beacons at Eb/N0 8 dB with offsets across +/-40 ppm, a
+       frame-error rate of 3.0% against at most 1%. All 30 were in the
+       512-chip, 124.8 MHz mode (30 of its 250, 12.0%, 3 before the SFD and
+       27 after it), and the other three modes received 750 of 750. Every
+       received timestamp (970 of 970) was within two samples. At exactly
+       +40 and -40 ppm in that mode 22 and 27 of 100 beacons were lost. Two
+       attempts were made on the revised synchronisation path: the window
+       sum with reloaded weights and the final first-path rule, then the
+       demodulator's timing hand-over at the SFD. This run's 3.0% is the
+       best full-count figure, and the only one. A reduced run of 120
+       beacons before the hand-over lost 6 (5.0%), 6 of 30 in the same mode.
+       The miss is left for the next revision, which should change what the
+       next row names.
    * - Cause of the remaining losses
-     - Traced on the six PHR_ERROR records of a 48-beacon run in the
-       512-chip, 124.8 MHz mode: every one reports a timestamp a whole number
-       of preamble symbols off (from -67 to +684 symbols), so the SFD was
-       taken at the wrong symbol and the demodulator worked on the wrong
-       symbols. Five of the six had a weak lock (a carrier estimate 0.012 to
-       0.126 turns per symbol off, against at most 0.004 for every received
-       beacon, and a peak of 43 to 59 against 92 to 157), and one locked well
-       but found a false SFD 67 symbols early. The fix lies in the SFD
-       decision and in acquisition's carrier estimate, not in the
-       demodulator.
-   * - Full counts of the link figures and the curves
-     - The link figures were run at reduced counts only (120 AWGN beacons,
-       20 at each offset limit, 60 two-path beacons, 100 noise-only windows;
-       ``test-rx-link`` with ``LINK_BEACONS=120 LINK_EDGE=20
-       LINK_TWO_PATH=60 LINK_NOISE=100``, 1,299 s on four shards). The full
-       counts take about 1.4 hours on six shards, and the curves over Eb/N0
-       were not run again after the revision.
+     - Of the 30 AWGN losses, 26 took a false SFD (17 in the PHR or payload,
+       7 after the frame, 2 in the preamble), 1 took the SFD 4 symbols early
+       and 3 ended SFD_TIMEOUT (``dv/rx_tb/link_losses.py`` on the run's
+       logs). Ten lost beacons were traced in simulation with probes bound
+       to the design, the RTL unchanged. In seven, the channel estimate's
+       first carrier-offset estimate (8 symbol pairs on taps 16 to 47, most
+       of them noise) was 0.08 to 0.23 turns per symbol off, against about
+       0.03 rms in the plan and 0.087 rms over 24 recorded windows. The
+       refinement left 0.038 to 0.17, and the SFD unit's phase loop, which
+       pulled in only below about 0.035, never locked, so the soft values
+       were random and the true SFD was missed. In the other three the loop
+       had locked, and the SFD rule's energy test (the candidate at least
+       17/16 of the best alternative) rejected the right symbol. Replayed on
+       the recorded values, a first estimate over 24 symbol pairs, or on the
+       strongest taps only, left a refined error of 0.012 rms and at most
+       0.03 in 24 windows, and an energy limit of 3/4 found the SFD in 28 of
+       29 locked windows but fired one other SFD 28 symbols early. These
+       are replays in a model, not runs of the RTL. Why the 512-chip, 62.4
+       MHz mode loses nothing was not measured.
+   * - Lost-preamble check after a weight reload
+     - The SFD unit sums the rake output's magnitude in blocks of 16
+       symbols and reports a lost preamble when a block falls below half the
+       first block. The first block is raked with the estimate's weights,
+       and every reload scales the weights to a fixed range, 5 to 30 times
+       larger in the traced windows, so after the first reload the check
+       never fired in any of 38 traced windows. A missed SFD therefore runs
+       on until the pattern matches by chance in the frame or after it (55
+       of the run's 81 lost beacons ended PHR_ERROR that way) or until the
+       SFD limit (SFD_TIMEOUT), where the plan expects SFD_TIMEOUT within
+       16 symbols of the fade. It costs no beacon, since the SFD was already
+       missed, and no OK record in the run carried a wrong PSDU, but the
+       window stays open and the record's status is PHR_ERROR rather than
+       SFD_TIMEOUT. The reference must be taken again after each reload or
+       the magnitude scaled to the weights. This was found while the
+       release's link run was going and is not mended in 1.2.
    * - First-path timestamps in the two-path channel
      - Two-path beacons at Eb/N0 10 dB whose first path is half the later
-       one, 5 to 25 samples earlier, were all received (60 of 60), but only
-       24 of 60 timestamps were within two samples. The reset first-path
-       fraction (``W_CIR`` ``FP`` of one half) sits exactly at the first
-       path's amplitude, so the decision takes the later path in most such
-       windows. A lower ``FP`` finds it, at the cost of more noise taps,
-       which the noise multiple then has to reject. No reset value was chosen
-       for this case.
+       one, 5 to 25 samples earlier, met the frame-error target (2 of 1,000
+       lost), but only 498 of 998 timestamps were within two samples of the
+       first path, and every other one lay 5 to 25 samples late, the spread
+       of the drawn spacing. The final decision thus took the later path in
+       about half the windows. The reset first-path fraction (``W_CIR``
+       ``FP`` of one half) sits exactly at the first path's amplitude, so
+       noise decides. A lower ``FP`` finds it, at the cost of more noise
+       taps, which the noise multiple then has to reject. This was read from
+       the error distribution, and the decision itself was not probed. No
+       reset value was chosen for this case.
    * - Noise multiple from a short measurement
      - The reset ``NOISE`` of 3.0 was chosen from 53 windows of
        ``test-rx-sync``'s noise mode, in which the largest tap away from the
@@ -276,3 +286,28 @@ Beacon receiver
        timestamp of frames whose path must move by several samples, but the
        number of steps the receiver made is not visible at its ports and is
        not checked.
+   * - Limits of the synchronisation edge cases
+     - The specification gives no cycle at which the SFD limit is taken, so
+       edge_sfd_limit_late accepts an end 0 to 64 cycles after the limit
+       word, as sync_limit_no_sfd does. The noise-multiple cases depend on
+       the channel model's noise floor with 20% margins at fixed seeds. An
+       SFD decided in exactly the limit cycle is checked only by
+       ``test-rx-host``, with the signal units left free.
+   * - System bench without wait states
+     - A bus master that ignores ``HREADY`` passes both ``test-sys`` cases,
+       because no access in them meets a wait state (a planted fault in a
+       copy of the bench). The shared bus model's own wait-state checks run
+       in the host and top-level benches.
+   * - Proof time limit of the planted faults
+     - The equivalence proofs of surviving planted faults share the mutant
+       runner's 900 s limit. M14's proof, which takes 9 to 12 minutes on a
+       quiet machine, ran out once on a machine loaded about 20 on 8 cores.
+   * - Repeated code left
+     - The receiver's reset-value table stands in both its host bench and
+       the top-level host cases, the transmitter's field masks are written
+       in the register bench's table and in the host model, the gearbox
+       watch and the receiver host check each have the same 16-bit LFSR, and
+       the saturating scale functions of ``al_rx_sfd_window`` and
+       ``al_rx_chest_taps`` are alike (one rounds). The three ``fakeram7``
+       models are thin named shims around one body, which keep the
+       platform's pin names.

@@ -632,12 +632,12 @@ of them fails the shard.
 
 Both targets print each set's figures with its time and simulated cycles,
 the wall time and the simulated cycles a second, and end with
-``N passed, M failed``. At about 10,000 cycles a second a shard, a 20-byte
-beacon takes 18 s at 512 chips (180,000 cycles) and 11 s at 128 chips
-(110,000 cycles), and a noise-only window 4 s, so ``test-rx-link`` needs
-about 10 hours of one core at its full counts and ``test-rx-curves`` about
-50 minutes a point, 4 hours in all, less where beacons are lost before the
-SFD.
+``N passed, M failed``. A 20-byte beacon takes about 180,000 cycles at
+512 chips and 110,000 at 128 chips, and a noise-only window 40,000. At the
+full counts ``test-rx-link`` simulated 369 million cycles in 58,938 s of
+shard time (16.4 hours of one core, 6,263 cycles a second a shard on a
+loaded machine), and ``test-rx-curves`` at its default of 200 beacons a
+point needs about 150 million cycles, some 6 hours of one core.
 
 The receiver's lint (``lint-rx``), its design read with the latch, loop and
 driver rules (``elab-rx``, and per unit ``elab-rx-bank``, ``elab-rx-sync`` and
@@ -1312,10 +1312,10 @@ Targets of the receiver plan
        ``test-rx-sync``
    * - AWGN at Eb/N0 8 dB over both rates and burst modes, 1,000 beacons:
        at most 1% frame errors and 99% of timestamps within two samples
-     - ``test-rx-link`` (outside CI), run at reduced counts
+     - ``test-rx-link`` (outside CI), run at the full count
    * - two-path channel within the rake window at Eb/N0 10 dB: at most 1%
        frame errors
-     - ``test-rx-link`` (outside CI), run at reduced counts
+     - ``test-rx-link`` (outside CI), run at the full count
    * - noise only, 1,000 windows of 100 us: no record but TIMEOUT
      - ``test-rx-link`` (outside CI), run at the full count
    * - record within 2,000 cycles of the frame's last chip
@@ -1411,49 +1411,58 @@ In the noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the
 values missed or misplaced the SFD in 27 of 240 locked windows, against 45 of
 240 for the earlier rule of hard signs on the same windows.
 
-The link figures below come from ``test-rx-link`` on the code after the
-synchronisation rework and before the demodulator's timing hand-over, at
-reduced counts (``LINK_BEACONS=120 LINK_EDGE=20 LINK_TWO_PATH=60
-LINK_NOISE=100``, 37.5 million cycles, 1,299 s on four processes). The plan's
-full counts take about 1.4 hours on six processes and were not run. On the
-same beacons, a 48-beacon run in the 512-chip, 124.8 MHz mode gave the same
-outcome for every beacon with and without the timing hand-over.
+The link figures below come from one run of ``test-rx-link`` at the plan's
+full counts on release 1.2, in 28 shards (``LINK_SHARDS=28``), seven and
+later up to twelve at a time on an 8-core machine shared with layout and
+other test runs: 369 million cycles, 58,938 s of shard time, 2 hours 14
+minutes of wall time. The last four shards were started by hand beside the
+running ones, and ``SUMMARY=1`` summed the 28 logs. ``dv/rx_tb/link_losses.py``
+sorts the lost beacons of such a run by cause from the same logs.
 
 .. list-table::
    :header-rows: 1
 
    * - Target of the receiver plan
      - Result
-   * - AWGN 8 dB, frame-error rate at most 1%
-     - missed: 6 of 120 lost (5.0%, 2,158 s of process time), all in the
-       512-chip 124.8 MHz mode (6 of its 30, every one after the SFD), 90 of
-       90 received in the other three modes
+   * - AWGN 8 dB, 1,000 beacons, frame-error rate at most 1%
+     - missed: 30 of 1,000 lost (3.0%, 28,082 s of shard time), all in the
+       512-chip 124.8 MHz mode (30 of its 250, 12.0%, 3 before the SFD and
+       27 after it). The other three modes received 750 of 750.
    * - AWGN 8 dB, 99% of timestamps within two samples
-     - met at this count: 114 of 114 received
-   * - 512-chip 124.8 MHz mode at +40 and -40 ppm
-     - 20 beacons at each limit (740 s of process time), 20 and 19 locked,
-       lock 33.5 and 37.8 symbols after the first preamble symbol in the
-       window on average, 62.8 and 57.6 at most; 5 and 4 lost, 0 and 1 of
-       them before the SFD (SFD_TIMEOUT); 15 of 15 and 16 of 16 received
-       timestamps within two samples
-   * - two-path 10 dB, first path at half the later one and 5 to 25 samples
-       earlier, frame-error rate at most 1%
-     - met at 60 beacons (1,030 s of process time): 0 lost; 24 of 60
-       timestamps within two samples (a known issue)
-   * - noise only, no record but TIMEOUT
-     - 100 of 100 windows TIMEOUT (430 s of process time)
+     - met: 970 of 970 received
+   * - 512-chip 124.8 MHz mode at +40 and -40 ppm, 100 beacons at each
+     - 100 and 98 locked, lock 34.9 and 36.1 symbols after the first
+       preamble symbol in the window on average, 62.4 and 86.9 at most; 22
+       and 27 lost, 6 and 5 of them before the SFD (SFD_TIMEOUT, but for
+       two TIMEOUT records at -40 ppm that never locked); 77 of 78
+       and 73 of 73 received timestamps within two samples (6,006 s)
+   * - two-path 10 dB, 1,000 beacons, first path at half the later one and
+       5 to 25 samples earlier, frame-error rate at most 1%
+     - met: 2 lost (0.2%, 19,902 s); 498 of 998 timestamps within two
+       samples of the first path, every other one 5 to 25 samples late (a
+       known issue)
+   * - noise only, 1,000 windows, no record but TIMEOUT
+     - met: 1,000 of 1,000 TIMEOUT (4,948 s)
    * - record within 2,000 cycles of the ADC word of the last chip
-     - 205 windows ran to the decoders, the latest ended 204 cycles after
-       the word
+     - met: 2,119 windows ran to the decoders, the latest ended 204 cycles
+       after the word
 
-The curves below were measured on release 1.1, before the synchronisation
-rework, and were not run again.
+The 81 lost beacons of the run, by cause (``link_losses.py``): 63 took a
+false SFD, 8 in the preamble, 34 in the PHR or payload and 21 after the
+frame; 3 took the SFD a few symbols from the right one; 12 ended
+SFD_TIMEOUT and 2 TIMEOUT; and one two-path beacon ended PHR_ERROR with the SFD right. No
+beacon ended CRC_ERROR, and no OK record carried a wrong PSDU. The
+known-issues list gives the traced mechanism.
 
-``test-rx-curves`` with ``CURVE_BEACONS=20`` (five beacons of each rate and
-burst mode at each point, offsets across +-40 ppm, 14.2 million cycles,
-2,388 s on two processes) gave the curves below. Timestamp shares and the
-rms error are taken over the received beacons, in time units. Five beacons
-a mode at a point give only a coarse curve.
+``test-rx-curves`` with ``CURVE_BEACONS=20`` on release 1.2 (five beacons of
+each rate and burst mode at each point, offsets across +-40 ppm, 15.0
+million cycles, 3,417 s of shard time, 1,085 s on four processes) gave the
+curves below. Timestamp shares and the rms error are taken over the received
+beacons, in time units. Five beacons a mode at a point give only a coarse
+curve. At 6 dB, 4 of the 5 beacons of the 512-chip 124.8 MHz mode were
+lost and none of the other modes'. Release 1.1 at the same count lost 18,
+7 and 1 beacons at 4, 6 and 8 dB, and placed one of its 19 received
+timestamps at 8 dB more than two samples off.
 
 .. list-table::
    :header-rows: 1
@@ -1466,34 +1475,34 @@ a mode at a point give only a coarse curve.
      - Timestamp error rms (units)
    * - 4
      - 20
-     - 0.900 (18)
+     - 0.550 (11)
      - 1.000
      - 1.000
-     - 3.1
+     - 9.1
    * - 6
      - 20
-     - 0.350 (7)
+     - 0.200 (4)
      - 1.000
      - 1.000
-     - 3.9
+     - 5.4
    * - 8
      - 20
-     - 0.050 (1)
-     - 0.947
-     - 0.947
-     - 177.4
+     - 0.000 (0)
+     - 1.000
+     - 1.000
+     - 4.2
    * - 10
      - 20
      - 0.000 (0)
      - 1.000
      - 1.000
-     - 3.1
+     - 3.8
    * - 12
      - 20
      - 0.000 (0)
      - 1.000
      - 1.000
-     - 2.7
+     - 5.5
 
 The directed cases of ``test-rx-top`` gave the figures below.
 

@@ -1,8 +1,9 @@
 # Alloa-UWB transmit baseband and beacon receiver
 
-Release 1.1 of the transmitter and the beacon receiver (`VERSION` reads
-0x00010001 in both), with the receiver's synchronisation and memory rework
-and shared host blocks since, not yet released.
+Release 1.2 of the transmitter and the beacon receiver (`VERSION` reads
+0x00010002 in both). It brings the receiver's reworked synchronisation path
+and its search and acquisition memories in RAM macros, and the host blocks
+that both share.
 
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
@@ -141,8 +142,9 @@ five complex 6-bit samples every second clock), decodes its PHR and PSDU
 into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
 `o_time`. It meets its clean-channel, two-path and noise-only targets, but
-it misses the AWGN target: in the 512-chip, 124.8 MHz mode 6 of 30 beacons
-at Eb/N0 8 dB were lost at a reduced count, against at most 1%
+it misses the AWGN target: at Eb/N0 8 dB 30 of 1,000 beacons were lost
+(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode, and its
+lost-preamble check stops working after the first weight reload
 (`doc/known_issues.rst`).
 
 ```
@@ -177,14 +179,16 @@ at Eb/N0 8 dB were lost at a reduced count, against at most 1%
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase | 80 of 80 pass, each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
-| Record after the ADC word of the frame's last chip | at most 204 cycles in the link run | 2,000 cycles | `test-rx-top`, `test-rx-link` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits | 96 of 96 pass, each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
+| Record after the ADC word of the frame's last chip | checked on every window that runs to the decoders | 2,000 cycles | `test-rx-top` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
-| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 120 beacons at reduced count: 6 frame errors (5.0%), all in the 512-chip, 124.8 MHz mode (6 of 30); 114 of 114 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
-| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 20 beacons at each limit, 20 and 19 locked (33.5 and 37.8 symbols mean, 62.8 at most); 5 and 4 lost, 0 and 1 of them before the SFD | | `test-rx-link` (outside CI) |
-| Two-path channel at Eb/N0 10 dB, first path at half the later one | 60 beacons at reduced count: 0 frame errors, 24 of 60 timestamps within two samples | at most 1% frame errors | `test-rx-link` (outside CI) |
-| Noise only, windows of 100 us at the 8 dB noise level | 100 windows at reduced count, 100 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
-| Frame errors and timestamps over Eb/N0 4 to 12 dB | in `doc/test_plan.rst` (Measured figures of the receiver benches), measured before the synchronisation rework | | `test-rx-curves` (outside CI) |
+| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 1,000 beacons: 30 frame errors (3.0%, missed), all in the 512-chip, 124.8 MHz mode (30 of 250); 970 of 970 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
+| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 100 beacons at each limit, 100 and 98 locked (34.9 and 36.1 symbols mean, 62.4 and 86.9 at most); 22 and 27 lost, 6 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
+| Two-path channel at Eb/N0 10 dB, first path at half the later one | 1,000 beacons: 2 frame errors (0.2%), 498 of 998 timestamps within two samples of the first path | at most 1% frame errors | `test-rx-link` (outside CI) |
+| Noise only, windows of 100 us at the 8 dB noise level | 1,000 windows, 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
+| Record after the ADC word of the frame's last chip, link run | 2,119 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
+| Run time of the link figures at the plan's full counts | 369 million cycles, 58,938 s of shard time, 2 h 14 min on 7 to 12 processes of a shared 8-core machine | | `test-rx-link` (outside CI) |
+| Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 55%, 20%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 1,085 s on four processes (`doc/test_plan.rst`) | | `test-rx-curves` (outside CI) |
 | Line and branch coverage of the receiver's RTL (Verilator, points excluded with reasons) | 99.7% lines (4,317 of 4,329), 99.1% branches (1,564 of 1,578) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
 | Cells, area (slow corner) | 219,473 cells, 35,075 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
