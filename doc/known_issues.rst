@@ -74,9 +74,10 @@ Transmitter weaknesses
        overview. Each case
        keeps its wall-clock limit, and the proof tasks have the tightest
        (600 s), so a machine busy with other work can time them out. The run
-       needs about three CPU hours, so on a 2-core machine it takes about
-       90 minutes, close to CI's limit of two hours. This was estimated from
-       the CPU time of the 8-core run and not measured.
+       took 22.4 minutes on 8 cores for release 1.2. It needs about three
+       CPU hours, so on a 2-core machine it would take about 90 minutes,
+       close to CI's limit of two hours. This was estimated from the CPU time
+       of an 8-core run and not measured.
    * - Item
      - Reason and effect
    * - AWGN target missed

@@ -1293,8 +1293,10 @@ checker blocks, constant functions evaluated at elaboration, default items of
 state registers whose values all have items, a code-index fallback that the
 window start check rules out, an energy saturation that 63 symbols cannot
 reach, a free-slot test of the Chien search that a degree-8 locator always
-passes, and points that Verilator declares but never counts (an item of a
-package function, and if arms that end in a return).
+passes, the window unit's flat-curve arm and negative weight saturation,
+which no sum that finds the SFD can reach, and points that Verilator declares
+but never counts (an item of a package function, and if arms that end in a
+return).
 
 Targets of the receiver plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

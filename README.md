@@ -100,28 +100,27 @@ on every core before the run starts. Each case keeps its wall-clock limit, so
 on a machine that is busy with other work you should expect time-outs rather
 than a slower pass.
 
-The table gives one `.ci/run` on a clean clone with an empty HOME, on an
-8-core machine on which only the receiver's layout ran beside it, at the
-lowest priority and on two cores. A target's time runs from its start to its
-end, slot waits included, so the unit tests show the time they waited behind
-the long cases. The previous run time, from release 1.1's final check, was 47
-minutes for lint, elab, the tests and `sqnr` and 26 minutes more for formal,
-coverage and the mutants, 73 minutes in all, on 8 cores shared with layout
-and link runs.
+The table gives one `.ci/run` of release 1.2 on a clean clone with an empty
+HOME, on an 8-core machine on which the last shards of a link run, at a
+higher priority, took up to six cores during its first nine minutes. A
+target's time runs from its start to its end, slot waits included, so the
+unit tests show the time they waited behind the long cases. Release 1.1's
+final check took 73 minutes on 8 cores shared with layout and link runs.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 3 min |
-| `test-rx-top` (80 cases) | 22.6 min |
-| `coverage` | 21.8 min |
-| `test-top` (64 cases) | 20.2 min |
-| `mutants` (85 rows) | 19.1 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 12.8 min |
-| `test-sys` | 3.7 min |
-| longest proof task (`formal-late-lead`) | 17.8 min |
-| `test-rx-demod-sweep` (200 frames) | 9.7 min |
-| `lint`, `elab`, `sqnr` | 1.5, 6.6 and 0.5 min |
-| `make ci` in all (`.ci/run`) | 25.7 min |
+| packages, Python environment and bench builds before the run | about 4.5 min |
+| `test-rx-top` (96 cases) | 17.6 min |
+| `coverage` | 15.6 min |
+| `test-top` (64 cases) | 15.4 min |
+| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 13.9 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 11.5 min |
+| `test-rx-demod-sweep` (200 frames) | 12.9 min |
+| `test-rx-sync-edges` (a known failure) | 12.3 min |
+| `test-sys` | 5.5 min |
+| longest proof task (`formal-late-lead`) | 9.9 min |
+| `lint`, `elab`, `sqnr` | 10.3, 3.6 and 0.0 min |
+| `make ci` in all (`.ci/run`) | 22.4 min |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
@@ -189,7 +188,7 @@ lost-preamble check stops working after the first weight reload
 | Record after the ADC word of the frame's last chip, link run | 2,119 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
 | Run time of the link figures at the plan's full counts | 369 million cycles, 58,938 s of shard time, 2 h 14 min on 7 to 12 processes of a shared 8-core machine | | `test-rx-link` (outside CI) |
 | Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 55%, 20%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 1,085 s on four processes (`doc/test_plan.rst`) | | `test-rx-curves` (outside CI) |
-| Line and branch coverage of the receiver's RTL (Verilator, points excluded with reasons) | 99.7% lines (4,317 of 4,329), 99.1% branches (1,564 of 1,578) | 90% each | `coverage` |
+| Line and branch coverage of the receiver's RTL (Verilator, 78 points excluded with reasons) | 99.8% lines (4,315 of 4,322), 99.4% branches (1,568 of 1,578) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
 | Cells, area (slow corner) | 219,473 cells, 35,075 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +93.1 ps | >= 0 | `synth-rx` |
@@ -206,7 +205,7 @@ lost-preamble check stops working after the first weight reload
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,287), 100% branches (937) | 90% each | `coverage` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,290), 100% branches (939) | 90% each | `coverage` |
 | Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI, proved equivalent by eqy in about 25 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 41,686 cells, 6,514 um^2 | | `synth` |
