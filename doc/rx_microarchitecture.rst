@@ -1345,7 +1345,10 @@ The magnitude ``mag(y)`` of each rake output is summed in blocks of 16 symbols
 from the first rake symbol, and the first block's sum is the reference ``R``.
 A later block whose sum is below ``floor(R / 2)`` ends the search with
 ``o_lost`` at its 16th symbol, together with ``o_grid_stop``. The SFD limit
-itself is counted by the window control.
+itself is counted by the window control. Note that ``R`` is not taken again
+when the weights are reloaded. A reload scales the weights up, so in release
+1.2 the check does not fire after the first reload (Known issues, Beacon
+receiver).
 
 Symbol schedule
 ~~~~~~~~~~~~~~~
