@@ -78,6 +78,13 @@ Transmitter weaknesses
        CPU hours, so on a 2-core machine it would take about 90 minutes,
        close to CI's limit of two hours. This was estimated from the CPU time
        of an 8-core run and not measured.
+
+Beacon receiver
+---------------
+
+.. list-table::
+   :header-rows: 1
+
    * - Item
      - Reason and effect
    * - AWGN target missed
