@@ -135,6 +135,7 @@ struct Shot {
   double path_delay = 0.0;       // delay of the path whose arrival the timestamp must give
   uint64_t payload_seed = 1;
   uint64_t watch_extra = 0;      // cycles past the frame's end before the watch gives up
+  size_t cut_chip = SIZE_MAX;    // the air stops at this chip, and the receiver's noise goes on
   std::function<void(Window&)> hook;
 };
 
@@ -183,6 +184,7 @@ Seen shoot_at(Host& h, const Shot& x, const Placement& p, const char* what) {
   seen.source = source_at(b, x.desc, x.payload_seed, p, x.air);
   seen.preamble = x.desc.preamble_len;
   seen.chips = seen.source->truth().chips;
+  seen.source->cut_at_chip(x.cut_chip);
   if (x.preamble_symbols > 0) {
     auto txbuf = payload_bytes(x.payload_seed, 1024);
     Composed c;
@@ -1063,6 +1065,97 @@ void half_sample_1024(Bench& b, double carrier, double clock) {
   check_peak(b, s, "1,024 symbols", 0.85);
 }
 
+// Cases: the lost preamble
+
+// From lock the estimate's first symbol starts within a symbol and 20 samples, nine symbols give
+// the carrier offset, E the CIR, and the switch to the rake window ends within the next symbol
+constexpr double kRakeAfterLockMin = 9 + kCirSymbols + 1;
+constexpr double kRakeAfterLockMax = 1 + 9 + kCirSymbols + 1 + 20.0 / kSymbolSamples;
+
+// After the cut the rake output holds receiver noise alone, far below half the first block's
+// sum at 20 dB. The block that holds the cut, or else the next one, falls below half the first
+// block, and the 16th symbol of that block ends at most 32 symbols after the cut. One symbol more
+// covers the symbol that straddles the cut and one the decision that follows it.
+constexpr double kLostWithinSymbols = 2 * 16 + 2;
+
+// A beacon at 20 dB whose air stops after a count of raked symbols, planned from the nominal
+// lock of a preamble that starts in window symbol 1. The window must end SFD_TIMEOUT within
+// kLostWithinSymbols of the cut, long before the SFD limit, and leave no other record.
+void lost_after_cut(Bench& b, int preamble, int64_t raked, int64_t reloads_before) {
+  Host h(b);
+  h.init();
+  watchdog_for(b, preamble + kAcqSymbols + kSfdLimitSymbols + 300);
+  Shot x;
+  x.desc = pick(b, 512, 1, preamble, 20, sfd_of(b), static_cast<int>(b.random() % 2));
+  x.air.tau = 64.0 * fraction(b);
+  x.air.carrier_ppm = 20.0 * (2.0 * fraction(b) - 1.0);
+  x.air.clock_ppm = x.air.carrier_ppm;
+  x.air.carrier_phase = kTwoPi * fraction(b);
+  x.air.noise = true;
+  x.air.ebn0_db = 20.0;
+  x.air.seed = b.random();
+  x.payload_seed = b.random();
+  x.status = AL_RX_SFD_TIMEOUT;
+  x.open_to_first = static_cast<int64_t>((1.2 + 0.6 * fraction(b)) * kSym);
+
+  // Watch past the SFD limit, so that a window that runs on shows its record
+  x.watch_extra = static_cast<uint64_t>((kAcqSymbols + kSfdLimitSymbols + 40) * kSym / kUnitsPerCycle);
+
+  // Cut at a preamble symbol's first chip, raked symbol raked of the nominal rake start
+  double first = static_cast<double>(x.open_to_first) / kSym;
+  int64_t lock = kAcqSymbols + kVerifySymbols;
+  double planned = static_cast<double>(lock + kLockToRake + raked);
+  int cut_symbol = static_cast<int>(std::ceil(planned - first));
+  x.cut_chip = static_cast<size_t>(kChipsPerSymbol) * static_cast<size_t>(cut_symbol);
+  b.note("air cut at preamble symbol %d of %d, nominally raked symbol %" PRId64 " after %" PRId64 " reloads",
+         cut_symbol, preamble, raked, reloads_before);
+
+  Seen s = shoot(h, x, "cut");
+  const al_channel::Config& c = s.source->config();
+  double cut_time = s.source->to_bench(static_cast<double>(s.source->t_first()) +
+                                       al_channel::kChipUnits * static_cast<double>(x.cut_chip) + c.tau);
+  double cut_at = window_position(s.sample0, cut_time);
+  if (s.lock < 0) {
+    b.fail("the preamble was never locked");
+    return;
+  }
+
+  // Premises: the cut after the first block and the reloads asked for, before the next reload
+  std::vector<int64_t> counts = {0, 32, 64, 128, 192, 256, 320};
+  int64_t after = counts[static_cast<size_t>(reloads_before)];
+  int64_t next = counts[static_cast<size_t>(reloads_before) + 1];
+  double earliest = s.lock_at + kRakeAfterLockMax + std::max<int64_t>(after, 16);
+  double latest = s.lock_at + kRakeAfterLockMin + next;
+  b.note("lock at window symbol %.2f, cut at window symbol %.2f, which must lie between %.2f and %.2f", s.lock_at,
+         cut_at, earliest, latest);
+  if (cut_at < earliest || cut_at > latest)
+    b.fail("premise: the cut at window symbol %.2f lies outside %.2f to %.2f for lock at %.2f", cut_at, earliest,
+           latest, s.lock_at);
+
+  // The record and when the window ended, against the cut
+  if (!s.w.ended) return;
+  double end_at = window_position(s.sample0, static_cast<double>(b.time_of(s.w.c_e)));
+  int64_t limit = kAcqSymbols + kSfdLimitSymbols;
+  b.note("window ended %s in cycle %" PRIu64 ", window symbol %.2f, %.2f symbols after the cut (bound %.0f, SFD "
+         "limit at window symbol %" PRId64 " for d = 0)",
+         status_name(s.r.status), s.w.c_e, end_at, end_at - cut_at, kLostWithinSymbols, limit);
+  if (s.w.saw(kPhaseData)) b.fail("the SFD was found in cycle %" PRIu64 " after the air was cut", s.w.first(kPhaseData));
+  if (end_at < cut_at)
+    b.fail("the window ended %.2f symbols before the cut", cut_at - end_at);
+  if (end_at - cut_at > kLostWithinSymbols)
+    b.fail("%s %.2f symbols after the cut, expected SFD_TIMEOUT within %.0f", status_name(s.r.status),
+           end_at - cut_at, kLostWithinSymbols);
+
+  // No record after the window's own
+  b.idle(static_cast<uint64_t>(64 * kSym / kUnitsPerCycle));
+  uint32_t count = b.expect_read(AL_RX_REC_COUNT_OFFSET, false, "REC_COUNT") & AL_RX_REC_COUNT_MASK;
+  uint32_t irq = b.expect_read(AL_RX_IRQ_STATUS_OFFSET, false, "IRQ_STATUS");
+  uint32_t phase = b.expect_read(AL_RX_STATUS_OFFSET, false, "STATUS") & AL_RX_STATUS_PHASE_MASK;
+  if (count != 0 || (irq & AL_RX_IRQ_DONE) || phase != kPhaseIdle)
+    b.fail("64 symbols after the record: REC_COUNT %u, IRQ_STATUS 0x%x, PHASE %s", count, irq,
+           phase_name(static_cast<int>(phase)));
+}
+
 }  // namespace
 
 void add_edge_cases(std::vector<Case>& list) {
@@ -1085,6 +1178,8 @@ void add_edge_cases(std::vector<Case>& list) {
   add("edge_acquisition_one", acquisition_one, "");
   add("edge_half_sample_1024_plus", [](Bench& b) { half_sample_1024(b, 40.0, 40.0); }, "row 18");
   add("edge_half_sample_1024_inverse", [](Bench& b) { half_sample_1024(b, -40.0, 40.0); }, "row 18");
+  add("edge_lost_before_reload", [](Bench& b) { lost_after_cut(b, 256, 19, 0); }, "");
+  add("edge_lost_after_reloads", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4); }, "");
 }
 
 }  // namespace rxtb
