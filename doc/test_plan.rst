@@ -1112,6 +1112,17 @@ Receiver top-level cases
        cycle that finds the SFD and in the cycle before. The first ABORTED
        record must carry the timestamp, first path, peak and carrier offset
        of the reference, the second none of them.
+   * - edge_lost_before_reload
+     - a beacon at 20 dB with a 256-symbol preamble whose air stops about 19
+       raked symbols after the first, past the first block of 16 and before the
+       first weight reload, while the receiver's noise goes on. The window must
+       end SFD_TIMEOUT within 34 symbols of the cut, which covers the block that
+       holds the cut and the next one, the symbol across the cut and the
+       decision, with no SFD found and no other record. The lock must place the
+       cut between the latest end of the first block and the earliest reload.
+   * - edge_lost_after_reloads
+     - the same with a 1,024-symbol preamble cut about 195 raked symbols in,
+       after the reload at a count of 192
 
 Where an edge case checks the record's peak magnitude, the expected value is
 the window sum of the path's strongest tap taken from the channel's quantised
