@@ -40,7 +40,15 @@ module al_sys_tb
 
     // Receiver enable and the time that links the two blocks
     output logic              o_rx_en,
-    output logic [TIME_W-1:0] o_time
+    output logic [TIME_W-1:0] o_time,
+
+    // Each block's own AHB-Lite response, observed ahead of the decoder
+    output logic [31:0] o_tx_hrdata,
+    output logic        o_tx_hreadyout,
+    output logic        o_tx_hresp,
+    output logic [31:0] o_rx_hrdata,
+    output logic        o_rx_hreadyout,
+    output logic        o_rx_hresp
 );
 
   localparam int SLAVE_BIT = HADDR_W - 1;
@@ -56,6 +64,7 @@ module al_sys_tb
   logic                     tx_hsel;
   logic                     rx_hsel;
   logic                     hready;
+  logic                     phase_taken;
   data_owner_e              data_owner_r;
   data_owner_e              data_owner_nxt;
 
@@ -76,7 +85,7 @@ module al_sys_tb
     tx_hsel = i_hsel && !i_haddr[SLAVE_BIT];
     rx_hsel = i_hsel && i_haddr[SLAVE_BIT];
     data_owner_nxt = data_owner_r;
-    if (hready) begin
+    if (phase_taken) begin
       if (tx_hsel) begin
         data_owner_nxt = DATA_TX;
       end else if (rx_hsel) begin
@@ -87,12 +96,16 @@ module al_sys_tb
     end
   end
 
+  // Take the master's ready in reset. The owner that the flop holds at power-up may name a
+  // slave whose ready is low in reset, and would otherwise stay until reset ends.
+  always_comb begin
+    phase_taken = i_rst_n ? hready : i_hready;
+  end
+
+  // Follow the data phase through reset as well. Both slaves take an address phase in reset
+  // and answer it once reset ends, so reset must not hand its data phase to DATA_NONE.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      data_owner_r <= DATA_NONE;
-    end else begin
-      data_owner_r <= data_owner_nxt;
-    end
+    data_owner_r <= data_owner_nxt;
   end
 
   // Return the data phase of the slave that owns it
@@ -168,8 +181,14 @@ module al_sys_tb
 
   // Observed links
   always_comb begin
-    o_tx_en = tx_en;
-    o_time  = system_time;
+    o_tx_en        = tx_en;
+    o_time         = system_time;
+    o_tx_hrdata    = tx_hrdata;
+    o_tx_hreadyout = tx_hreadyout;
+    o_tx_hresp     = tx_hresp;
+    o_rx_hrdata    = rx_hrdata;
+    o_rx_hreadyout = rx_hreadyout;
+    o_rx_hresp     = rx_hresp;
   end
 
 `ifndef SYNTHESIS

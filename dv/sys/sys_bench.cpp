@@ -136,9 +136,6 @@ void SysBench::reset(int cycles) {
   top_->i_rst_n = 0;
   idle(static_cast<uint64_t>(cycles));
   top_->i_rst_n = 1;
-  reset_seen_ = true;
-  base_cycle_ = cycle_;
-  base_time_ = 0;
 }
 
 // Monitors
@@ -147,8 +144,14 @@ void SysBench::monitor() {
   bool levels[kPins] = {top_->o_tx_en != 0, top_->o_pa_en != 0, top_->o_lo_en != 0,
                         top_->o_rx_en != 0, top_->o_tx_irq != 0, top_->o_rx_irq != 0};
 
-  // Both blocks hold every output low from the second reset cycle on
+  // Both blocks hold their AHB-Lite outputs low from the first reset cycle, and every other output from the second
   if (top_->i_rst_n == 0) {
+    if (top_->o_tx_hrdata != 0 || top_->o_tx_hreadyout != 0 || top_->o_tx_hresp != 0)
+      fail("transmitter AHB-Lite output not low in reset (hrdata 0x%08x, hreadyout %d, hresp %d)", top_->o_tx_hrdata,
+           top_->o_tx_hreadyout, top_->o_tx_hresp);
+    if (top_->o_rx_hrdata != 0 || top_->o_rx_hreadyout != 0 || top_->o_rx_hresp != 0)
+      fail("receiver AHB-Lite output not low in reset (hrdata 0x%08x, hreadyout %d, hresp %d)", top_->o_rx_hrdata,
+           top_->o_rx_hreadyout, top_->o_rx_hresp);
     if (in_reset_) {
       bool quiet = top_->o_dac_data == 0 && top_->o_rmarker == 0 && top_->o_rmarker_lane == 0 && top_->o_time == 0;
       for (bool level : levels) quiet = quiet && !level;
@@ -161,7 +164,19 @@ void SysBench::monitor() {
       level_[p] = false;
     }
     tx_en_before_ = false;
+    reset_cycles_++;
     return;
+  }
+
+  // Restart the time count and the observations in the first cycle after reset
+  if (in_reset_) {
+    reset_seen_ = true;
+    reset_end_ = cycle_;
+    base_cycle_ = cycle_;
+    base_time_ = 0;
+    for (auto& edges : edges_) edges.clear();
+    samples_.clear();
+    rmarkers_.clear();
   }
   in_reset_ = false;
 

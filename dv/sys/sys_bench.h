@@ -81,7 +81,9 @@ class SysBench : public ahb::Master<SysBench, Val_sys_tb>, public runner::CaseLo
   void set_source(std::shared_ptr<rxtb::Source> source) { source_ = std::move(source); }
   uint64_t words() const { return words_; }
 
-  // Observations
+  // Observations, each kept from the end of the last reset
+  uint64_t reset_end() const { return reset_end_; }       // first cycle after the last reset
+  uint64_t reset_cycles() const { return reset_cycles_; }  // reset cycles checked so far
   bool pin(Pin p) const { return level_[p]; }
   const std::vector<Edge>& edges(Pin p) const { return edges_[p]; }
   const std::map<int64_t, int8_t>& lane_samples() const { return samples_; }  // nonzero, by absolute sample
@@ -104,6 +106,8 @@ class SysBench : public ahb::Master<SysBench, Val_sys_tb>, public runner::CaseLo
   // Reset and time
   bool in_reset_ = false;
   bool reset_seen_ = false;
+  uint64_t reset_end_ = 0;
+  uint64_t reset_cycles_ = 0;
   uint64_t base_cycle_ = 0;
   int64_t base_time_ = 0;
   int64_t last_time_ = 0;

@@ -47,6 +47,7 @@ struct Scenario {
   bool wrap = false;        // load the time so that it wraps this many units after the beacon's RMARKER
   int64_t wrap_after = 0;
   bool next_beacon = false; // open the next beacon's window before the slot frame and receive it
+  int reset_cycles = 0;      // keep the beacon's record and reset in the middle of the slot frame
 };
 
 int64_t unwrap_near(const SysBench& b, uint64_t t) { return b.now() + time_diff(t, wrap(b.now())); }
@@ -78,7 +79,8 @@ struct Reception {
   std::vector<uint8_t> psdu;
 };
 
-Reception collect(SysBench& b, Firmware& fw, const rxtb::ChannelSource& source, uint16_t antd, const char* what) {
+Reception collect(SysBench& b, Firmware& fw, const rxtb::ChannelSource& source, uint16_t antd, const char* what,
+                  bool keep = false) {
   Reception r;
   uint64_t limit = cycle_at_time(b, source.to_bench_rx(source.truth().signal_end_rx)) + kRecordMargin;
   if (!fw.wait_irq(kRxIrq, limit)) {
@@ -92,7 +94,7 @@ Reception collect(SysBench& b, Firmware& fw, const rxtb::ChannelSource& source, 
     return r;
   }
   r.psdu = fw.rx_psdu(r.record.buffer, r.record.length);
-  fw.rx_done();
+  if (!keep) fw.rx_done();
 
   // PSDU and timestamp against the truth
   const std::vector<uint8_t>& sent = source.truth().psdu;
@@ -209,6 +211,139 @@ void check_pending(SysBench& b, const std::vector<std::pair<uint64_t, uint32_t>>
          c_d + 1, tx[0].cycle, tx[1].cycle - 1, rx_rise, before, during);
 }
 
+// Register access presented around a reset, with the value it writes or the one a read must return
+struct ResetAccess {
+  const char* name;
+  uint32_t addr;
+  bool write;
+  uint32_t value;
+};
+
+// Reset with the first access in the last reset cycle and the rest from the first cycle after it
+void reset_with(SysBench& b, int cycles, const std::vector<ResetAccess>& accesses, const char* what) {
+  std::vector<Beat> beats;
+  for (const ResetAccess& access : accesses) {
+    Beat beat;
+    beat.addr = access.addr;
+    beat.write = access.write;
+    beat.wdata = access.write ? access.value : 0;
+    beats.push_back(beat);
+  }
+  uint64_t c_reset = b.cycle();
+  uint64_t reset_checked = b.reset_cycles();
+  b.reset_with_transfers(cycles, beats);
+  uint64_t c_first = c_reset + static_cast<uint64_t>(cycles);
+  if (b.reset_end() != c_first || b.reset_cycles() - reset_checked != static_cast<uint64_t>(cycles))
+    b.fail("%s: reset ended before cycle %" PRIu64 ", expected before %" PRIu64, what, b.reset_end(), c_first);
+
+  // Held access performed on the reset state, the next one taken normally
+  if (beats[0].addr_cycle != c_first - 1 || beats[0].data_cycle != c_first)
+    b.fail("%s: %s address phase in cycle %" PRIu64 " and data phase ending in %" PRIu64 ", expected %" PRIu64
+           " and %" PRIu64,
+           what, accesses[0].name, beats[0].addr_cycle, beats[0].data_cycle, c_first - 1, c_first);
+  if (beats[1].addr_cycle != c_first)
+    b.fail("%s: %s address phase in cycle %" PRIu64 ", expected %" PRIu64, what, accesses[1].name,
+           beats[1].addr_cycle, c_first);
+  int wrong = 0;
+  for (size_t k = 0; k < beats.size(); k++) {
+    uint32_t expect = accesses[k].write ? 0 : accesses[k].value;
+    if (accesses[k].addr == kTxBase + AL_SYSTIME_LO_OFFSET)
+      expect = static_cast<uint32_t>(b.time_of(beats[k].data_cycle));
+    if (beats[k].error || (!accesses[k].write && beats[k].rdata != expect)) {
+      b.fail("%s: %s %s in cycle %" PRIu64 " gave %s 0x%08x, expected OKAY 0x%08x", what, accesses[k].name,
+             accesses[k].write ? "write" : "read", beats[k].data_cycle, beats[k].error ? "ERROR" : "OKAY",
+             beats[k].rdata, expect);
+      wrong++;
+    }
+  }
+
+  // Check that no output moved after reset
+  const char* names[kPins] = {"tx_en", "pa_en", "lo_en", "o_rx_en", "tx irq", "rx irq"};
+  for (int p = 0; p < kPins; p++) {
+    if (!b.edges(static_cast<Pin>(p)).empty())
+      b.fail("%s: %s rose in cycle %" PRIu64 " after reset", what, names[p], b.edges(static_cast<Pin>(p))[0].cycle);
+  }
+  if (!b.lane_samples().empty() || !b.rmarkers().empty())
+    b.fail("%s: %zu lane samples and %zu RMARKER pulses after reset, the first at sample %" PRId64, what,
+           b.lane_samples().size(), b.rmarkers().size(),
+           b.lane_samples().empty() ? -1 : b.lane_samples().begin()->first);
+  b.note("%s: %d reset cycles, %zu accesses, the first held from cycle %" PRIu64 " to %" PRIu64
+         ", %d wrong, quiet for %" PRIu64 " cycles after reset",
+         what, cycles, beats.size(), beats[0].addr_cycle, beats[0].data_cycle, wrong, b.cycle() - c_first);
+}
+
+// Reset in the middle of the slot frame while the next window is pending, then once more while idle
+void reset_in_frame(SysBench& b, Firmware& fw, const Scenario& s, uint64_t t_r) {
+  int64_t t_r_bench = unwrap_near(b, t_r);
+  int64_t t_first = t_r_bench - static_cast<int64_t>(al::frame_span_units(s.tag));
+  uint64_t c_reset = b.cycle_of_sample(((t_first + t_r_bench) / 2) >> 4);
+  if (c_reset < b.cycle() + 64) {
+    b.fail("the middle of the slot frame (cycle %" PRIu64 ") is already near", c_reset);
+    return;
+  }
+
+  // Check that both blocks are busy just before reset
+  b.run_until(c_reset - 8);
+  std::vector<Beat> state(2);
+  state[0].addr = kTxBase + AL_STATUS_OFFSET;
+  state[1].addr = kRxBase + AL_RX_STATUS_OFFSET;
+  b.transfer(state);
+  b.run_until(c_reset);
+  uint32_t tx_status = state[0].rdata;
+  uint32_t rx_status = state[1].rdata;
+  uint32_t tx_busy = AL_STATUS_BUSY | AL_STATUS_TX_EN | AL_STATUS_SLOT_ON;
+  if ((tx_status & tx_busy) != tx_busy || !b.pin(kTxEn) || b.lane_samples().empty())
+    b.fail("the transmitter is not sending its slot frame before reset (STATUS 0x%08x)", tx_status);
+  if ((rx_status & AL_RX_STATUS_PHASE_MASK) != AL_RX_PHASE_PENDING || !b.pin(kRxIrq))
+    b.fail("the receiver has no pending window and held record before reset (STATUS 0x%08x)", rx_status);
+  b.note("reset in cycle %" PRIu64 " after %zu lane samples of the slot frame, TX STATUS 0x%08x, RX STATUS 0x%08x",
+         c_reset, b.lane_samples().size(), tx_status, rx_status);
+
+  // Reset state of both blocks, the receiver's W_CIR held across the end of reset
+  const std::vector<ResetAccess> in_frame = {
+      {"RX W_CIR", kRxBase + AL_RX_W_CIR_OFFSET, false, AL_RX_W_CIR_RESET},
+      {"TX STATUS", kTxBase + AL_STATUS_OFFSET, false, 0},
+      {"TX SLOT_CTRL", kTxBase + AL_SLOT_CTRL_OFFSET, false, 0},
+      {"TX SLOT_START_LO", kTxBase + AL_SLOT_START_LO_OFFSET, false, 0},
+      {"TX SLOT_PERIOD", kTxBase + AL_SLOT_PERIOD_OFFSET, false, 0},
+      {"TX QUEUE_STATUS", kTxBase + AL_QUEUE_STATUS_OFFSET, false, 0},
+      {"TX REC_STATUS", kTxBase + AL_REC_STATUS_OFFSET, false, 0},
+      {"TX IRQ_STATUS", kTxBase + AL_IRQ_STATUS_OFFSET, false, 0},
+      {"TX IRQ_ENABLE", kTxBase + AL_IRQ_ENABLE_OFFSET, false, 0},
+      {"TX ERROR", kTxBase + AL_ERROR_OFFSET, false, 0},
+      {"TX D_TIMING", kTxBase + AL_D_TIMING_OFFSET, false, 0},
+      {"TX SYSTIME_LO", kTxBase + AL_SYSTIME_LO_OFFSET, false, 0},
+      {"RX STATUS", kRxBase + AL_RX_STATUS_OFFSET, false, 0},
+      {"RX REC_STATUS", kRxBase + AL_RX_REC_STATUS_OFFSET, false, 0},
+      {"RX REC_COUNT", kRxBase + AL_RX_REC_COUNT_OFFSET, false, 0},
+      {"RX IRQ_STATUS", kRxBase + AL_RX_IRQ_STATUS_OFFSET, false, 0},
+      {"RX IRQ_ENABLE", kRxBase + AL_RX_IRQ_ENABLE_OFFSET, false, 0},
+      {"RX ERROR", kRxBase + AL_RX_ERROR_OFFSET, false, 0},
+      {"RX W_OPEN_LO", kRxBase + AL_RX_W_OPEN_LO_OFFSET, false, 0},
+      {"RX W_LEAD", kRxBase + AL_RX_W_LEAD_OFFSET, false, 0},
+      {"RX W_ACQ", kRxBase + AL_RX_W_ACQ_OFFSET, false, AL_RX_W_ACQ_RESET},
+  };
+  reset_with(b, s.reset_cycles, in_frame, "reset in the slot frame");
+
+  // Second reset with a transmitter write held across its end, which must survive
+  constexpr uint32_t kHeldSeed = 0x1357;
+  const std::vector<ResetAccess> idle = {
+      {"TX D_SCRAMBLER", kTxBase + AL_D_SCRAMBLER_OFFSET, true, kHeldSeed},
+      {"RX ID", kRxBase + AL_RX_ID_OFFSET, false, AL_RX_ID_VALUE},
+      {"TX D_SCRAMBLER", kTxBase + AL_D_SCRAMBLER_OFFSET, false, kHeldSeed},
+      {"TX VERSION", kTxBase + AL_VERSION_OFFSET, false, AL_VERSION_VALUE},
+      {"RX W_CIR", kRxBase + AL_RX_W_CIR_OFFSET, false, AL_RX_W_CIR_RESET},
+      {"TX SYSTIME_LO", kTxBase + AL_SYSTIME_LO_OFFSET, false, 0},
+  };
+  b.idle(16);
+  reset_with(b, 3, idle, "reset while idle");
+
+  uint64_t read_cycle = 0;
+  uint64_t systime = fw.systime(&read_cycle);
+  if (systime != wrap(b.time_of(read_cycle)))
+    b.fail("SYSTIME reads 0x%010" PRIx64 ", the bench counts 0x%010" PRIx64, systime, wrap(b.time_of(read_cycle)));
+}
+
 void run(SysBench& b, const Scenario& s) {
   Firmware fw(b);
   if (!fw.init()) return;
@@ -258,7 +393,7 @@ void run(SysBench& b, const Scenario& s) {
          air.carrier_ppm, air.clock_ppm);
   uint64_t c_d = 0;
   if (!fw.rx_open(window, true, &c_d)) return;
-  Reception one = collect(b, fw, *first, s.rx_antd, "beacon");
+  Reception one = collect(b, fw, *first, s.rx_antd, "beacon", s.reset_cycles > 0);
   if (!one.ok) return;
 
   // Firmware: slot timer from the timestamp and the assignment, then the slot frame
@@ -311,6 +446,11 @@ void run(SysBench& b, const Scenario& s) {
     timeline->add(t_open_next - 4 * kSymbolUnits, second);
     if (!fw.rx_open(next, true, &c_d_next)) return;
     b.note("firmware: next window opens at 0x%010" PRIx64, next.t_open);
+  }
+
+  if (s.reset_cycles > 0) {
+    reset_in_frame(b, fw, s, t_r);
+    return;
   }
 
   // Firmware sleeps until the slot frame's record, reading the receiver's STATUS as it waits
@@ -381,7 +521,7 @@ al::Desc tag_desc(int sym_len, int burst, int preamble, int code, uint8_t sfd, u
 }
 
 // Beacon at 124.8 MHz, slot frame at 32 chips a symbol, next beacon's window pending across the blink
-void slot_from_beacon(SysBench& b) {
+Scenario slot_scenario() {
   Scenario s;
   s.beacon = beacon_desc(al::kPrf124, 5, 0x3C, 0x1234, 0);
   s.air.tau = 1234.56;
@@ -394,6 +534,19 @@ void slot_from_beacon(SysBench& b) {
   s.tag_payload = {0x10, 0x20, 0x30, 0x40};
   s.assignment = {0x0042, 6401237, 12500000, 12500000};
   s.next_beacon = true;
+  return s;
+}
+
+void slot_from_beacon(SysBench& b) { run(b, slot_scenario()); }
+
+// Reset in the middle of the slot frame with the next window pending, then the whole flow again
+void reset_in_slot_frame(SysBench& b) {
+  Scenario s = slot_scenario();
+  s.reset_cycles = 6;
+  run(b, s);
+
+  s.reset_cycles = 0;
+  b.note("slot flow again from time 0");
   run(b, s);
 }
 
@@ -423,7 +576,9 @@ struct Test {
 };
 
 std::vector<Test> all_tests() {
-  return {{"slot_from_beacon", slot_from_beacon}, {"slot_across_wrap", slot_across_wrap}};
+  return {{"slot_from_beacon", slot_from_beacon},
+          {"slot_across_wrap", slot_across_wrap},
+          {"reset_in_slot_frame", reset_in_slot_frame}};
 }
 
 }  // namespace
