@@ -1265,6 +1265,18 @@ frame goes out. The bench checks:
        falls after the beacon's record and before the slot frame (``S_0``
        wraps), slot frame at 128-chip symbols and 62.4 MHz (16 preamble
        symbols, ``D_SLOT_OFFSET`` = 0x3000)
+   * - reset_in_slot_frame
+     - slot_from_beacon with the beacon's record kept, and a reset of 6
+       cycles in the middle of the slot frame while the next beacon's window
+       is pending. A ``W_CIR`` read presented in the last reset cycle must
+       return its reset value once reset ends. Reads of both blocks from the
+       first cycle after reset must find the slot timer off, no window and no
+       record, the interrupts clear and ``SYSTIME`` at the count from reset.
+       A second reset of 3 cycles holds a ``D_SCRAMBLER`` write across its
+       end, which must read back. Every output and ``o_time`` stay 0 in reset
+       (the AHB-Lite outputs of both blocks from the first reset cycle),
+       ``o_time`` also in the first cycle after it, and no output moves while
+       the reads run. The whole flow then passes again from time 0
 
 Coverage of the receiver
 ~~~~~~~~~~~~~~~~~~~~~~~~
