@@ -1,8 +1,14 @@
 #!/usr/bin/env python3
 """Fast m-sequence transform of the search against direct correlation, for every code index."""
 
+import pathlib
+import sys
+
 import numpy as np
 from scipy.linalg import hadamard
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "py"))
+from tally import Tally  # noqa: E402
 
 POLYS = [0x83, 0x89, 0x8F, 0x91, 0x9D, 0xA7, 0xAB, 0xB9, 0xBF, 0xC1, 0xCB, 0xD3, 0xD5, 0xE5, 0xEF, 0xF1, 0xF7, 0xFD]
 SYMBOL_CHIPS = 508
@@ -12,20 +18,6 @@ CHIP_MIN = -64
 CHIP_MAX = 62
 RESULT_LIMIT = 8128
 TRIALS = 20
-
-
-class Tally:
-    def __init__(self):
-        self.passed = 0
-        self.failed = 0
-
-    def check(self, ok, what):
-        if ok:
-            self.passed += 1
-        else:
-            self.failed += 1
-            print(f"FAIL {what}")
-        return ok
 
 
 def sequence(poly):
@@ -120,8 +112,7 @@ def main():
         tally.check(good, f"code {index}: fast transform equals direct correlation")
         tally.check(largest <= RESULT_LIMIT, f"code {index}: largest result {largest}")
         print(f"code {index}: {len(inputs)} symbols, largest result {largest}")
-    print(f"{tally.passed} passed, {tally.failed} failed")
-    return 1 if tally.failed else 0
+    return tally.summary()
 
 
 if __name__ == "__main__":
