@@ -10,7 +10,7 @@ RX_HOST_CPP := dv/rx_host/tb_rx_host.cpp dv/rx_host/rx_bench.cpp
 
 # Package constants serve every unit, so the bench does not list the unused ones
 $(RX_HOST_BIN): $(RX_HOST_RTL) $(RX_HOST_CHECKS) dv/rx_host/al_rx_host_tb.sv $(RX_HOST_CPP) \
-		dv/rx_host/rx_bench.h dv/ahb/ahb_bfm.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h
+		dv/rx_host/rx_bench.h dv/common/rx_names.h dv/ahb/ahb_bfm.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h
 	@mkdir -p $(RX_HOST_DIR)
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
 	  --x-initial unique --x-assign unique -CFLAGS "$(CXXOPT) -I$(CURDIR)/dv/rx_host -I$(CURDIR)/sw" \

@@ -39,16 +39,6 @@ int8_t lane_value(uint32_t lanes, int l) {
 
 }  // namespace
 
-const char* status_name(int status) {
-  static const char* names[] = {"OK", "TIMEOUT", "SFD_TIMEOUT", "PHR_ERROR", "CRC_ERROR", "BLOCKED", "ABORTED", "?7"};
-  return names[status & 7];
-}
-
-const char* phase_name(int phase) {
-  static const char* names[] = {"IDLE", "PENDING", "LEAD", "SEARCH", "SFD", "DATA", "DECODE", "?7"};
-  return names[phase & 7];
-}
-
 bool Record::operator==(const Record& o) const {
   return valid == o.valid && status == o.status && buffer == o.buffer && held == o.held && psdu_len == o.psdu_len &&
          timestamp == o.timestamp && fp_index == o.fp_index && peak == o.peak && cfo == o.cfo &&

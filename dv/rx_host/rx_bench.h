@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "../ahb/ahb_bfm.h"
+#include "../common/rx_names.h"
 #include "al_uwb_rx_regs.h"
 
 class VerilatedContext;
@@ -39,8 +40,8 @@ constexpr uint32_t kErrAll = AL_RX_ERROR_START_BUSY | AL_RX_ERROR_NO_BUFFER | AL
 enum Phase { kIdle = 0, kPending = 1, kLead = 2, kSearch = 3, kSfd = 4, kData = 5, kDecode = 6 };
 enum Status { kOk = 0, kTimeout = 1, kSfdTimeout = 2, kPhrError = 3, kCrcError = 4, kBlocked = 5, kAborted = 6 };
 
-const char* status_name(int status);
-const char* phase_name(int phase);
+using rxreg::phase_name;
+using rxreg::status_name;
 
 // At or past a reference time, within half the 40-bit range
 inline bool reached(uint64_t now, uint64_t reference) { return ((now - reference) & kTimeMask) < kHalf; }

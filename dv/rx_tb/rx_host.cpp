@@ -33,16 +33,6 @@ uint64_t last_chip_word(const Bench& b, const ChannelSource& s) {
 
 }  // namespace
 
-const char* status_name(int status) {
-  static const char* names[] = {"OK", "TIMEOUT", "SFD_TIMEOUT", "PHR_ERROR", "CRC_ERROR", "BLOCKED", "ABORTED", "?7"};
-  return names[status & 7];
-}
-
-const char* phase_name(int phase) {
-  static const char* names[] = {"IDLE", "PENDING", "LEAD", "SEARCH", "SFD", "DATA", "DECODE", "?7"};
-  return names[phase & 7];
-}
-
 WindowConfig config_for(const al::Desc& d) {
   WindowConfig c;
   c.code = d.code_index;

@@ -9,6 +9,7 @@
 #include <memory>
 #include <vector>
 
+#include "../common/rx_names.h"
 #include "rx_bench.h"
 #include "rx_sources.h"
 
@@ -28,8 +29,8 @@ constexpr int kEnFallMax = 128;  // RX_EN_FALL_MAX, for a frame without payload
 constexpr int kSfdLimitSymbols = 1040;
 constexpr int kAcquireSymbolsMax = 64;
 
-const char* status_name(int status);
-const char* phase_name(int phase);
+using rxreg::phase_name;
+using rxreg::status_name;
 
 // Configuration of one window, as the W_ registers and CTRL take it
 struct WindowConfig {
