@@ -9,7 +9,8 @@ CODING_VERILATE = $(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -
 	--x-initial unique --x-assign unique
 
 # RS encoder alone against the bench's own encoder
-$(CODING_DIR)/rs/Val_rs_enc: rtl/al_pkg.sv rtl/al_rs_enc.sv dv/coding/tb_rs.cpp dv/coding/coding_ref.h
+$(CODING_DIR)/rs/Val_rs_enc: rtl/al_pkg.sv rtl/al_rs_enc.sv dv/coding/tb_rs.cpp dv/coding/coding_ref.h \
+		dv/common/pair_bench.h
 	@mkdir -p $(CODING_DIR)/rs
 	$(CODING_VERILATE) -CFLAGS "$(CXXOPT) -I$(CURDIR)/dv/coding" \
 		--top-module al_rs_enc --Mdir $(CODING_DIR)/rs \
@@ -20,7 +21,7 @@ CODING_CHAIN_SRC := rtl/al_pkg.sv rtl/al_frame_builder.sv rtl/al_rs_enc.sv rtl/a
 	rtl/al_bpm_mapper.sv dv/coding/al_coding_chain.sv
 
 $(CODING_DIR)/chain/Val_coding_chain: $(CODING_CHAIN_SRC) dv/coding/tb_coding.cpp dv/coding/coding_ref.h \
-		$(CODING_MODEL_LIB) dv/model/al_model.h
+		dv/common/pair_bench.h $(CODING_MODEL_LIB) dv/model/al_model.h
 	@mkdir -p $(CODING_DIR)/chain
 	$(CODING_VERILATE) -CFLAGS "$(CXXOPT) -I$(CURDIR)/dv/coding -I$(CURDIR)/dv/model" \
 		-LDFLAGS "$(CURDIR)/$(CODING_MODEL_LIB)" \

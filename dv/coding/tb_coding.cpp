@@ -13,6 +13,7 @@
 #include "al_model.h"
 #include "coding_ref.h"
 #include "verilated.h"
+#include "../common/pair_bench.h"
 #include "../cov/coverage_dump.h"
 
 using coding_ref::Frame;
@@ -28,13 +29,8 @@ constexpr int kQuietCycles = 24;
 constexpr int kMaxReports = 4;
 constexpr int kBufWords = 256;
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Val_coding_chain> dut;
+struct Bench : pair_bench::Core<Val_coding_chain> {
   std::mt19937 rng{0x5eed0002};
-  uint64_t cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
   // TX buffers and the read port
   std::array<std::array<uint32_t, kBufWords>, 2> mem{};
@@ -59,17 +55,10 @@ struct Bench {
   int stall = 0;
   double ready_prob = 1.0;
 
-  Bench(int argc, char** argv) : ctx(new VerilatedContext) {
-    ctx->commandArgs(argc, argv);
-    dut.reset(new Val_coding_chain{ctx.get()});
+  Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles) {
     for (auto& buf : mem) {
       for (auto& w : buf) w = static_cast<uint32_t>(rng());
     }
-  }
-
-  void fail(const std::string& what) {
-    failed++;
-    std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
   }
 
   void mismatch(const std::string& what) {
@@ -143,8 +132,7 @@ struct Bench {
     dut->i_abort = abort;
     dut->i_ready = std::uniform_real_distribution<>(0, 1)(rng) < ready_prob;
     dut->i_buf_rd_data = rd_pending ? mem[rd_sel][rd_addr] : static_cast<uint32_t>(rng());
-    dut->i_clk = 0;
-    dut->eval();
+    settle();
 
     bool live = rst_n && !abort;
     bool any = false;
@@ -177,13 +165,7 @@ struct Bench {
       reads[static_cast<size_t>(rd_addr)]++;
     }
 
-    dut->i_clk = 1;
-    dut->eval();
-    cycle++;
-    if (cycle > kWatchdogCycles) {
-      fail("watchdog");
-      finish();
-    }
+    edge();
   }
 
   void check_sym(const char* link, const std::vector<Sym>& want, size_t& index, uint32_t raw) {
@@ -322,8 +304,7 @@ struct Bench {
     dut->i_rst_n = 1;
     dut->i_start = 0;
     dut->i_abort = 0;
-    dut->i_clk = 0;
-    dut->eval();
+    settle();
     if (dut->o_build_valid || dut->o_rs_valid || dut->o_conv_valid || dut->o_valid) {
       fail(std::string("chain not idle after ") + (use_reset ? "reset" : "abort"));
     } else {
@@ -346,12 +327,6 @@ struct Bench {
     f.scr_seed = static_cast<uint16_t>(1 + rng() % 0x7FFF);
     f.sts_segments = static_cast<int>(rng() % 3);
     return f;
-  }
-
-  void finish() {
-    dut->final();
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(failed == 0 && passed > 0 ? 0 : 1);
   }
 };
 

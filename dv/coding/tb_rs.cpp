@@ -10,6 +10,7 @@
 #include "Val_rs_enc.h"
 #include "coding_ref.h"
 #include "verilated.h"
+#include "../common/pair_bench.h"
 #include "../cov/coverage_dump.h"
 
 using coding_ref::Sym;
@@ -19,13 +20,8 @@ namespace {
 constexpr uint64_t kWatchdogCycles = 2000000;
 constexpr int kIdleLimit = 200;
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Val_rs_enc> dut;
+struct Bench : pair_bench::Core<Val_rs_enc> {
   std::mt19937 rng{0x5eed0001};
-  uint64_t cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
   // Stimulus and expected output
   std::deque<Sym> in_queue;
@@ -38,15 +34,7 @@ struct Bench {
   double valid_prob = 0.7;
   double ready_prob = 0.6;
 
-  Bench(int argc, char** argv) : ctx(new VerilatedContext) {
-    ctx->commandArgs(argc, argv);
-    dut.reset(new Val_rs_enc{ctx.get()});
-  }
-
-  void fail(const char* what) {
-    failed++;
-    std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what);
-  }
+  Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles) {}
 
   static uint32_t pack(const Sym& s) {
     return (s.phr ? 0x100u : 0u) | (s.block_last ? 0x80u : 0u) | (s.section_last ? 0x40u : 0u) | s.data;
@@ -86,8 +74,7 @@ struct Bench {
       dut->i_sym = rng() & 0x1FF;
     }
     dut->i_ready = std::uniform_real_distribution<>(0, 1)(rng) < ready_prob;
-    dut->i_clk = 0;
-    dut->eval();
+    settle();
 
     bool in_fire = dut->i_valid && dut->o_ready && rst_n && !abort;
     bool out_fire = dut->o_valid && dut->i_ready && rst_n && !abort;
@@ -100,13 +87,7 @@ struct Bench {
     if (out_fire) check_output(unpack(dut->o_sym));
     idle = (in_fire || out_fire) ? 0 : idle + 1;
 
-    dut->i_clk = 1;
-    dut->eval();
-    cycle++;
-    if (cycle > kWatchdogCycles) {
-      fail("watchdog");
-      finish();
-    }
+    edge();
   }
 
   void check_output(const Sym& got) {
@@ -147,12 +128,6 @@ struct Bench {
     expect.clear();
     codeword.clear();
     presenting = false;
-  }
-
-  void finish() {
-    dut->final();
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(failed == 0 && passed > 0 ? 0 : 1);
   }
 };
 
@@ -202,8 +177,7 @@ int main(int argc, char** argv) {
     for (int i = 0; i < wait && !b.expect.empty(); i++) b.step(true, false);
     b.step(true, true);
     b.flush_expectations();
-    b.dut->i_clk = 0;
-    b.dut->eval();
+    b.settle();
     if (b.dut->o_valid) b.fail("o_valid after abort");
     b.add_blocks(2, true);
     b.drain();
@@ -224,8 +198,7 @@ int main(int argc, char** argv) {
     b.valid_prob = 1.0;
     b.presenting = true;
     b.dut->i_rst_n = 1;
-    b.dut->i_clk = 0;
-    b.dut->eval();
+    b.settle();
     if (!b.dut->o_ready) b.fail("not ready in the first cycle after reset");
     b.drain();
   }

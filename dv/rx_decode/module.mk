@@ -13,7 +13,7 @@ RX_DECODE_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/rx/al_rx_rs_pkg.sv rtl/al
 # Expected values come from the transmitter's model and the decoder benches' reference decoders
 RX_DECODE_REF := dv/rx_decode/decode_ref.h dv/rx_viterbi/viterbi_ref.h dv/rx_rs/rs_ref.h dv/model/al_model.h
 
-$(RX_DECODE_BIN): $(RX_DECODE_RTL) dv/rx_decode/tb_decode.cpp dv/rx_viterbi/pair_bench.h $(RX_DECODE_REF) \
+$(RX_DECODE_BIN): $(RX_DECODE_RTL) dv/rx_decode/tb_decode.cpp dv/common/pair_bench.h $(RX_DECODE_REF) \
 		dv/cov/coverage_dump.h $(MODEL_LIB)
 	@mkdir -p $(RX_DECODE_DIR)
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \

@@ -12,8 +12,8 @@
 #include "Val_rx_decode.h"
 #include "al_model.h"
 #include "decode_ref.h"
-#include "pair_bench.h"
 #include "verilated.h"
+#include "../common/pair_bench.h"
 #include "../cov/coverage_dump.h"
 
 using decode_ref::Expect;

@@ -10,7 +10,8 @@ RX_RS_RTL := rtl/al_pkg.sv rtl/rx/al_rx_pkg.sv rtl/al_ram_sp.sv \
 	$(filter-out rtl/rx/al_rx_rs_pkg.sv,$(sort $(wildcard rtl/rx/al_rx_rs_*.sv)))
 
 # Decoder against the bench's own bounded-distance decoder
-$(RX_RS_DIR)/Val_rx_rs_dec: $(RX_RS_RTL) dv/rx_rs/tb_rs_dec.cpp dv/rx_rs/rs_ref.h dv/cov/coverage_dump.h
+$(RX_RS_DIR)/Val_rx_rs_dec: $(RX_RS_RTL) dv/rx_rs/tb_rs_dec.cpp dv/rx_rs/rs_ref.h dv/common/pair_bench.h \
+		dv/cov/coverage_dump.h
 	@mkdir -p $(RX_RS_DIR)
 	$(SIM_VERILATE) --cc --exe --build -j $(JOBS) --assert -Wall -Wno-fatal -Wno-UNUSEDPARAM \
 		--x-initial unique --x-assign unique -CFLAGS "$(CXXOPT) -I$(CURDIR)/dv/rx_rs" \

@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "../common/pair_bench.h"
 #include "../cov/coverage_dump.h"
 #include "Val_rx_rs_dec.h"
 #include "rs_ref.h"
@@ -38,13 +39,8 @@ struct Block {
   uint64_t last_in_cycle = 0;
 };
 
-struct Bench {
-  std::unique_ptr<VerilatedContext> ctx;
-  std::unique_ptr<Val_rx_rs_dec> dut;
+struct Bench : pair_bench::Core<Val_rx_rs_dec> {
   std::mt19937 rng{0x52530002};
-  uint64_t cycle = 0;
-  int passed = 0;
-  int failed = 0;
 
   // Blocks from the oldest still expected at the output, by absolute number
   std::deque<Block> blocks;
@@ -74,22 +70,10 @@ struct Bench {
   unsigned stalled_sym = 0;
   unsigned stalled_status = 0;
 
-  Bench(int argc, char** argv) : ctx(new VerilatedContext) {
-    ctx->commandArgs(argc, argv);
-    dut.reset(new Val_rx_rs_dec{ctx.get()});
-  }
+  Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles) {}
 
   bool chance(double p) { return std::uniform_real_distribution<>(0, 1)(rng) < p; }
   Block& block(size_t number) { return blocks[number - base]; }
-
-  void fail(const std::string& what) {
-    failed++;
-    std::printf("FAIL cycle %llu: %s\n", static_cast<unsigned long long>(cycle), what.c_str());
-  }
-  void expect(bool ok, const std::string& what) {
-    if (ok) passed++;
-    else fail(what);
-  }
 
   // Queue a block with errors at the given positions of the sent word
   void add_word(int k, std::vector<uint8_t> word, const std::string& tag) {
@@ -129,8 +113,8 @@ struct Bench {
     // Up to four errors the reference must return the sent block
     if (count <= rs_ref::kCorrectable) {
       const rs_ref::Result& r = blocks.back().want;
-      expect(!r.fail && r.data == data && r.corrections == count,
-             "reference does not correct " + blocks.back().tag);
+      check(!r.fail && r.data == data && r.corrections == count,
+            "reference does not correct " + blocks.back().tag);
     }
   }
 
@@ -154,9 +138,9 @@ struct Bench {
     std::vector<uint8_t> other = sent;
     for (size_t i = 0; i < other.size(); i++) other[i] ^= weight9[i];
     const rs_ref::Result& r = blocks.back().want;
-    expect(!r.fail && r.corrections == 9 - distance &&
-               std::equal(r.data.begin(), r.data.end(), other.begin()),
-           "reference misses the near codeword of " + blocks.back().tag);
+    check(!r.fail && r.corrections == 9 - distance &&
+              std::equal(r.data.begin(), r.data.end(), other.begin()),
+          "reference misses the near codeword of " + blocks.back().tag);
   }
 
   bool cmd_allowed() const {
@@ -192,8 +176,7 @@ struct Bench {
       dut->i_sym = rng() & 0x7F;
     }
     dut->i_sym_ready = chance(ready_prob);
-    dut->i_clk = 0;
-    dut->eval();
+    settle();
 
     // Ports closed in reset and in the first cycle after it
     reset_cycle = rst_n ? 0 : reset_cycle + 1;
@@ -236,13 +219,7 @@ struct Bench {
     if (out_fire) check_output(dut->o_sym, dut->o_status);
     idle = (cmd_fire || sym_fire || out_fire) ? 0 : idle + 1;
 
-    dut->i_clk = 1;
-    dut->eval();
-    cycle++;
-    if (cycle > kWatchdogCycles) {
-      fail("watchdog");
-      finish();
-    }
+    edge();
   }
 
   void check_output(unsigned sym, unsigned status) {
@@ -288,13 +265,13 @@ struct Bench {
     int latency = static_cast<int>(cycle - b.last_in_cycle);
     if (check_latency) {
       worst_stream_latency = std::max(worst_stream_latency, latency);
-      expect(latency <= kLatencyLimit, b.tag + " took " + std::to_string(latency) + " cycles to its last beat");
+      check(latency <= kLatencyLimit, b.tag + " took " + std::to_string(latency) + " cycles to its last beat");
     }
     if (check_isolated) {
       int bound = 2 * b.k + rs_ref::kParity + kIsolatedOverhead;
       worst_isolated_excess = std::max(worst_isolated_excess, latency - (2 * b.k + rs_ref::kParity));
-      expect(latency <= bound,
-             b.tag + " isolated took " + std::to_string(latency) + " cycles, bound " + std::to_string(bound));
+      check(latency <= bound,
+            b.tag + " isolated took " + std::to_string(latency) + " cycles, bound " + std::to_string(bound));
     }
   }
 
@@ -323,12 +300,6 @@ struct Bench {
     valid_prob = valid;
     ready_prob = ready;
     cmd_mode = mode;
-  }
-
-  void finish() {
-    dut->final();
-    std::printf("%d passed, %d failed\n", passed, failed);
-    std::exit(failed == 0 && passed > 0 ? 0 : 1);
   }
 };
 
@@ -409,12 +380,11 @@ int main(int argc, char** argv) {
     for (int i = 0; i < cycles && b.base < b.added; i++) b.step(true, false);
     b.step(true, true);
     b.forget();
-    b.dut->i_clk = 0;
     b.dut->i_abort = 0;
     b.dut->i_cmd_valid = 0;
     b.dut->i_sym_valid = 0;
-    b.dut->eval();
-    b.expect(!b.dut->o_sym_valid, "output still valid in the cycle after abort");
+    b.settle();
+    b.check(!b.dut->o_sym_valid, "output still valid in the cycle after abort");
     for (int i = 0; i < 2; i++) b.add_block(1 + static_cast<int>(b.rng() % 55), static_cast<int>(b.rng() % 5));
     b.drain();
   }

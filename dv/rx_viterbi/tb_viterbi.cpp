@@ -10,9 +10,9 @@
 #include <vector>
 
 #include "Val_rx_viterbi.h"
-#include "pair_bench.h"
 #include "verilated.h"
 #include "viterbi_ref.h"
+#include "../common/pair_bench.h"
 #include "../cov/coverage_dump.h"
 
 using pair_bench::pack_pair;

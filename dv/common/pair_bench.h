@@ -1,20 +1,21 @@
-// Clock, counts and pair port of the decoder benches
+// Clock, counts and pair port of the unit benches
 
 #pragma once
 
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <limits>
 #include <memory>
 #include <string>
 
 #include "verilated.h"
-#include "viterbi_ref.h"
 
 namespace pair_bench {
 
 // Pack a soft pair for i_pair, with the section's last pair marked in bit 8
-inline uint32_t pack_pair(const viterbi_ref::Pair& p, bool last) {
+template <class Pair>
+uint32_t pack_pair(const Pair& p, bool last) {
   return (last ? 0x100u : 0u) | ((static_cast<unsigned>(p.g1) & 0xFu) << 4) | (static_cast<unsigned>(p.g0) & 0xFu);
 }
 
@@ -30,7 +31,7 @@ struct Core {
   const uint64_t watchdog_cycles;
   const int fail_reports;
 
-  Core(int argc, char** argv, uint64_t watchdog, int report_limit)
+  Core(int argc, char** argv, uint64_t watchdog, int report_limit = std::numeric_limits<int>::max())
       : ctx(new VerilatedContext), watchdog_cycles(watchdog), fail_reports(report_limit) {
     ctx->commandArgs(argc, argv);
     dut.reset(new Dut{ctx.get()});
