@@ -228,7 +228,7 @@ void check_ebn0(Draw& draw) {
           format("set %.1f dB, measured %.4f dB, payload energy %+.4f dB against the model's", c.ebn0_db, measured,
                  10.0 * std::log10(eb / truth.eb)));
 
-    // Preamble symbol energy at this level, for comparison with the plan's figure
+    // Print the preamble symbol's Es/N0 at this level
     double es = truth.preamble_power * al_channel::kSymbolSamples;
     std::printf("  L %d, burst mode %d: Es/N0 of a preamble symbol %.2f dB, ADC gain %.3f\n", sym_len ? 128 : 512,
                 burst, 10.0 * std::log10(es / n0), truth.gain);

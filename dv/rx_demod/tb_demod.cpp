@@ -872,7 +872,7 @@ std::vector<Case> ci_cases() {
   c.clock_ppm = -40.0;
   cases.push_back(c);
 
-  // AWGN: sign error rate against the ideal receiver, and the PSDU at the plan's operating point
+  // AWGN: sign error rate against the ideal receiver at 6 dB, and the PSDU at 8 dB
   c = base_case("awgn-6dB-124-128", 200, al::kSym128, al::kPrf124, 601);
   c.noise = true;
   c.ebn0_db = 6.0;
