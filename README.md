@@ -104,8 +104,7 @@ The table gives one `.ci/run` of release 1.2 on a clean clone with an empty
 HOME, on an 8-core machine on which the last shards of a link run, at a
 higher priority, took up to six cores during its first nine minutes. A
 target's time runs from its start to its end, slot waits included, so the
-unit tests show the time they waited behind the long cases. Release 1.1's
-final check took 73 minutes on 8 cores shared with layout and link runs.
+unit tests show the time they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
@@ -124,8 +123,9 @@ final check took 73 minutes on 8 cores shared with layout and link runs.
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
-corner, and `make pnr` runs synthesis, the gate-level checks, layout and
-equivalence of both (`pnr-tx`, `pnr-rx`). The receiver's link figures run
+corner, and `make pnr-tx` and `make pnr-rx` run synthesis, the gate-level
+checks, layout and equivalence of each (`make pnr` runs both). Both blocks are
+laid out whole. The receiver's link figures run
 under `make test-rx-link` and `make test-rx-curves`, which take hours at
 their full counts. The
 commands of the simulator, synthesis, the router and the equivalence checker
@@ -142,9 +142,17 @@ into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
 `o_time`. It meets its clean-channel, two-path and noise-only targets, but
 it misses the AWGN target: at Eb/N0 8 dB 30 of 1,000 beacons were lost
-(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode, and its
-lost-preamble check stops working after the first weight reload
-(`doc/known_issues.rst`).
+(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode. Known
+issues lists what else is open, of which these matter most:
+
+- The lost-preamble check stops working after the first weight reload.
+- `test-rx-sync-edges` is a known failure in CI. With the first path on the
+  rake window's edge taps (0 or 31), the PHR starts up to 0.86 sample off,
+  against the bench's limit of a quarter sample.
+- In the two-path channel only 498 of 998 timestamps were within two samples
+  of the first path. The others were taken on the later path.
+- The receiver's constraints take every input as held for 180 ps after the
+  clock edge, which the system that drives it must meet.
 
 ```
               +------------------------------- al_uwb_rx ---------------------------------+
@@ -187,15 +195,15 @@ lost-preamble check stops working after the first weight reload
 | Noise only, windows of 100 us at the 8 dB noise level | 1,000 windows, 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
 | Record after the ADC word of the frame's last chip, link run | 2,119 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
 | Run time of the link figures at the plan's full counts | 369 million cycles, 58,938 s of shard time, 2 h 14 min on 7 to 12 processes of a shared 8-core machine | | `test-rx-link` (outside CI) |
-| Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 55%, 20%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 1,085 s on four processes (`doc/test_plan.rst`) | | `test-rx-curves` (outside CI) |
+| Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 55%, 20%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 1,085 s on four processes (Test plan, Measured figures of the receiver benches) | | `test-rx-curves CURVE_BEACONS=20` (outside CI) |
 | Line and branch coverage of the receiver's RTL (Verilator, 78 points excluded with reasons) | 99.8% lines (4,315 of 4,322), 99.4% branches (1,568 of 1,578) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
 | Cells, area (slow corner) | 219,473 cells, 35,075 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +93.1 ps | >= 0 | `synth-rx` |
-| Routed nets, router DRC | 255,151 of 255,151, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +229.0 / +598.1 ps setup, +43.5 / +11.1 ps hold | >= 0 | `pnr` |
-| Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
-| Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr` |
+| Routed nets, router DRC, block laid out whole | 255,151 of 255,151, 0 | all, 0 | `pnr-rx` |
+| Setup and hold slack after layout, WC and BC | +229.0 / +598.1 ps setup, +43.5 / +11.1 ps hold | >= 0 | `pnr-rx` |
+| Routed netlist equal to RTL | equivalent | equivalent | `pnr-rx` |
+| Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr-rx` |
 
 ## Measured results of the transmitter
 
@@ -206,11 +214,11 @@ lost-preamble check stops working after the first weight reload
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,290), 100% branches (939) | 90% each | `coverage` |
-| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI, proved equivalent by eqy in about 25 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
+| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI: its proof stops at the design read on release 1.2 and last passed before it, in about 25 minutes (Known issues, Planted faults outside CI and the measure-flag proof) | every one killed or proved, at most 2 waived (missed for M84) | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 41,686 cells, 6,514 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +120.0 ps | >= 0 | `synth` |
-| Routed nets, router DRC | 61,691 of 61,691, 0 | all, 0 | `pnr` |
-| Setup and hold slack after layout, WC and BC | +74.1 / +546.1 ps setup, +31.9 / +15.5 ps hold | >= 0 | `pnr` |
-| Routed netlist equal to RTL | equivalent | equivalent | `pnr` |
-| Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr` |
+| Routed nets, router DRC, block laid out whole | 61,691 of 61,691, 0 | all, 0 | `pnr-tx` |
+| Setup and hold slack after layout, WC and BC | +74.1 / +546.1 ps setup, +31.9 / +15.5 ps hold | >= 0 | `pnr-tx` |
+| Routed netlist equal to RTL | equivalent | equivalent | `pnr-tx` |
+| Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr-tx` |
