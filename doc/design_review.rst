@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, by reviewers who had only the
-requirements and the plan, and its STS, slot-timer and test-mode sections
-were reviewed once more before those were built. Each row below is a fault
-they could show with a concrete case, the change that answers it, and the
-test or run that covers it. Test names are make targets, with the case name of the top-level
+The plan was reviewed twice before design work, against the requirements and
+the plan alone, and its STS, slot-timer and test-mode sections were reviewed
+once more before those were built. Each row below is a fault shown with a
+concrete case, the change that answers it, and the test or run that covers
+it. Test names are make targets, with the case name of the top-level
 testbench after a colon.
 
 .. list-table::
@@ -70,14 +70,16 @@ testbench after a colon.
      - Random schedules weight preamble and PSDU lengths short. Directed
        frames take the longest preamble and payload.
      - ``test-top-random`` (reports its run time); ``test-top``:
-       preamble_lengths, psdu_shapes
+       preamble_lengths, psdu_shapes, long_payloads, sts_long_preamble
    * - An immediate frame defined through its scheduled time starts 24
        preamble symbols in the past, so every immediate frame is late.
      - minor
      - ``T_first`` is the first cycle boundary at least
-       ``(LEAD_FIXED + N) * 80`` after the decision, and ``T_r`` follows from
-       it with no antenna delay.
-     - ``test-top``: immediate; ``test-sched``
+       ``(LEAD_FIXED + N) * 80`` after the decision, where ``N`` is the
+       frame's lead need (Interface specification, Arm and the late rule),
+       and ``T_r`` follows from it with no antenna delay.
+     - ``test-top``: immediate; ``test-sched``; ``test-top-random``
+       (immediate frames in the random schedules)
    * - A word write's data phase and the next read's address phase meet on
        the single-port TX buffer macro, so zero-wait reads and writes cannot
        both hold.
@@ -146,12 +148,11 @@ testbench after a colon.
 Review of the beacon receiver plan
 ----------------------------------
 
-Before the beacon receiver was built, its plan was reviewed by one reviewer
-who had the requirements, the transmitter's plan and specification and the
-receiver plan, and who recomputed the plan's budgets. The five faults found
-are below, in the form of the table above. Test names are make targets, with
-the case name of the receiver's top-level testbench (``test-rx-top``) after a
-colon.
+Before the beacon receiver was built, its plan was reviewed once against the
+requirements, the transmitter's plan and specification and the receiver plan,
+and the plan's budgets were recomputed. The five faults found are below, in
+the form of the table above. Test names are make targets, with the case name
+of the receiver's top-level testbench (``test-rx-top``) after a colon.
 
 .. list-table::
    :header-rows: 1
@@ -174,9 +175,10 @@ colon.
        transform and a second permutation), integrates each over 24 symbols
        in an energy memory and verifies over 8 more symbols. The plan adds
        the neighbouring hypotheses at the peak. Chip-rate sums put a path
-       almost wholly on one hypothesis, so the specification takes the peak
-       on one hypothesis and verifies among the five nearest the detected
-       one.
+       almost wholly on one hypothesis, so the peak is taken on one
+       hypothesis and the verify ranks the five nearest the detected one
+       (Receiver microarchitecture, Acquisition, sections Integration and
+       Verify and lock).
      - ``test-rx-search`` (noisy preambles with carrier offsets);
        ``test-rx-sync`` (+-40 ppm in every pairing, acquisition time
        printed); ``test-rx-top``: offsets_plus_40_512,
@@ -186,8 +188,10 @@ colon.
        target at Eb/N0 8 dB over every rate and burst mode, the 512-chip,
        124.8 MHz mode at +40 and -40 ppm with its acquisition time and
        losses before the SFD, and 1,000 noise-only windows, which all ended
-       TIMEOUT. Acquisition now locks in that mode, but the frame-error
-       target is still missed after lock (known issues).
+       TIMEOUT. The run's set at exactly +40 and -40 ppm covers the 512-chip,
+       124.8 MHz mode only. Acquisition now locks in that mode, but the
+       frame-error target is still missed after lock (Known issues, AWGN
+       target missed).
    * - A clean single-path beacon. The transmitter's ``T_r`` is tap 0 of the
        RMARKER chip and both pulse shapes peak 240 units later, while the
        earliest tap above a fraction of the peak lies 1 to 1.5 samples before
@@ -254,7 +258,7 @@ After release 1.1 the receiver missed its AWGN target in the 512-chip,
 124.8 MHz mode, and its search and acquisition memories were flop banks. The
 plan was revised (a window channel estimate kept until the SFD, noise
 thresholds, drift from the carrier estimate, the final first-path decision
-after the SFD, memories in macros) and reviewed once by a reviewer who had the
+after the SFD, memories in macros) and reviewed once against the
 requirements, the receiver plan and the receiver's documents. The memory
 arrangement, the relation of 4 units of drift per turn of carrier offset and
 the symbol budget before the SFD search held. Four faults were found.
@@ -280,8 +284,8 @@ the symbol budget before the SFD search held. Four faults were found.
      - ``test-rx-top``: sync_1024_plus_40, sync_1024_minus_40 (clean
        channel, timestamp within one sample, PSDU exact),
        edge_half_sample_1024_plus and edge_half_sample_1024_inverse (within
-       half a sample); ``test-rx-link``
-       (outside CI): AWGN at Eb/N0 8 dB
+       half a sample); ``test-rx-link`` (outside CI): the link run's
+       1,024-symbol set (``LINK_LONG``)
    * - Two paths, the first at half the amplitude of the later one and 10
        samples earlier, at Eb/N0 10 dB. If the final first-path rule also
        places the window after ``E`` = 16 symbols, the first path misses it
@@ -296,7 +300,9 @@ the symbol budget before the SFD search held. Four faults were found.
        edge_first_path_27, edge_fp_full, edge_noise_extremes;
        ``test-rx-link`` (outside CI): two-path beacons at 10 dB with the
        first path at half the later one, timestamps within two samples
-       reported
+       reported. On release 1.2 only 498 of 998 were within two samples of
+       the first path (Known issues, First-path timestamps in the two-path
+       channel), so this fault is not resolved.
    * - Clean channel, 1,024-symbol preamble, window opened well before the
        frame, ``N`` = 24. The detecting integration may hold the first
        preamble symbol ``F`` as its last symbol, so ``d = F - 23``, and the
@@ -306,7 +312,7 @@ the symbol budget before the SFD search held. Four faults were found.
      - The SFD limit is counted from the end of the detecting integration:
        SFD_TIMEOUT at window symbol ``d + N + 1,040``.
      - ``test-rx-top``: sync_limit_first_last, sync_limit_first_first,
-       sync_limit_no_sfd, edge_sfd_limit_found and edge_sfd_limit_late (an
+       sync_limit_no_sfd, sfd_timeout_limit, edge_sfd_limit_found and edge_sfd_limit_late (an
        SFD decided just before and just after the limit); ``test-rx-host`` (the limit with no SFD, an SFD
        in the limit cycle, 1,024-symbol preambles whose first symbol is the
        first and the last of the detecting integration)
@@ -324,4 +330,4 @@ the symbol budget before the SFD search held. Four faults were found.
        clean-channel cases at both rates and burst modes,
        sync_reload_in_sfd, edge_reload_32, edge_reload_64 and
        edge_reload_128 (the SFD's last symbol two symbols either side of a
-       reload); ``test-rx-link`` (outside CI)
+       reload); ``test-rx-link`` (outside CI), PHR errors counted apart
