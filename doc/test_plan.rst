@@ -256,11 +256,15 @@ at the line's new place. Rows M85 to M89 were drawn, with the draw's
 ``--since`` option, only from the lines that the move of the search's
 memories into macros added or changed, where read and write enables count as
 control. The energy memory kept its control lines in that move, so none of
-them was drawn. Two drawn rows have left the table: M26, whose line
-in the scheduler was rewritten for slot frames, and M50, whose out-of-range
-select in the test-mode unit does not build in slang or synthesis. Five
-survivors are proved equivalent by eqy (``make equiv``), and two are waived
-as equivalent with their reasons in the table.
+them was drawn. Three drawn rows have left the table: M26, whose line
+in the scheduler was rewritten for slot frames, M50, whose out-of-range
+select in the test-mode unit does not build in slang or synthesis, and M73,
+whose line in the RS decoder is gone. In CI six survivors are proved
+equivalent by eqy (M14, M15, M18, M38, M41 and M75), M83 by a property proof
+(``make equiv-M83``), and two are waived as equivalent with their reasons in
+the table (M03 and M09). M84 runs outside CI, by eqy (``make equiv-M84``),
+and is not proved on release 1.2 (Known issues, Planted faults outside CI
+and the measure-flag proof).
 
 Beacon receiver
 ---------------
@@ -274,9 +278,10 @@ from the decoding rules of the receiver's microarchitecture document, and the
 RS reference also against galois and reedsolo. The hardest units have
 benches of their own, the preamble path and the demodulator are checked as
 chains on the channel model's words, and the top-level testbench drives the
-whole receiver through its AHB-Lite port. The bench of ``test-rx-host`` was
-written together with the RTL it checks, from the specification, so it is not
-independent of the design. Every RTL bench starts from random initial state
+whole receiver through its AHB-Lite port. The benches of ``test-rx-host``,
+``test-rx-search``, ``test-rx-bank`` and ``test-rx-sync`` were written
+together with the RTL they check, so they are not independent of the design.
+Every RTL bench starts from random initial state
 with assertions on, runs on fixed seeds, and ends with a line of the form
 ``N passed, M failed``.
 
@@ -400,8 +405,9 @@ Receiver test targets
        against the paths' gains, one with the first path 25 samples ahead of
        a stronger one and one 27 samples ahead, decided on rake tap 0. Paths
        that clear during the preamble reach the window's other edges: one
-       27 samples after the placed path, 1.25 times as strong and cleared
-       after the estimate, is decided on rake tap 31, and a stronger path
+       27 samples after the placed path, 1.5 times as strong and cleared
+       after the estimate, is decided on rake tap 31 (run only by
+       ``test-rx-sync-edges``), and a stronger path
        that clears between lock and estimate clamps the window start at bank
        tap 0 (with the first path on rake tap 0) or, 93 samples after the
        acquired path, at bank tap 96. Sixteen noisy windows at Eb/N0 11 dB
@@ -413,6 +419,12 @@ Receiver test targets
        the path that the final rule must find. The bench's own model of the
        placement and final first-path rules gives the window start, tap,
        fraction and peak field.
+   * - ``test-rx-sync-edges``
+     - the windows of ``test-rx-sync`` and its four window-edge cases at eight
+       arrival draws, among them the first path on rake tap 31, which
+       ``test-rx-sync`` leaves out. It runs in ``make ci`` and is listed as a
+       known failure (Known issues, First path at the rake window's edges).
+     - as ``test-rx-sync``
    * - ``test-rx-demod``
      - the bank, the demodulator and the decode path on the channel model's
        words, with the SFD unit's values computed from the channel's truth,
@@ -434,6 +446,11 @@ Receiver test targets
      - the transmitter's model (coded bits, PSDU), the channel's truth
        (arrival, last chip, offsets), a coherent matched filter on the
        unquantised samples and the statistics of an ideal receiver
+   * - ``test-rx-demod-sweep``
+     - 200 random frames over every mode, offsets within +-40 ppm, estimate
+       timing errors within half a sample, a third with the drift unknown, and
+       half of the frames with a PSDU at Eb/N0 8 dB
+     - as ``test-rx-demod``
    * - ``test-rx-viterbi``
      - 40 noise-free sections (decoded bits equal to the sent bits, values of
        random magnitude, saturated at +7 and -8), 800 PHR sections and 160
@@ -575,15 +592,6 @@ The targets below run outside ``make ci``.
        60 symbols into the preamble). ``--noise N EBN0`` adds ``N`` windows
        with white noise, which are measured and not judged.
      - as ``test-rx-sync``
-   * - ``test-rx-sync-edges``
-     - the windows of ``test-rx-sync`` and its four window-edge cases at
-       seven more arrival draws
-     - as ``test-rx-sync``
-   * - ``test-rx-demod-sweep``
-     - 200 random frames over every mode, offsets within +-40 ppm, estimate
-       timing errors within half a sample, a third with the drift unknown, and
-       half of the frames with a PSDU at Eb/N0 8 dB
-     - as ``test-rx-demod``
    * - ``test-rx-link``
      - ``LINK_BEACONS`` beacons (1,000) at Eb/N0 8 dB with offsets drawn across
        +-40 ppm: frame-error rate at most 1% and at least 99% of the received
@@ -628,7 +636,9 @@ over the beacons, so every rate and burst mode gets a quarter. A frame error
 is any record other than OK, or an OK record whose PSDU differs from the one
 sent. Timestamp errors are taken against the true arrival, for OK records.
 The window checks of ``test-rx-top`` run on every window, and any failure
-of them fails the shard.
+of them fails the shard, except a lock later than 64 symbols after the first
+preamble symbol inside the window and a fall of ``o_rx_en`` before the ADC
+word of the last chip, which are counted and reported.
 
 Both targets print each set's figures with its time and simulated cycles,
 the wall time and the simulated cycles a second, and end with
@@ -637,12 +647,15 @@ the wall time and the simulated cycles a second, and end with
 full counts ``test-rx-link`` simulated 369 million cycles in 58,938 s of
 shard time (16.4 hours of one core, 6,263 cycles a second a shard on a
 loaded machine), and ``test-rx-curves`` at its default of 200 beacons a
-point needs about 150 million cycles, some 6 hours of one core.
+point needs about 150 million cycles, about 34,000 s or 9.5 hours of one core.
+That is an estimate, ten times the 3,417 s of shard time that the release 1.2
+run at 20 beacons a point took, and was not measured.
 
-The receiver's lint (``lint-rx``), its design read with the latch, loop and
-driver rules (``elab-rx``, and per unit ``elab-rx-bank``, ``elab-rx-sync`` and
-``elab-rx-demod``) and its synthesis at the slow corner (``synth-rx``) also
-run outside ``make ci``.
+The receiver's lint (``lint-rx``) and its design read with the latch, loop
+and driver rules (``elab-rx``) run in ``make ci`` as part of ``make lint`` and
+``make elab``. The per-unit design reads (``elab-rx-bank``, ``elab-rx-sync``
+and ``elab-rx-demod``) and the synthesis at the slow corner (``synth-rx``) run
+outside ``make ci``.
 
 Channel model
 ~~~~~~~~~~~~~
@@ -939,6 +952,11 @@ Receiver top-level cases
    * - crc_error
      - a wrong FCS under good RS blocks (bytes kept as sent) and six symbol
        errors in one RS block
+   * - rs_corrections
+     - a 60-byte PSDU at 128 chips with two RS symbols of the PHR and three
+       and four of the payload's two RS blocks inverted before the
+       convolutional code, which must be received OK with the PSDU exact and
+       nine corrections in the record
    * - blocked_before_rise, blocked_phases, decode_tail_tx_en
      - ``i_tx_en`` in ``c_r - 1``, from before the rise, and rising in
        ``c_r``, then in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``, and in
@@ -1024,7 +1042,7 @@ Receiver top-level cases
        10 dB, the first path 10 samples before the later one at 0.375 of it
        until two symbols into the window sum and at 0.6 from then on. It lies
        below the reset fraction of one half in the first estimate and above
-       it in the full sum, which the ideal sums confirm for every beacon
+       it in the full sum, which the ideal sums confirm for both clean beacons
        (timestamps within one sample clean, two samples at 10 dB).
    * - sync_1024_plus_40, sync_1024_minus_40
      - a 1,024-symbol preamble in a clean channel at +40 ppm (512 chips,
@@ -1334,6 +1352,13 @@ Targets of the receiver plan
 Measured figures of the receiver benches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The rows of ``test-rx-sync`` and ``test-rx-sync-sweep`` were measured on
+release 1.2. The noisy windows come from the bench's noise mode, which you run
+as ``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --noise N EBN0"``, with ``--fp`` added where the row gives
+``FP``. The rows of ``test-rx-demod`` were first measured before release
+1.1, and ``make test-rx-demod`` on release 1.2 gave the same figures.
+
 .. list-table::
    :header-rows: 1
 
@@ -1361,29 +1386,36 @@ Measured figures of the receiver benches
    * - ``test-rx-channel-py``
      - NumPy waveform
      - within 1.5e-11
+   * - ``test-rx-sync``
+     - RMARKER against the true arrival, clean, 34 windows
+     - within 5.7 units
    * - ``test-rx-sync-sweep``
-     - RMARKER against the true arrival, clean, 90 windows
-     - within 2.8 units
+     - RMARKER against the true arrival, clean, 98 windows
+     - within 6.5 units. The target failed: in one window (sweep 16, opened
+       39.7 symbols into a 128-symbol preamble) the peak field was 1.12 times
+       the estimate's strongest tap a symbol, beyond the bench's 1.1 (Known
+       issues, Peak field in one sweep window).
    * - ``test-rx-sync``, ``test-rx-sync-sweep``
      - carrier offset and phase at the PHR start, clean
-     - within 0.00052 turns per symbol and 0.0038 turns
+     - within 0.00052 turns per symbol and 0.0092 turns
    * - ``test-rx-sync``, ``test-rx-sync-sweep``
      - lock and first rake symbol after the first preamble symbol in the
        window
-     - at most 32.9 and 58.8 symbols
-   * - ``test-rx-sync``
+     - at most 32.4 and 58.9 symbols (34 windows), 32.9 and 58.9 (98
+       windows)
+   * - ``test-rx-sync``, ``test-rx-sync-sweep``
      - SFD event after the last bank beat of the SFD's last symbol, and
        candidate ahead of the word that carries its start
-     - at most 220 cycles, and at least 248 cycles (the candidate margin was
-       measured before the window sum)
-   * - ``test-rx-sync-sweep --noise``
+     - at most 220 cycles, and at least 230 cycles
+   * - ``test-rx-sync`` with ``--noise 30 11``
      - Eb/N0 11 dB (preamble Es/N0 9.7 dB), 30 windows, ``FP`` 0x60
-     - SFD found in 30, RMARKER within two samples in 30, offset error 0.007
-       turns rms
-   * - ``test-rx-sync-sweep --noise``
+     - SFD found in 30, RMARKER within two samples in 30, the channel
+       estimate's first offset estimate 0.008 turns rms (from the windows'
+       printed lines)
+   * - ``test-rx-sync`` with ``--noise 40 8 --fp 0xA0``
      - Eb/N0 8 dB, 40 windows, ``FP`` 0xA0
-     - acquisition locked in 23 (18 in time for the SFD), SFD found in 13,
-       all 13 within two samples
+     - acquisition locked in 40, SFD found in 39, RMARKER within two samples
+       in 38
    * - ``test-rx-demod``
      - timing offset against the path, clean frames
      - within 0.05 sample (rms 0.03) once settled, 0.52 at most in the first
@@ -1408,17 +1440,19 @@ Sampling at two samples a chip aliases a little of the pulse, which moves its
 sampled matched-filter peak by up to 0.11 units, and a clean channel repeats
 the same quantisation error on every pulse, which moves the peak on ADC words
 by up to 0.8 units. Both are properties of the signal and not of the model.
-In the noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the
-512-chip, 124.8 MHz mode, preambles of 256 symbols), the SFD detector on soft
-values missed or misplaced the SFD in 27 of 240 locked windows, against 45 of
-240 for the earlier rule of hard signs on the same windows.
+On release 1.1, on the synchronisation path that release 1.2 replaced, the
+noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the 512-chip,
+124.8 MHz mode, preambles of 256 symbols) showed the SFD detector on soft
+values missing or misplacing the SFD in 27 of 240 locked windows, against 45
+of 240 for the earlier rule of hard signs on the same windows. This was not
+repeated on release 1.2.
 
 The link figures below come from one run of ``test-rx-link`` at the plan's
 full counts on release 1.2, in 28 shards (``LINK_SHARDS=28``), seven and
 later up to twelve at a time on an 8-core machine shared with layout and
 other test runs: 369 million cycles, 58,938 s of shard time, 2 hours 14
-minutes of wall time. The last four shards were started by hand beside the
-running ones, and ``SUMMARY=1`` summed the 28 logs. ``dv/rx_tb/link_losses.py``
+minutes of wall time. Four of the 28 shards ran beside the others, and
+``run_link.sh`` with ``SUMMARY=1`` summed the 28 logs. ``dv/rx_tb/link_losses.py``
 sorts the lost beacons of such a run by cause from the same logs.
 
 .. list-table::
@@ -1506,7 +1540,9 @@ timestamps at 8 dB more than two samples off.
      - 1.000
      - 5.5
 
-The directed cases of ``test-rx-top`` gave the figures below.
+The directed cases of ``test-rx-top`` gave the figures below on release 1.1
+or earlier, on the synchronisation path that release 1.2 replaced. They were
+not repeated on release 1.2, except where a row gives a release 1.2 figure.
 
 .. list-table::
    :header-rows: 1
@@ -1520,7 +1556,8 @@ The directed cases of ``test-rx-top`` gave the figures below.
    * - first preamble symbol inside the window to lock
      - 26.9 to 32.9 symbols
    * - window end after the ADC word of the last chip
-     - 236 cycles at most
+     - 236 cycles at most; on release 1.2, 204 at most over the 2,119
+       windows of the ``test-rx-link`` run above
    * - carrier-offset estimate at +-40 ppm
      - within 0.0001 turn per preamble symbol
    * - ``o_irq`` after the cycle that ends the window
@@ -1528,10 +1565,12 @@ The directed cases of ``test-rx-top`` gave the figures below.
    * - SFD_TIMEOUT of the 1,150-symbol preamble
      - 5 cycles after the ADC word of window sample ``1016 x 1040``
    * - run time of ``test-rx-top``
-     - 1,718 s for 69 cases on eight processes of a machine shared with
-       layout and link runs; every case under 65 s when run alone except
-       psdu_1023_plus_40 (1.05 million cycles)
+     - 17.6 minutes for 96 cases in the release 1.2 CI run (overview,
+       Building and testing); on release 1.1 every case was under 65 s when
+       run alone except psdu_1023_plus_40 (1.05 million cycles)
 
-With a first-path fraction of 1/16, which lies below the sidelobe of pulse
-shape 0, the first path was placed 3 samples early (timestamp error -90.7
-units), which is why ``W_CIR`` resets to a fraction of one half.
+On release 1.1 or earlier, on the synchronisation path that release 1.2
+replaced, a first-path fraction of 1/16, which lies below the sidelobe of
+pulse shape 0, placed the first path 3 samples early (timestamp error -90.7
+units), which is why ``W_CIR`` resets to a fraction of one half. This was not
+repeated on release 1.2.
