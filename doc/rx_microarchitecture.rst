@@ -486,16 +486,17 @@ that is, if the energy at the peak exceeds ``T / 16`` times the mean of all
 quantity is exact and no division is needed.
 
 The chip sums are taken at chip rate, and the pulse is close to a Nyquist
-pulse at that rate, so a path puts nearly all of its energy on one
-hypothesis, and on two only when it falls between chips. Adding the two
-neighbours of the peak therefore adds the noise of two hypotheses for little
-signal. In the float model of acquisition on the channel's samples (512
-chips, 124.8 MHz, Eb/N0 8 dB, 40 ppm, 24 symbols, 300 beacons), the
-neighbour sum lowered the median peak-to-mean ratio of the true hypothesis
-from 1.90 to 1.37 and the median of the largest noise ratio from 1.34 to
-1.19. Measured in steps of the noise ratio's spread (its 90% point less its
-median), the true peak stood 7.7 steps above the noise with one hypothesis
-and 5.3 with three.
+pulse at that rate, so a path puts nearly all of its energy on one hypothesis,
+and on two only when it falls between chips. Adding the two neighbours of the
+peak therefore adds the noise of two hypotheses for little signal. In the
+float model of acquisition on the channel's samples (512 chips, 124.8 MHz,
+Eb/N0 8 dB, 40 ppm, 24 symbols, 300 beacons, run by ``make rx-acq-figures
+ACQ_MODEL_ARGS="mode=1 ppm=40 beacons=300 noise=0 combine=1"`` and again with
+``combine=3``), the neighbour sum lowered the median peak-to-mean ratio of the
+true hypothesis from 1.90 to 1.37 and the median of the largest noise ratio
+from 1.34 to 1.19. Measured in steps of the noise ratio's spread (its 90%
+point less its median), the true peak stood 7.7 steps above the noise with one
+hypothesis and 5.3 with three.
 
 Verify and lock
 ~~~~~~~~~~~~~~~
@@ -1366,7 +1367,7 @@ correlation, one symbol a cycle into the ten sums ``S_a``, ``C`` and ``P`` at
 once, and 10 steps of
 detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
-SFD's last symbol (measured), within the 406 cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
+SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
 halves with the carry registered between them, as is the arrival. The product ``rho G`` is formed from the quotient's
 two halves in the cycle after the division, and the residual ``res`` every
 cycle from its steady inputs. The soft value's shift is set up while the
@@ -2101,10 +2102,10 @@ and pair 0 can come in the first cycle after reset.
    * - Figure
      - Value
    * - last PHR pair to the PHR event
-     - at most 59 cycles measured, against 3,276 cycles (32 payload symbols
+     - at most 59 cycles (``test-rx-decode``), against 3,276 cycles (32 payload symbols
        at 128 chips)
    * - last payload pair to the frame event
-     - at most 159 cycles measured, and at most 251 from the units' bounds
+     - at most 157 cycles (``test-rx-decode``), and at most 251 from the units' bounds
        (FIFO read 1, 31 queued pairs, Viterbi decoder 16, RS decoder 200
        behind earlier blocks, deframer 3)
    * - PHR event to the payload section's start
@@ -2373,7 +2374,8 @@ full is not ended BLOCKED.
      - Cycles
    * - ADC word of the frame's last chip to the end of the window, frames
        with payload
-     - at most 214 measured
+     - at most 204 over the 2,119 windows of the release 1.2
+       ``test-rx-link`` run
    * - the same, frames without payload
      - 81 measured (``test-rx-top``: phr_only)
    * - ADC word of the frame's last chip to the fall of ``o_rx_en``
@@ -2540,76 +2542,19 @@ Size and timing
 
 ``make synth-rx`` synthesizes the whole receiver at the slow corner against
 ``syn/al_uwb_rx.sdc``, which holds the transmitter's clock, port delays and
-load, and writes its netlist and reports to ``$(BUILD)/syn_rx``. The figures
-per unit come from a build that keeps the units apart.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells
-     - Registers
-     - Area (um2)
-   * - ``al_rx_search``
-     - 119,547
-     - 34,107
-     - 17,883
-   * - ``al_rx_acq``
-     - 48,133
-     - 13,548
-     - 7,190
-   * - ``al_rx_corr_bank``
-     - 42,710
-     - 8,978
-     - 6,299
-   * - ``al_rx_chest``
-     - 40,145
-     - 9,074
-     - 5,832
-   * - ``al_rx_decode``
-     - 26,980
-     - 5,515
-     - 3,877
-   * - ``al_rx_demod``
-     - 21,066
-     - 3,979
-     - 3,019
-   * - ``al_rx_sfd``
-     - 11,342
-     - 2,057
-     - 1,678
-   * - ``al_rx_host`` (two ``fakeram7_256x32``)
-     - 3,062
-     - 766
-     - 1,121
-   * - ``al_rx_front``
-     - 2,120
-     - 596
-     - 311
-   * - ``al_rx_ctrl``
-     - 1,831
-     - 471
-     - 267
-   * - receiver
-     - 316,952
-     - 79,092
-     - 47,478
-
-The whole build has 313,299 cells and 78,676 registers in 47,194 um2. The
-table was measured while the search's chip and result memories and
-acquisition's energy memory were flop banks, which made up about 40% of the
-gates. With those memories in macros, ``make synth-rx`` gives the figures
-below. The search keeps 5,534 registers and acquisition 930, against 34,619
-and 13,410 before. The last column adds the window sum, its weight reloads
-and the final first-path decision of the SFD unit, as released in 1.2.
+load, and writes its netlist and reports to ``$(BUILD)/syn_rx``. The table
+gives its figures on release 1.1, with the search's chip and result memories
+and acquisition's energy memory in flops, then with those memories in macros
+before the synchronisation rework, and on release 1.2, which adds the window
+sum, its weight reloads and the final first-path decision of the SFD unit.
 
 .. list-table::
    :header-rows: 1
 
    * - Figure
-     - Flop memories
+     - Flop memories (release 1.1)
      - Macros
-     - Macros and window sum
+     - Macros and window sum (release 1.2)
    * - cells
      - 328,011
      - 176,969
@@ -2628,7 +2573,8 @@ and the final first-path decision of the SFD unit, as released in 1.2.
      - +93.1 ps
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
-constraints (750 ps input delay), the worst slacks were 127 ps for ``al_rx_front`` and 355 ps for
-``al_rx_host``. The window control registers ``i_time`` before every compare
+constraints (750 ps input delay), before release 1.1, the worst slacks were
+127 ps for ``al_rx_front`` and 355 ps for ``al_rx_host``. No make target
+synthesizes a unit alone, so these two figures are not repeated. The window control registers ``i_time`` before every compare
 and keeps each 40-bit sum of its references to one addition a cycle, so none
 of its paths is among the late ones in the receiver's synthesis.
