@@ -22,8 +22,10 @@ Transmitter weaknesses
      - ``formal-late-small`` and ``formal-late-lead`` prove the late rule
        unbounded on a 16-bit and an 18-bit time with 5-bit and 7-bit leads.
        At the shipped 40-bit time and 12-bit leads each timing mode took
-       over 6 minutes, past the proof budget, so the shipped sizes are
-       checked by the scheduler's concurrent assertions in simulation only.
+       over 6 minutes, so the shipped sizes are checked by the scheduler's
+       concurrent assertions in simulation only. The late-rule tasks run
+       with no time limit, and ``formal-late-lead``, the longest proof task,
+       took 9.9 minutes in the release 1.2 CI run.
        The proofs apply reset in the first cycle only and leave out
        ``al_afe_seq``.
    * - Limits of the gearbox proof
@@ -72,12 +74,13 @@ Transmitter weaknesses
      - ``make ci`` runs every stage side by side in shared slots, and the
        time of each target is listed under Building and testing in the
        overview. Each case
-       keeps its wall-clock limit, and the proof tasks have the tightest
-       (600 s), so a machine busy with other work can time them out. The run
-       took 22.4 minutes on 8 cores for release 1.2. It needs about three
+       keeps its wall-clock limit. The gearbox and receiver host proof tasks
+       have the tightest, 600 s each, and the late-rule tasks have none, so
+       a machine busy with other work can time out the first two groups. The
+       run took 22.4 minutes on 8 cores for release 1.2. It needs about three
        CPU hours, so on a 2-core machine it would take about 90 minutes,
-       close to CI's limit of two hours. This was estimated from the CPU time
-       of an 8-core run and not measured.
+       three times the requirements' aim of half an hour. This was estimated
+       from the CPU time of an 8-core run and not measured.
 
 Beacon receiver
 ---------------
@@ -95,19 +98,23 @@ Beacon receiver
        27 after it), and the other three modes received 750 of 750. Every
        received timestamp (970 of 970) was within two samples. At exactly
        +40 and -40 ppm in that mode 22 and 27 of 100 beacons were lost. Two
-       attempts were made on the revised synchronisation path: the window
-       sum with reloaded weights and the final first-path rule, then the
-       demodulator's timing hand-over at the SFD. This run's 3.0% is the
-       best full-count figure, and the only one. A reduced run of 120
-       beacons before the hand-over lost 6 (5.0%), 6 of 30 in the same mode.
-       The miss is left for the next revision, which should change what the
-       next row names.
+       changes to the revised synchronisation path were tried against the
+       miss: the window sum with reloaded weights and the final first-path
+       rule, and then the demodulator's timing hand-over at the SFD. The
+       3.0% is the only figure at the full counts. A reduced run before the
+       hand-over (``test-rx-link`` with ``LINK_BEACONS=120 LINK_EDGE=20
+       LINK_TWO_PATH=60 LINK_NOISE=100``) lost 6 of 120 (5.0%), 6 of 30 in
+       the same mode. It is not mended in release 1.2. A fix must remove the
+       causes that the next row names.
    * - Cause of the remaining losses
      - Of the 30 AWGN losses, 26 took a false SFD (17 in the PHR or payload,
        7 after the frame, 2 in the preamble), 1 took the SFD 4 symbols early
        and 3 ended SFD_TIMEOUT (``dv/rx_tb/link_losses.py`` on the run's
        logs). Ten lost beacons were traced in simulation with probes bound
-       to the design, the RTL unchanged. In seven, the channel estimate's
+       to the design, the RTL unchanged. The probes and the replay model
+       used below are not in the repository, and no make target reproduces
+       the traced or replayed figures of this row or the next. In seven,
+       the channel estimate's
        first carrier-offset estimate (8 symbol pairs on taps 16 to 47, most
        of them noise) was 0.08 to 0.23 turns per symbol off, against about
        0.03 rms in the plan and 0.087 rms over 24 recorded windows. The
@@ -136,8 +143,7 @@ Beacon receiver
        missed, and no OK record in the run carried a wrong PSDU, but the
        window stays open and the record's status is PHR_ERROR rather than
        SFD_TIMEOUT. The reference must be taken again after each reload or
-       the magnitude scaled to the weights. This was found while the
-       release's link run was going and is not mended in 1.2.
+       the magnitude scaled to the weights. It is not mended in release 1.2.
    * - First-path timestamps in the two-path channel
      - Two-path beacons at Eb/N0 10 dB whose first path is half the later
        one, 5 to 25 samples earlier, met the frame-error target (2 of 1,000
@@ -151,11 +157,16 @@ Beacon receiver
        the error distribution, and the decision itself was not probed. No
        reset value was chosen for this case.
    * - Noise multiple from a short measurement
-     - The reset ``NOISE`` of 3.0 was chosen from 53 windows of
-       ``test-rx-sync``'s noise mode, in which the largest tap away from the
-       path reached 2.20 times the noise floor at the median, 2.53 at the
-       90th percentile and 3.97 at most. A noise tap above 3.0 times the floor
-       can still be taken as the first path in a few percent of windows.
+     - The reset ``NOISE`` of 3.0 was chosen before release 1.2 from 53
+       windows of ``test-rx-sync``'s noise mode at an Eb/N0 that was not
+       recorded, in which the largest tap away from the path reached 2.20
+       times the noise floor at the median, 2.53 at the 90th percentile and
+       3.97 at most. On release 1.2, ``make test-rx-sync
+       RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31 --noise
+       53 8"`` gave 2.27, 2.71 and 3.36 over the 48 windows that found the
+       SFD, and ``--noise 53 11`` gave 2.37, 2.79 and 3.65 over all 53. A
+       noise tap above 3.0 times the floor can still be taken as the first
+       path in a few percent of windows.
    * - Window placement refines the plan
      - At ``E`` = 16 half the first-path fraction was almost always met by a
        noise tap, which placed the window so early that the strongest path
@@ -181,7 +192,8 @@ Beacon receiver
        ``test-rx-sync`` reads three of its registers by hierarchical path,
        which ties its structure to the bench.
    * - Window unit lines not reached
-     - ``test-rx-sync`` decides first paths on rake taps 0 and 31. Tap 31
+     - ``test-rx-sync`` decides first paths on rake tap 0, and only
+       ``test-rx-sync-edges`` also on rake tap 31. Tap 31
        needs a path that clears after the estimate, because the window
        starts no earlier than 27 taps before the strongest path. Two arms
        of ``al_rx_sfd_window`` stay unreached because no input can reach
@@ -191,8 +203,8 @@ Beacon receiver
        only for an all-zero sum, which a window that finds the SFD does
        not hold. The negative saturation of a reloaded weight needs a part
        below -2048 after the shift, which the shift taken from the largest
-       part's magnitude never leaves. Both need an exclusion with this
-       reason.
+       part's magnitude never leaves. Both are excluded from the coverage
+       figures with this reason.
    * - First path at the rake window's edges
      - The final fraction takes the neighbour outside the window as zero,
        which moves a first path on rake tap 31 early and one on tap 0 late.
@@ -209,6 +221,12 @@ Beacon receiver
        and its peak field fell 20% short in one, for reasons not yet found.
        Where such a path lands on bank tap 127, the last tap of a window
        clamped at 96, the preamble was reported lost in 2 of 8 draws.
+   * - Peak field in one sweep window
+     - ``test-rx-sync-sweep``, outside CI, failed one of its 98 clean
+       windows on release 1.2: a single path, the window opened 39.7 symbols
+       into a 128-symbol preamble, gave a peak field 1.12 times the
+       estimate's strongest tap a symbol, beyond the bench's limit of 1.1.
+       The timestamp was 3.2 units off. The cause was not looked into.
    * - Drift limit of the demodulator
      - The demodulator limits the drift it takes from the SFD unit to 61 ppm.
        Since the timing loop starts from the drift that the carrier estimate
@@ -227,7 +245,9 @@ Beacon receiver
        A false detection on noise therefore has about a 1 to 4% chance to
        pass its verify, which is safe only while detections on noise stay as
        rare as they are at the reset threshold (10 in 4,000 decisions of the
-       acquisition model). A lower threshold needs a longer verify.
+       acquisition model on 1,000 noise windows, ``make rx-acq-figures
+       ACQ_MODEL_ARGS="beacons=0 noise=1000"``, none of which locked). A
+       lower threshold needs a longer verify.
    * - Host proofs end in at most one record
      - ``formal-rx-host`` proves that every window ends in at most one
        record or one counted overflow and that a stop ends an open window
@@ -237,9 +257,12 @@ Beacon receiver
        first cycle only and does not look at buffer contents.
    * - Planted faults outside CI and the measure-flag proof
      - M84 survives its test, because it changes the code port only while
-       the unit is idle, and ``make equiv-M84`` proves it equivalent in that
-       context, but the proof takes about 25 minutes, so it runs outside
-       ``make mutants``. M83 (the measure flag's reset value) is now proved
+       the unit is idle. ``make equiv-M84`` runs outside ``make mutants`` and
+       last proved it equivalent in that context before release 1.2, in about
+       25 minutes. On release 1.2 it stops at the design read, because its
+       list of sources lacks the split multiplier that the channel estimate
+       now uses, so M84 is not proved on this release. M83 (the measure
+       flag's reset value) is now proved
        in seconds by ``make equiv-M83``, which shows with a property proof
        that the unit is idle in the cycle after every reset or abort and
        clears the measure sum before it is read. That the flag has no other
@@ -274,8 +297,9 @@ Beacon receiver
        lack.
    * - Receiver benches written with their RTL
      - ``test-rx-host``, ``test-rx-search``, ``test-rx-bank`` and
-       ``test-rx-sync`` were written by the designers of the units they
-       check. The top-level cases, the link and curve targets, the RAM
+       ``test-rx-sync`` were written together with the units they check, so
+       they are not independent of the design. The top-level cases, the
+       link and curve targets, the RAM
        wrapper bench and the host proof's model were written from the
        specification alone. The RAM wrapper bench reads the macro model's
        array and names the wrapper's assertions.
@@ -308,8 +332,9 @@ Beacon receiver
        in the host and top-level benches.
    * - Proof time limit of the planted faults
      - The equivalence proofs of surviving planted faults share the mutant
-       runner's 900 s limit. M14's proof, which takes 9 to 12 minutes on a
-       quiet machine, ran out once on a machine loaded about 20 on 8 cores.
+       runner's 900 s limit. M14's proof (``make equiv-M14``) takes 9 to 12
+       minutes on an otherwise idle machine, so a busy machine can time it
+       out.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
        the top-level host cases, the transmitter's field masks are written
