@@ -514,7 +514,8 @@ a new acquisition integration starts from the next symbol.
 The verify asks only whether the detected path is still there. It does not
 ask whether that path is also the largest of all 508 hypotheses over
 ``N_v`` symbols, which at the operating point above failed 78 of 373
-verifies in the model, against 42 of 341 with the local rule. A false
+verifies in the model (the same command with ``local=0``), against 42 of 341
+with the local rule. A false
 detection in noise must pass the test again on one of five hypotheses, which
 bounds its chance of a false lock. The distance of 2 covers the clock offset. At 40 ppm the path
 moves by 0.02 chips a symbol, 0.33 chips between the centres of integrations
