@@ -13,6 +13,7 @@ import time
 import slots
 
 SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
+MAKE_ERROR = re.compile(r"\*\*\* \[.*\] (.*)$")
 
 
 def load_known(path):
@@ -55,12 +56,18 @@ def run_target(target, log_dir, fanout, after, finished):
         finished[target].set()
     elapsed = time.time() - start
     passed = failed = None
+    plain_fail = True
     with open(log_path, errors="replace") as log:
         for line in log:
             match = SUMMARY.match(line.strip())
             if match:
                 passed, failed = int(match.group(1)), int(match.group(2))
-    return target, proc.returncode, passed, failed, elapsed, log_path
+
+            # Any make error other than a recipe's exit status 1 is a build or tool fault
+            error = MAKE_ERROR.search(line.strip())
+            if error and error.group(1).removesuffix(" (ignored)") != "Error 1":
+                plain_fail = False
+    return target, proc.returncode, passed, failed, plain_fail, elapsed, log_path
 
 
 def main():
@@ -100,25 +107,34 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         futures = [pool.submit(run_target, t, args.log_dir, fanout, after, finished) for t in targets]
         for future in concurrent.futures.as_completed(futures):
-            target, code, passed, failed, elapsed, log_path = future.result()
+            target, code, passed, failed, plain_fail, elapsed, log_path = future.result()
             ok = code == 0 and passed is not None and passed > 0 and failed == 0
-            if ok:
+
+            # A listed target is a known failure only when its cases ran to the summary and
+            # some failed; a build fault, crash or missing summary fails, and so does a pass,
+            # because the list is then out of date
+            ran_to_failures = code != 0 and passed is not None and failed > 0 and plain_fail
+            if target in known and ok:
+                verdict = "KNOWN-PASSES"
+            elif ok:
                 verdict = "PASS"
-            elif target in known:
+            elif target in known and ran_to_failures:
                 verdict = "KNOWN-FAIL"
             else:
                 verdict = "FAIL"
             counts = "no summary line" if passed is None else f"{passed} passed, {failed} failed"
-            print(f"{verdict:10s} {target:28s} {counts:28s} {elapsed:7.1f} s  {log_path}", flush=True)
+            print(f"{verdict:12s} {target:28s} {counts:28s} {elapsed:7.1f} s  {log_path}", flush=True)
             results.append((target, verdict))
 
     # Summarise; a known failure is reported but does not fail the run
     n_pass = sum(1 for _, v in results if v == "PASS")
-    n_fail = sum(1 for _, v in results if v == "FAIL")
+    n_fail = sum(1 for _, v in results if v in ("FAIL", "KNOWN-PASSES"))
     n_known = sum(1 for _, v in results if v == "KNOWN-FAIL")
     for target, verdict in results:
         if verdict == "KNOWN-FAIL":
             print(f"known failure {target}: {known[target]}")
+        if verdict == "KNOWN-PASSES":
+            print(f"listed as a known failure but passes, remove it from {args.known}: {target}")
     print(f"known failures: {n_known}")
     print(f"{n_pass} passed, {n_fail} failed")
     return 1 if n_fail else 0
