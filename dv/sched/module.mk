@@ -27,7 +27,8 @@ $(addprefix formal-late-,$(LATE_TASKS)): formal-late-%:
 	rm -rf $(SCHED_FORMAL)/$*
 	mkdir -p $(SCHED_FORMAL)
 	@echo "late rule: task $*"
-	@if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$* late_rule.sby $*); then \
+	@if (cd dv/formal/late_rule && sby -f -d $(SCHED_FORMAL)/$* late_rule.sby $*) && \
+	    python3 dv/formal/check_properties.py $(SCHED_FORMAL)/$*; then \
 	  echo "late rule $*: 1 passed, 0 failed"; \
 	else \
 	  echo "late rule $*: 0 passed, 1 failed"; exit 1; \

@@ -21,13 +21,11 @@ status=$(ls "$work/$task"/PASS "$work/$task"/FAIL "$work/$task"/UNKNOWN "$work/$
 if [ -n "$status" ]; then
   grep -E "assertion|cover statement" "$status" | sed -E 's/ at [^ ]+( step [0-9]+)?$/\1/; s/al_gearbox_formal\.//; s/\\//g'
 fi
-if [ -f "$work/$task/model/design_aiger.ywa" ]; then
-  python3 -c 'import json, sys; print("assertions in the model:", " ".join(a[-1].split(".")[-1] for a in json.load(open(sys.argv[1]))["asserts"]))' \
-    "$work/$task/model/design_aiger.ywa"
-fi
+python3 "$here/../check_properties.py" "$work/$task"
+properties=$?
 
-# Only a finished run that reports PASS counts
-if [ "$code" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
+# Only a finished run that reports PASS and holds its properties counts
+if [ "$code" -eq 0 ] && [ "$properties" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
   echo "gearbox $task: passed in $elapsed s"
   echo "gearbox $task: 1 passed, 0 failed"
   exit 0

@@ -23,13 +23,11 @@ if [ -n "$status" ]; then
   grep -E "returned|assertion|cover statement" "$status" \
     | sed -E 's/^ +//; s/ at [^ ]+\.sv:[^ ]+//; s/al_rx_host_formal\.\\u_check\.//'
 fi
-if [ -f "$work/$task/model/design_aiger.ywa" ]; then
-  python3 -c 'import json, sys; print("assertions in the model:", " ".join(a[-1].split(".")[-1] for a in json.load(open(sys.argv[1]))["asserts"]))' \
-    "$work/$task/model/design_aiger.ywa"
-fi
+python3 "$here/../check_properties.py" "$work/$task"
+properties=$?
 
-# Only a finished run that reports PASS counts
-if [ "$code" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
+# Only a finished run that reports PASS and holds its properties counts
+if [ "$code" -eq 0 ] && [ "$properties" -eq 0 ] && grep -q "DONE (PASS" "$log"; then
   echo "rx host $task: passed in $elapsed s"
   echo "rx host $task: 1 passed, 0 failed"
   exit 0
