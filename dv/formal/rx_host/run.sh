@@ -13,6 +13,8 @@ log="$work/$task.log"
 # Run from the source folder, so that the file list resolves
 echo "rx host formal: task $task, log in $log"
 start=$(date +%s)
+
+# Set a short TMPDIR, because the solver hangs when its temporary folder has a long path
 (cd "$here" && TMPDIR=/tmp timeout 600 sby -f -d "$work/$task" rx_host.sby "$task") > "$log" 2>&1
 code=$?
 elapsed=$(($(date +%s) - start))
