@@ -5,7 +5,10 @@
 # the row's test there. Each test that the rows name also runs once on an
 # unchanged copy, beside the rows. A mutant is killed only when its test runs and
 # fails, a cycle watchdog included, and the same test passed on the unchanged
-# copy. A build error or a wall-clock time-out of the mutated copy is no kill.
+# copy. A test that stops before its summary kills only when the bench had
+# started, shown by a case heading or a line stamped with a cycle, and then
+# reported a failure. A build error or a wall-clock time-out of the mutated copy
+# is no kill.
 # A row whose test does not pass on the unchanged copy is undecided.
 
 import argparse
@@ -23,7 +26,8 @@ import slots  # noqa: E402
 
 SUMMARY = re.compile(r"^(?:[\w ]+:\s*)?(\d+) passed, (\d+) failed")
 
-# Signs that the test ran and failed before it could print its summary
+# Signs that the bench started, and that it then failed before it could print its summary
+STARTED = re.compile(r"^test \S|\bcycle \d+|\d+ cycles|Assertion failed in |Verilog \$stop")
 RUN_FAILURE = re.compile(r"Assertion failed|Verilog \$stop|\bFAIL\b|watchdog|mismatch")
 BUILD_FAILURE = re.compile(r"%Error: Exiting due to|\berror: |Error 1 \(ignored\)|No rule to make target")
 
@@ -118,22 +122,26 @@ def run_make(dest, work, name, test, timeout, poll=1.0):
 # Sort a finished run into PASSED, FAILED, BUILD-ERROR, NO-SUMMARY or NO-CASES
 def judge_log(log_path, returncode):
     passed = failed = None
+    started = False
     ran_and_failed = False
     build_failed = False
     with open(log_path, errors="replace") as log:
         for line in log:
-            if BUILD_FAILURE.search(line):
+            if BUILD_FAILURE.search(line) and not started:
                 build_failed = True
             match = SUMMARY.match(line.strip())
             if match:
                 passed, failed = int(match.group(1)), int(match.group(2))
-            if RUN_FAILURE.search(line):
+            started = started or bool(STARTED.search(line))
+            if started and RUN_FAILURE.search(line):
                 ran_and_failed = True
     if failed is None:
         if returncode and ran_and_failed and not build_failed:
             return "FAILED", f"stopped before its summary with status {returncode}"
-        if returncode:
+        if returncode and not started:
             return "BUILD-ERROR", f"exited with status {returncode} before running"
+        if returncode:
+            return "NO-SUMMARY", f"stopped before its summary with status {returncode} and reported no failure"
         return "NO-SUMMARY", "printed no summary"
     if failed > 0:
         return "FAILED", f"failed {failed} of {passed + failed} cases"
@@ -215,7 +223,7 @@ def report_row(row, verdict, clean_reason):
         print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} UNDECIDED, "
               f"on the unchanged design the test {clean_reason} (mutated copy {verdict})", flush=True)
         return row, "UNDECIDED", False
-    waived = verdict.startswith("SURVIVED") and row["waiver"] and not needs_proof(row)
+    waived = verdict == "SURVIVED" and row["waiver"] and not needs_proof(row)
     shown = verdict + (" (waived)" if waived else "")
     print(f"{row['id']}  {row['file']}:{row['line']:5s} {row['test']:14s} {shown}", flush=True)
     return row, verdict, bool(waived)
