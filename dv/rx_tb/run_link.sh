@@ -37,30 +37,38 @@ case "$kind" in
     ;;
 esac
 
+if [ "$shards" -lt 1 ]; then
+  echo "no shards to run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 # Bound each shard by its share of the longest beacons and windows, so that a hang ends
 watchdog=$(((600000 * items + 60000 * windows) / shards + 2000000))
 
-# One process per shard. With SUMMARY set, the logs of an earlier or unfinished run are summed
-# instead, and its unfinished shards fail.
+# One process per shard, its exit status at the end of its log. With SUMMARY set, the logs of an
+# earlier or unfinished run are summed instead, and its unfinished shards fail.
 start=$(date +%s)
 if [ -z "${SUMMARY:-}" ]; then
   rm -f "$dir/$kind"-*.log
   seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
-    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; \
-     echo \"shard SHARD: exit code \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; code=\$?; \
+     echo \"exit status \$code\" >> $dir/$kind-SHARD.log; \
+     echo \"shard SHARD: exit status \$code, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
 else
   echo "summing the logs in $dir of a run already made"
 fi
 elapsed=$(($(date +%s) - start))
 
-# A shard without its closing line or with bench failures fails the run
+# A shard without its closing line, its PASS line or exit status 0 fails the run
 missing=0
 for shard in $(seq 0 $((shards - 1))); do
   log=$dir/$kind-$shard.log
-  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log"; then
+  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log" ||
+     [ "$(tail -n 1 "$log")" != "exit status 0" ]; then
     missing=$((missing + 1))
     echo "--- shard $shard did not report cleanly"
-    grep -E "FAIL|stopped" "$log" 2>/dev/null | head -n 20
+    grep -E "FAIL|stopped|exit status" "$log" 2>/dev/null | head -n 20
   fi
 done
 

@@ -16,13 +16,19 @@ slot=
 [ -n "${AL_SLOTS:-}" ] && slot="python3 $(dirname "$0")/../slots.py --poll 0.2 --"
 
 echo "random schedules: seeds $*, $frames frames each, $jobs at a time"
+if [ $# -eq 0 ]; then
+  echo "no seeds to run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
-# Run every seed with a wall-clock limit
+# Run every seed with a wall-clock limit, its exit status at the end of its log
 for seed in "$@"; do
   echo "$seed"
-done | xargs -P "$jobs" -I SEED sh -c "$slot timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; echo \"seed SEED finished with exit code \$?\""
+done | xargs -P "$jobs" -I SEED sh -c "$slot timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/random-SEED.log; echo \"seed SEED finished with exit status \$code\""
 
-# Add up the per-seed results; a log without its summary counts as failed
+# Add up the per-seed results; a log without its summary, or a seed that ran no frame or
+# did not exit with status 0, counts as failed
 passed=0
 failed=0
 for seed in "$@"; do
@@ -37,6 +43,11 @@ for seed in "$@"; do
   p=${line%% passed*}
   f=${line#*, }
   f=${f%% failed*}
+  status=$(tail -n 1 "$log")
+  if [ $((p + f)) -eq 0 ] || { [ "$f" -eq 0 ] && [ "$status" != "exit status 0" ]; }; then
+    echo "seed $seed: $line, $status"
+    f=$((f + 1))
+  fi
   passed=$((passed + p))
   failed=$((failed + f))
 done

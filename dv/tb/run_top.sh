@@ -22,8 +22,14 @@ if [ -n "${SKIP:-}" ]; then
   echo "left out: $SKIP"
 fi
 echo "directed tests: $(echo $tests | wc -w), $jobs at a time"
+if [ -z "$tests" ]; then
+  echo "no directed tests to run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
 
-# One process per test, each with a wall-clock limit, the long cases first
+# One process per test, each with a wall-clock limit, the long cases first. The log
+# ends with the case's exit status.
 {
   for name in $tests; do
     case "$long" in *" $name "*) echo "$name" ;; esac
@@ -31,19 +37,19 @@ echo "directed tests: $(echo $tests | wc -w), $jobs at a time"
   for name in $tests; do
     case "$long" in *" $name "*) ;; *) echo "$name" ;; esac
   done
-} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result, exit code '\$?')')\""
+} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/top-NAME.log; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result)'), exit status \$code\""
 
-# Count results; a log without its result line counts as failed
+# Count results; a case passes only with its PASS line and exit status 0
 passed=0
 failed=0
 for name in $tests; do
   log=$dir/top-$name.log
-  if grep -q "^PASS $name " "$log"; then
+  if grep -q "^PASS $name " "$log" && [ "$(tail -n 1 "$log")" = "exit status 0" ]; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
     echo "--- $name"
-    grep -E "FAIL|stopped" "$log" | head -n 20
+    grep -E "FAIL|stopped|exit status" "$log" | head -n 20
   fi
 done
 
