@@ -170,7 +170,7 @@ fi
 
 # Curves: one row per Eb/N0 point, all modes together, and per mode in the text table
 cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elapsed="$elapsed" \
-  -v text="$dir/rx_curves.txt" -v rst="$dir/rx_curves.rst" '
+  -v want_points="$points" -v want_beacons="$beacons" -v text="$dir/rx_curves.txt" -v rst="$dir/rx_curves.rst" '
   function abs(x) { return x < 0 ? -x : x }
   function rate(a, b) { return b > 0 ? a / b : 0 }
   function share(a, b, form) { return b > 0 ? sprintf(form, a / b) : "-" }
@@ -228,10 +228,18 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
     printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
       elapsed, all_sec, all_cyc, rate(all_cyc, all_sec)
 
-    # Shards count as the tests of this run
+    # Shards count as the tests of this run, and so do every requested point run in full and
+    # a run without bench failures
     failed = missing
     passed = shards - missing
-    if (bench_fail > 0) printf "%d bench failures\n", bench_fail
+    wanted = split(want_points, request, ",")
+    for (i = 1; i <= wanted; i++) {
+      p = request[i] + 0
+      if (n[p] == want_beacons) passed++
+      else { failed++; printf "missed: %g dB ran %d of %d beacons\n", p, n[p], want_beacons }
+    }
+    if (count != wanted) { failed++; printf "missed: %d points ran, %d requested\n", count, wanted }
+    if (bench_fail > 0) { failed++; printf "missed: %d bench failures\n", bench_fail } else passed++
     printf "%d passed, %d failed\n", passed, failed
     exit failed > 0
   }'
