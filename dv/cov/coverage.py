@@ -180,7 +180,7 @@ def test_verdicts(path):
         return verdicts
     with open(path, errors="replace") as handle:
         for text in handle:
-            match = re.match(r"^(PASS|KNOWN-FAIL|FAIL)\s+(\S+)", text)
+            match = re.match(r"^(PASS|KNOWN-FAIL|KNOWN-PASSES|FAIL)\s+(\S+)", text)
             if match:
                 verdicts[match.group(2)] = match.group(1)
     return verdicts
@@ -197,7 +197,7 @@ def ranges(numbers):
 
 
 def percent(hit, total):
-    return 100.0 * hit / total if total else 100.0
+    return 100.0 * hit / total if total else 0.0
 
 
 def figure(hit, total):
@@ -211,7 +211,7 @@ def main():
     parser.add_argument("--filelist", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--benches", default="")
-    parser.add_argument("--tests-status", type=int, default=0)
+    parser.add_argument("--tests-status", default=None, help="exit status of the make that ran the tests")
     parser.add_argument("--tests", default="")
     parser.add_argument("--tests-log", default="")
     parser.add_argument("--builds", default="")
@@ -231,14 +231,15 @@ def main():
     if args.title:
         print(f"coverage of {args.title}", flush=True)
 
-    # Judge the tests by target where the runner's log is given, else by the run's status
-    if args.tests:
-        verdicts = test_verdicts(args.tests_log)
-        for target in args.tests.split():
-            verdict = verdicts.get(target, "no result")
-            check(f"coverage test {target}", verdict in ("PASS", "KNOWN-FAIL"), verdict)
+    # Judge the run by its exit status, and each test by its verdict in the runner's log
+    if args.tests_status is None:
+        check("coverage test run", False, "no exit status given")
     else:
-        check("coverage tests", args.tests_status == 0, "" if args.tests_status == 0 else "a test target failed")
+        check("coverage test run", args.tests_status == "0", f"exit status {args.tests_status or 'missing'}")
+    verdicts = test_verdicts(args.tests_log)
+    for target in args.tests.split():
+        verdict = verdicts.get(target, "no result")
+        check(f"coverage test {target}", verdict in ("PASS", "KNOWN-FAIL"), verdict)
 
     # Find the data of every bench, and take no other bench's
     files = sorted(glob.glob(os.path.join(args.data, "*.dat")))
@@ -264,8 +265,11 @@ def main():
         print(f"{sum(checks)} passed, {len(checks) - sum(checks)} failed")
         return 1
     annotated = os.path.join(args.out, "annotated")
-    subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-all", merged],
-                   capture_output=True, text=True)
+    run = subprocess.run(["verilator_coverage", "--annotate", annotated, "--annotate-all", merged],
+                         capture_output=True, text=True)
+    if run.returncode != 0:
+        print(run.stdout + run.stderr)
+    check("verilator_coverage annotate", run.returncode == 0, f"exit status {run.returncode}")
 
     points = read_points(merged, errors)
     declared = declared_points(builds)
@@ -275,6 +279,11 @@ def main():
     exclusions = read_exclusions(args.exclusions, errors)
     with open(args.filelist) as handle:
         rtl_files = [line.strip() for line in handle if line.strip().startswith(args.prefix)]
+    check(f"RTL files under {args.prefix} in {args.filelist}", bool(rtl_files), f"{len(rtl_files)} files")
+
+    # Names of the files that hold points in any build, to tell a file without statements from one
+    # whose points were recorded under another path
+    named = {os.path.basename(p.path) for p in points.values() if p.kind in ("line", "branch")}
 
     # Drop the excluded points of every RTL file
     by_file = {path: [] for path in rtl_files}
@@ -305,12 +314,16 @@ def main():
     total = [0, 0, 0, 0]
     uncovered = {}
     missing = []
+    astray = []
     built = built_sources(builds)
     for path in rtl_files:
         kept = by_file[path]
         if not kept:
             if excluded[path]:
                 print(f"{path:36s} {'all excluded':>16s} {'':16s} {excluded[path]:9d}")
+            elif os.path.basename(path) in named:
+                astray.append(path)
+                print(f"{path:36s} {'points elsewhere':>16s}")
             elif path in built:
                 print(f"{path:36s} {'no statements':>16s}")
             else:
@@ -361,6 +374,9 @@ def main():
         if exclusion.points == 0:
             check(f"exclusion on line {exclusion.number}", False, "matches no coverage point")
     check("every RTL file in a coverage build", not missing, " ".join(missing))
+    check("every RTL file's points under its own path", not astray, " ".join(astray))
+    check("line points counted", total[1] > 0, f"{total[1]} lines")
+    check("branch arms counted", total[3] > 0, f"{total[3]} arms")
     check(f"line coverage at least {TARGET:.0f}%", line_total >= TARGET, f"{line_total:.1f}%")
     check(f"branch coverage at least {TARGET:.0f}%", branch_total >= TARGET, f"{branch_total:.1f}%")
     passed = sum(checks)

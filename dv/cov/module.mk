@@ -22,20 +22,23 @@ COV_RX_BUILDS = $(patsubst $(BUILD)/%,$(COV_DIR)/%,$(RX_TOP_DIR) $(SYS_DIR) $(RX
 # Each area's own rules build and run its tests again, with coverage counters, under $(COV_DIR).
 # Both blocks' tests run in one pass, the receiver's slow top-level build first.
 # A failed test still leaves its counts, so both reports run either way and count the failure.
+# The tests' make writes its exit status to a file, because the pipe into tee would hide it.
 coverage:
-	@rm -rf $(COV_DIR)/data $(COV_DIR)/rx
+	@rm -rf $(COV_DIR)/data $(COV_DIR)/rx $(COV_DIR)/tests.status
 	@mkdir -p $(COV_DIR)/data
 	@echo "coverage: tests on a coverage build in $(COV_DIR)"
-	@AL_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data $(MAKE) --no-print-directory BUILD=$(COV_DIR) \
+	@{ AL_COVERAGE_DIR=$(CURDIR)/$(COV_DIR)/data $(MAKE) --no-print-directory BUILD=$(COV_DIR) \
 		SIM_VERILATE="$(COV_VERILATE)" TB_RANDOM_SEEDS="$(COV_SEEDS)" coverage-tests \
-		COV_RUN_TESTS="$(COV_RX_TESTS) $(COV_TESTS)" | tee $(COV_DIR)/tests.log; \
+		COV_RUN_TESTS="$(COV_RX_TESTS) $(COV_TESTS)"; echo $$? > $(COV_DIR)/tests.status; } | tee $(COV_DIR)/tests.log; \
+	tests_status=$$(cat $(COV_DIR)/tests.status); \
 	status=0; \
 	$(PYTHON) dv/cov/coverage.py --title al_uwb_tx --data $(COV_DIR)/data --out $(COV_DIR) --filelist $(RTL_F) \
 		--exclusions dv/cov/exclusions.txt --benches "$(COV_BENCHES)" --builds "$(COV_BUILDS)" \
-		--tests "$(COV_TESTS)" --tests-log $(COV_DIR)/tests.log || status=1; \
+		--tests "$(COV_TESTS)" --tests-log $(COV_DIR)/tests.log --tests-status "$$tests_status" || status=1; \
 	$(PYTHON) dv/cov/coverage.py --title al_uwb_rx --data $(COV_DIR)/data --out $(COV_DIR)/rx --filelist $(RX_RTL_F) \
 		--prefix rtl/rx/ --exclusions dv/cov/exclusions_rx.txt --benches "$(COV_RX_BENCHES)" \
-		--builds "$(COV_RX_BUILDS)" --tests "$(COV_RX_TESTS)" --tests-log $(COV_DIR)/tests.log || status=1; \
+		--builds "$(COV_RX_BUILDS)" --tests "$(COV_RX_TESTS)" --tests-log $(COV_DIR)/tests.log \
+		--tests-status "$$tests_status" || status=1; \
 	exit $$status
 
 # Run inside the coverage make, where BUILD is the coverage folder.
