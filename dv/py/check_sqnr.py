@@ -156,8 +156,11 @@ def main():
         # Agreement with a direct sum, and the error bound of two roundings
         expected = direct_sqnr(chips, samples, fields["shape"], phase, fields["gain"])
         bound = 0.5 + fields["gain"] / 256.0 * 0.5 * 8
-        target_ok = code == 0 if fields["gain"] == 63 else True
-        check(target_ok, f"{name}: model output meets the 40 dB target")
+        if fields["gain"] == 63:
+            check(code == 0, f"{name}: model output meets the 40 dB target")
+        else:
+            print(f"  {name}: the 40 dB target holds at full gain only, so gain {fields['gain']} is not judged by it "
+                  f"(sqnr exit {code})")
         check("frame" in figures and abs(figures["frame"] - expected) < 0.01,
               f"{name}: frame SQNR {figures.get('frame')} equals the direct sum {expected:.2f} dB")
         check(figures.get("max_error", math.inf) <= bound, f"{name}: error within {bound:.2f} LSB")
