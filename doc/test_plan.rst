@@ -129,8 +129,9 @@ symbol, header on and off), long_payloads (330 bytes at 128-chip symbols and
 of 0 and 4095, merged windows), reset (reset in mid-frame with a transfer in
 the last reset cycle and in the first cycle after it, while another slave
 drives ``i_hready``), sqnr_frame (a 1,000-symbol frame with an STS at full
-gain, dumped for ``make sqnr``), bus (write and read bursts on one buffer
-with BUSY beats), irq, registers, record_latency and meeting_requests.
+gain, dumped for ``make sqnr``, which ``test-top`` deletes before it runs),
+bus (write and read bursts on one buffer with BUSY beats), irq, registers,
+record_latency and meeting_requests.
 
 The STS cases are sts_modes (each position with 1, 2 and 4 segments),
 sts_long_preamble (four segments before the PHR after 1,024 preamble

@@ -1,6 +1,6 @@
 # Python cross-checks of the reference model
 
-PY := python3
+PY := $(PYTHON)
 PY_ENV := MODEL_CLI=$(MODEL_CLI) COEF_TABLE=$(COEF_TABLE) PYTHONDONTWRITEBYTECODE=1
 PY_BUILD := $(BUILD)/py
 SQNR_DUMP := $(BUILD)/tb/sqnr_frame.txt
@@ -18,7 +18,7 @@ test-py: $(MODEL_CLI)
 	echo "python checks: $$good passed, $$bad failed"; \
 	test $$bad -eq 0
 
-# Measure the dump that the top-level test writes
+# Measure the dump that the top-level test writes; test-top removes the old one first
 sqnr: $(MODEL_CLI)
 	$(PY_ENV) $(PY) dv/py/sqnr.py $(SQNR_DUMP)
 

@@ -37,7 +37,7 @@ def read_dump(path):
         if text.startswith("#"):
             body = text[1:].strip()
             if "=" not in body:
-                continue
+                sys.exit(f"error: {path}:{number}: header line without 'key = value': {text}")
             key, value = body.split("=", 1)
             header[key.strip()] = value.strip()
             continue

@@ -24,8 +24,10 @@ tb-build:
 	@mkdir -p $(TB_DIR)
 	flock $(TB_DIR).lock $(MAKE) --no-print-directory $(TB_BIN)
 
-# Directed tests run one process each, JOBS at a time
+# Directed tests run one process each, JOBS at a time. Remove the SQNR dump first, so that
+# make sqnr never measures the dump of an earlier run.
 test-top: tb-build
+	rm -f $(SQNR_DUMP)
 	sh dv/tb/run_top.sh $(TB_BIN) $(TB_DIR) $(JOBS) "$(TB_ARGS) +verilator+seed+5"
 
 # Seeds run as separate processes, JOBS at a time
