@@ -226,7 +226,8 @@ def main():
     write_header = not os.path.exists(args.table)
     with open(args.table, "a") as handle:
         if write_header:
-            handle.write("# Deliberate test bugs: each row is one planted fault, applied to a copy of the tree.\n")
+            handle.write("# Deliberate test bugs, one planted fault a row, each applied to a copy of the tree. The rows are "
+                         "drawn by dv/mutants/draw_mutants.py and kept in this table afterwards.\n")
             handle.write(header)
         for row in rows:
             handle.write("\t".join(row) + "\n")
