@@ -245,7 +245,9 @@ every row enabled for CI to its own copy of the tree and runs that test there.
 Beside the rows, it runs every test that the rows name once on an unchanged
 copy, built the same way. A row counts as killed only when its test fails on
 the mutated copy, a cycle watchdog included, and passed on the unchanged copy.
-A build error or a wall-clock time-out of a mutated copy is no kill. When a
+A build error or a wall-clock time-out of a mutated copy is no kill, and a
+test that stops before its summary kills only when its bench had printed a
+case heading or a line stamped with a cycle and then reported a failure. When a
 test fails, times out, runs no cases or does not build on the unchanged copy,
 each row that names it is reported as undecided with the reason, and the run
 fails. The test field is a make command line, so a row can set make variables
@@ -1280,8 +1282,11 @@ merges only its own benches' counts, counts only its own RTL (``rtl/*.sv`` of
 (``dv/cov/exclusions.txt`` and ``dv/cov/exclusions_rx.txt``). The target fails
 if either block is below 90% of its lines or of its branch arms, if any of
 its tests fails, if a bench wrote no counts, if an RTL file was built by no
-bench, or if an exclusion no longer matches a point. Exclusions are keyed by
-patterns on the source text, so they follow their lines when the RTL moves.
+bench, or if an exclusion no longer matches a point. It fails as well when
+the tests' make exits with an error, or a report lists no RTL file, counts no
+line or branch arm, or finds a file's points under another path. Exclusions
+are keyed by patterns on the source text, so they follow their lines when the
+RTL moves.
 The receiver's report and the list of what no test reached are written to
 ``build/cov/rx``.
 
