@@ -37,30 +37,38 @@ case "$kind" in
     ;;
 esac
 
+if [ "$shards" -lt 1 ]; then
+  echo "no shards to run"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 # Bound each shard by its share of the longest beacons and windows, so that a hang ends
 watchdog=$(((600000 * items + 60000 * windows) / shards + 2000000))
 
-# One process per shard. With SUMMARY set, the logs of an earlier or unfinished run are summed
-# instead, and its unfinished shards fail.
+# One process per shard, its exit status at the end of its log. With SUMMARY set, the logs of an
+# earlier or unfinished run are summed instead, and its unfinished shards fail.
 start=$(date +%s)
 if [ -z "${SUMMARY:-}" ]; then
   rm -f "$dir/$kind"-*.log
   seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
-    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; \
-     echo \"shard SHARD: exit code \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; code=\$?; \
+     echo \"exit status \$code\" >> $dir/$kind-SHARD.log; \
+     echo \"shard SHARD: exit status \$code, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
 else
   echo "summing the logs in $dir of a run already made"
 fi
 elapsed=$(($(date +%s) - start))
 
-# A shard without its closing line or with bench failures fails the run
+# A shard without its closing line, its PASS line or exit status 0 fails the run
 missing=0
 for shard in $(seq 0 $((shards - 1))); do
   log=$dir/$kind-$shard.log
-  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log"; then
+  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log" ||
+     [ "$(tail -n 1 "$log")" != "exit status 0" ]; then
     missing=$((missing + 1))
     echo "--- shard $shard did not report cleanly"
-    grep -E "FAIL|stopped" "$log" 2>/dev/null | head -n 20
+    grep -E "FAIL|stopped|exit status" "$log" 2>/dev/null | head -n 20
   fi
 done
 
@@ -162,7 +170,7 @@ fi
 
 # Curves: one row per Eb/N0 point, all modes together, and per mode in the text table
 cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elapsed="$elapsed" \
-  -v text="$dir/rx_curves.txt" -v rst="$dir/rx_curves.rst" '
+  -v want_points="$points" -v want_beacons="$beacons" -v text="$dir/rx_curves.txt" -v rst="$dir/rx_curves.rst" '
   function abs(x) { return x < 0 ? -x : x }
   function rate(a, b) { return b > 0 ? a / b : 0 }
   function share(a, b, form) { return b > 0 ? sprintf(form, a / b) : "-" }
@@ -220,10 +228,18 @@ cat "$dir"/curves-*.log | awk -v missing="$missing" -v shards="$shards" -v elaps
     printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
       elapsed, all_sec, all_cyc, rate(all_cyc, all_sec)
 
-    # Shards count as the tests of this run
+    # Shards count as the tests of this run, and so do every requested point run in full and
+    # a run without bench failures
     failed = missing
     passed = shards - missing
-    if (bench_fail > 0) printf "%d bench failures\n", bench_fail
+    wanted = split(want_points, request, ",")
+    for (i = 1; i <= wanted; i++) {
+      p = request[i] + 0
+      if (n[p] == want_beacons) passed++
+      else { failed++; printf "missed: %g dB ran %d of %d beacons\n", p, n[p], want_beacons }
+    }
+    if (count != wanted) { failed++; printf "missed: %d points ran, %d requested\n", count, wanted }
+    if (bench_fail > 0) { failed++; printf "missed: %d bench failures\n", bench_fail } else passed++
     printf "%d passed, %d failed\n", passed, failed
     exit failed > 0
   }'
