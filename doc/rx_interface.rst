@@ -660,16 +660,17 @@ both high. Register accesses have no wait state.
 Reset
 -----
 
-From the first clock edge with ``i_rst_n`` low until reset ends, every
-output is low, including ``o_hreadyout`` (the AHB-Lite outputs are low from
-the first reset cycle itself). The AHB-Lite address phase is still captured
-during reset whenever ``i_hready`` is high. Such a transfer's data phase is
-held with ``o_hreadyout`` low until reset ends, and the transfer is then
-performed on the reset state. A data phase that is still waiting when reset
-begins is held in the same way, and its transfer is then performed from its
-start on the reset state. A transfer whose address phase is in the first
-cycle after reset is taken normally. Reset ends any window without a record,
-clears the records and frees both buffers. RX buffer contents are not
+From the first clock edge with ``i_rst_n`` low until reset ends, every output
+is low, including ``o_hreadyout`` (the AHB-Lite outputs are low from the first
+reset cycle itself). The AHB-Lite address phase is still captured during reset
+whenever ``i_hready`` is high. Such a transfer's data phase is held with
+``o_hreadyout`` low until reset ends, and the transfer is then performed on
+the reset state. A data phase that is still waiting when reset begins is held
+in the same way, and its transfer is then performed from its start on the
+reset state. A held read of an RX buffer starts its RAM read only when reset
+ends, so it waits one cycle after reset. A transfer whose address phase is in
+the first cycle after reset is taken normally. Reset ends any window without a
+record, clears the records and frees both buffers. RX buffer contents are not
 cleared.
 
 Signal processing
