@@ -21,6 +21,7 @@ struct Beat {
   uint8_t size = 2;
   uint32_t wdata = 0;
   bool sel = true;
+  int other_waits = 0;  // wait states another slave inserts in this beat's data phase when sel is low
   // Results
   uint32_t rdata = 0;
   bool error = false;
@@ -61,6 +62,12 @@ class Master {
     write_waits_ = waits;
   }
 
+  // Reset for some cycles from a given cycle, driven by the idle cycles and transfers that span it
+  void plan_reset(uint64_t start, uint64_t cycles) {
+    reset_from_ = start;
+    reset_to_ = start + cycles;
+  }
+
  protected:
   void sample_bus();
   void check_protocol();
@@ -69,6 +76,7 @@ class Master {
   Bench& bench() { return static_cast<Bench&>(*this); }
   Top& port() { return *bench().top_; }
   void check_waits(const Beat& b);
+  void drive_planned_reset();
 
   double other_wait_ = 0.0;
   bool random_idle_ = false;
@@ -80,6 +88,9 @@ class Master {
   bool error_first_ = false;
   bool hready_ = true;
   int release_after_accepts_ = -1;
+  int other_hold_ = 0;
+  uint64_t reset_from_ = 0;
+  uint64_t reset_to_ = 0;
   uint32_t sampled_rdata_ = 0;
   bool sampled_resp_ = false;
   Beat last_beat_;
@@ -90,6 +101,7 @@ void Master<Bench, Top>::idle(uint64_t cycles) {
   for (uint64_t i = 0; i < cycles; i++) {
     port().i_hsel = 0;
     port().i_htrans = kIdle;
+    drive_planned_reset();
     bench().tick();
     if (hready_) {
       dp_ours_ = false;
@@ -152,6 +164,7 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
       port().i_hwdata = static_cast<uint32_t>(bench().rng()());
     }
 
+    drive_planned_reset();
     if (port().i_rst_n == 0 && have_data) data_in_reset = true;
     bench().tick();
     if (have_data && !hready_) data_beat.waits++;
@@ -180,6 +193,7 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
       data_beat = addr_beat;
       dp_ours_ = addr_beat.sel;
       dp_active_ = addr_beat.trans == kNonSeq || addr_beat.trans == kSeq;
+      other_hold_ = !dp_ours_ && dp_active_ ? addr_beat.other_waits : 0;
       addr_index++;
       addr_beat = Beat();
       have_addr = next(addr_beat);
@@ -244,6 +258,9 @@ void Master<Bench, Top>::sample_bus() {
   if (dp_ours_) {
     port().eval();
     hready_ = port().o_hreadyout != 0;
+  } else if (other_hold_ > 0) {
+    other_hold_--;
+    hready_ = false;
   } else {
     hready_ = other_ready;
   }
@@ -269,6 +286,15 @@ void Master<Bench, Top>::check_protocol() {
   if (resp && ready) bench().fail("ERROR response without its first cycle");
   if (resp && !ready) error_first_ = true;
   if (!dp_active_ && (!ready || resp)) bench().fail("IDLE or BUSY transfer not answered with zero-wait OKAY");
+}
+
+// Hold reset low over the planned cycles, then release it and drop the plan
+template <class Bench, class Top>
+void Master<Bench, Top>::drive_planned_reset() {
+  if (reset_to_ <= reset_from_) return;
+  uint64_t now = bench().cycle();
+  port().i_rst_n = now >= reset_from_ && now < reset_to_ ? 0 : 1;
+  if (now >= reset_to_) reset_to_ = reset_from_ = 0;
 }
 
 // Wait states allowed by the port
