@@ -91,15 +91,24 @@ void Bench::tick() {
 void Bench::monitor() {
   bool rst = top_->i_rst_n == 0;
   if (rst) {
+    // Check the AHB-Lite outputs from the first reset cycle and the others from the second
+    bool bus_low = top_->o_hreadyout == 0 && top_->o_hresp == 0 && top_->o_hrdata == 0;
     if (!in_reset_) {
       in_reset_ = true;
       reset_start_ = cycle_;
+      if (!bus_low)
+        fail("AHB-Lite outputs in the first reset cycle: hreadyout %d, hresp %d, hrdata 0x%08x, expected all low",
+             top_->o_hreadyout, top_->o_hresp, top_->o_hrdata);
     } else {
-      // Outputs must be low from the second reset cycle on
-      bool quiet = top_->o_hreadyout == 0 && top_->o_hresp == 0 && top_->o_irq == 0 && top_->o_rmarker == 0 &&
-                   top_->o_tx_en == 0 && top_->o_pa_en == 0 && top_->o_lo_en == 0 && top_->o_hrdata == 0;
+      bool quiet = bus_low && top_->o_irq == 0 && top_->o_rmarker == 0 && top_->o_rmarker_lane == 0 &&
+                   top_->o_tx_en == 0 && top_->o_pa_en == 0 && top_->o_lo_en == 0 && top_->o_time == 0;
       for (int l = 0; l < 5; l++) quiet = quiet && lane_of(top_->o_dac_data, l) == 0;
-      if (!quiet) fail("output not low in reset");
+      if (!quiet)
+        fail("output not low in reset cycle %llu: hreadyout %d, hresp %d, irq %d, rmarker %d, rmarker_lane %d, "
+             "enables %d%d%d, o_time 0x%010llx",
+             static_cast<unsigned long long>(cycle_ - reset_start_), top_->o_hreadyout, top_->o_hresp, top_->o_irq,
+             top_->o_rmarker, top_->o_rmarker_lane, top_->o_tx_en, top_->o_pa_en, top_->o_lo_en,
+             static_cast<unsigned long long>(top_->o_time));
     }
     for (int e = 0; e < 3; e++) {
       if (enable_now_[e]) {
@@ -114,7 +123,16 @@ void Bench::monitor() {
     in_reset_ = false;
     epoch_cycle_ = cycle_;
     epoch_time_ = 0;
+    reset_release_ = cycle_;
+    time_previous_ = 0;
   }
+
+  // Check o_time against the system time of the previous cycle, 0 in the first cycle after reset
+  uint64_t time_out = static_cast<uint64_t>(top_->o_time);
+  if ((time_tracked_ || cycle_ <= reset_release_ + 1) && time_out != time_previous_)
+    fail("o_time 0x%010llx, expected 0x%010llx, %llu cycles after reset", static_cast<unsigned long long>(time_out),
+         static_cast<unsigned long long>(time_previous_), static_cast<unsigned long long>(cycle_ - reset_release_));
+  time_previous_ = time_at(cycle_);
 
   // Lane bus, tagged by bench cycle and lane
   for (int l = 0; l < 5; l++) {
@@ -180,6 +198,21 @@ void Bench::reset_bookkeeping() {
 
 void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
   Master::reset_with_transfers(cycles, beats);
+  reset_bookkeeping();
+}
+
+// Reset over cycles start to start + cycles - 1, with the first address phase of beats presented in first_address
+void Bench::reset_during(uint64_t start, int cycles, uint64_t first_address, std::vector<Beat>& beats) {
+  if (cycle_ > start || cycle_ > first_address) {
+    fail("reset planned for cycle %llu and transfers for cycle %llu, which have passed",
+         static_cast<unsigned long long>(start), static_cast<unsigned long long>(first_address));
+    return;
+  }
+  uint64_t end = start + static_cast<uint64_t>(cycles);
+  plan_reset(start, static_cast<uint64_t>(cycles));
+  idle(first_address - cycle_);
+  transfer(beats);
+  if (cycle_ <= end) idle(end + 1 - cycle_);
   reset_bookkeeping();
 }
 

@@ -96,6 +96,8 @@ class Bench : public ahb::Master<Bench, Val_uwb_tx> {
   void run_until(uint64_t cycle);
   void reset(int cycles);
   void reset_with_transfers(int cycles, std::vector<Beat>& beats);
+  void reset_during(uint64_t start, int cycles, uint64_t first_address, std::vector<Beat>& beats);
+  void set_time_tracked(bool tracked) { time_tracked_ = tracked; }
   void assume_seq_next(int value);
   uint64_t reset_end() const { return epoch_cycle_; }
   uint64_t cycle() const { return cycle_; }
@@ -187,6 +189,9 @@ class Bench : public ahb::Master<Bench, Val_uwb_tx> {
   uint64_t reset_start_ = 0;
   uint64_t epoch_cycle_ = 0;
   uint64_t epoch_time_ = 0;
+  uint64_t reset_release_ = 0;
+  uint64_t time_previous_ = 0;
+  bool time_tracked_ = true;
   int failures_ = 0;
   bool quiet_ = false;
 

@@ -2004,6 +2004,9 @@ void Traffic::progress(bool last) {
 
 void Traffic::run() {
   b_.set_other_slave_waits(options_.other_waits);
+
+  // Only the register model follows the time loads, so the bench checks o_time just in and after reset
+  b_.set_time_tracked(false);
   model_.reset(b_.reset_end(), b_.cycle());
 
   std::vector<int> reset_points;
