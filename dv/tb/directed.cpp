@@ -592,7 +592,7 @@ void test_reset(Bench& b) {
   b.reset_with_transfers(6, beats);
   if (beats[0].error) b.fail("write held over reset got ERROR");
   if (beats[1].error || beats[1].rdata != 0x5A) b.fail("SEQ_NEXT read in the first cycle after reset gives 0x%02x", beats[1].rdata);
-  if (beats[0].data_cycle < b.reset_end()) b.fail("held write completed inside reset");
+  expect_first_after_reset(b, beats, "SEQ_NEXT write held over reset");
   b.assume_seq_next(0x5A);
   b.check_batch();
   uint32_t st = b.status();
@@ -615,8 +615,181 @@ void test_reset(Bench& b) {
   push[1].addr = reg::kError;
   b.reset_with_transfers(4, push);
   if (!push[0].error) b.fail("push held over reset of reset staging values got OKAY");
+  expect_first_after_reset(b, push, "DESC_PUSH held over reset");
   if (push[1].rdata != reg::kErrPushInvalid) b.fail("ERROR 0x%02x after the held push", push[1].rdata);
   b.check_batch();
+}
+
+// A buffer write held over the reset that cuts the frame owning the buffer
+void test_reset_owned_write(Bench& b) {
+  fill_buffer(b, 1, 66);
+  al::Desc a = base_desc();
+  a.buffer = 1;
+  a.psdu_len = 40;
+  int id = push_exact(b, a, distance_for(a, 10, 2, 4));
+  if (id < 0) return;
+  b.run_until(chip_cycle(b.frame(id), 10, 2, 0) + 2000);
+  if (!(b.status() & reg::kStatusBuf1)) b.fail("buffer 1 not owned by the frame on the air");
+
+  std::printf("  buffer 1 write in the last cycle of a reset that cuts its frame, read in the first after\n");
+  const uint32_t offset = 0x20;
+  const uint32_t value = 0x6D5AC3E1;
+  std::vector<Beat> beats = {write_beat(reg::kTxBuf1 + offset, value), read_beat(reg::kTxBuf1 + offset)};
+  b.reset_with_transfers(4, beats);
+  expect_first_after_reset(b, beats, "buffer write held over reset");
+  if (beats[0].error) b.fail("write to the buffer of the cut frame got ERROR");
+  mirror_write(b, 1, offset, value, 0xF);
+  if (beats[1].error || beats[1].rdata != value)
+    b.fail("buffer read in the first cycle after reset gives 0x%08x%s, expected 0x%08x", beats[1].rdata,
+           beats[1].error ? " with ERROR" : "", value);
+  if (beats[1].waits != 1) b.fail("read that meets the held write took %d wait states, expected 1", beats[1].waits);
+  b.check_batch();
+  uint32_t st = b.status();
+  if (st != 0) b.fail("STATUS 0x%08x after reset, expected 0", st);
+  if (b.expect_read(reg::kError, false, "ERROR") != 0) b.fail("an ERROR bit is set after the held buffer write");
+
+  // Send the written word in the next frame's payload
+  al::Desc n = base_desc();
+  n.buffer = 1;
+  n.psdu_len = 40;
+  push_exact(b, n, distance_for(n, 8, 0, 9));
+  settle(b);
+}
+
+// Reset while another slave holds i_hready low in its data phase, then an access to the block
+void test_reset_other_slave(Bench& b) {
+  fill_buffer(b, 0, 67);
+  const int length = 5;
+  for (int waits : {1, 3}) {
+    for (bool in_reset : {false, true}) {
+      al::Desc a = base_desc();
+      a.psdu_len = 24;
+      int id = push_exact(b, a, distance_for(a, 10, 3, 1));
+      if (id < 0) return;
+      b.run_until(chip_cycle(b.frame(id), 10, 3, 0) + 1500);
+      uint64_t start = b.cycle() + 2;
+      uint64_t end = start + length;
+
+      // End the other slave's data phase in the first cycle after reset or in the last reset cycle
+      uint64_t ready = in_reset ? end - 1 : end;
+      Beat other = write_beat(0x040, 0x12345678);
+      other.sel = false;
+      other.other_waits = waits;
+      std::vector<Beat> beats = {other, read_beat(reg::kSystimeLo), read_beat(reg::kStatus)};
+      std::printf("  reset in mid-frame, other slave with %d wait state%s ending in the %s, SYSTIME_LO behind it\n",
+                  waits, waits == 1 ? "" : "s", in_reset ? "last reset cycle" : "first cycle after reset");
+      b.reset_during(start, length, ready - static_cast<uint64_t>(waits) - 1, beats);
+      if (b.reset_end() != end)
+        b.fail("reset ended in cycle %llu, planned %llu", static_cast<unsigned long long>(b.reset_end()),
+               static_cast<unsigned long long>(end));
+      if (beats[0].waits != waits || beats[0].data_cycle != ready)
+        b.fail("other slave's data phase ended in cycle %llu after %d wait states, planned %llu after %d",
+               static_cast<unsigned long long>(beats[0].data_cycle), beats[0].waits, static_cast<unsigned long long>(ready),
+               waits);
+
+      // The block takes the address phase when the other slave's data phase ends
+      uint64_t data_cycle = ready + 1;
+      uint64_t want_time = (data_cycle - end) * 80;
+      if (beats[1].addr_cycle != ready || beats[1].data_cycle != data_cycle || beats[1].error)
+        b.fail("SYSTIME_LO with address phase in cycle %llu%s completed in cycle %llu, expected %llu and %llu",
+               static_cast<unsigned long long>(beats[1].addr_cycle), beats[1].error ? " with ERROR" : "",
+               static_cast<unsigned long long>(beats[1].data_cycle), static_cast<unsigned long long>(ready),
+               static_cast<unsigned long long>(data_cycle));
+      if (beats[1].rdata != want_time)
+        b.fail("SYSTIME_LO reads %u, expected %llu", beats[1].rdata, static_cast<unsigned long long>(want_time));
+      if (beats[2].error || beats[2].rdata != 0) b.fail("STATUS after reset reads 0x%08x", beats[2].rdata);
+      b.check_batch();
+    }
+  }
+
+  // Send a frame after the last reset
+  al::Desc n = base_desc();
+  n.auto_hdr = true;
+  push_exact(b, n, distance_for(n, 10, 0, 12));
+  settle(b);
+}
+
+// Reset in the wait state of a buffer read that meets a write
+void test_reset_wait_read(Bench& b) {
+  fill_buffer(b, 0, 68);
+  for (int length : {1, 4}) {
+    uint32_t offset = 0x100 + 8 * static_cast<uint32_t>(length);
+    uint32_t value = 0xC0DE0000u | static_cast<uint32_t>(length);
+    std::vector<Beat> trial = {write_beat(reg::kTxBuf0 + offset + 4, value), read_beat(reg::kTxBuf0 + offset + 4)};
+    b.transfer(trial);
+    mirror_write(b, 0, offset + 4, value, 0xF);
+    if (trial[1].waits != 1 || trial[1].rdata != value)
+      b.fail("read that meets a write took %d wait states and gives 0x%08x", trial[1].waits, trial[1].rdata);
+
+    // Write, then the read whose first data-phase cycle is the first reset cycle
+    std::printf("  reset of %d cycle%s in the wait state of a buffer read that meets a write\n", length,
+                length == 1 ? "" : "s");
+    std::vector<Beat> beats = {write_beat(reg::kTxBuf0 + offset, value), read_beat(reg::kTxBuf0 + offset),
+                               read_beat(reg::kStatus)};
+    uint64_t first = b.cycle();
+    b.reset_during(first + 2, length, first, beats);
+    if (beats[0].error || beats[0].data_cycle != first + 1) b.fail("buffer write before the reset did not complete");
+    mirror_write(b, 0, offset, value, 0xF);
+    if (beats[1].error || beats[1].rdata != value)
+      b.fail("read held over reset gives 0x%08x%s, expected 0x%08x", beats[1].rdata, beats[1].error ? " with ERROR" : "",
+             value);
+
+    // No write's data phase meets the read on the reset state, so it has no wait state
+    if (beats[1].data_cycle != b.reset_end())
+      b.fail("read held over reset completed in cycle %llu, expected %llu, the first after reset",
+             static_cast<unsigned long long>(beats[1].data_cycle), static_cast<unsigned long long>(b.reset_end()));
+    if (beats[2].addr_cycle != beats[1].data_cycle || beats[2].error || beats[2].rdata != 0)
+      b.fail("STATUS with address phase in cycle %llu reads 0x%08x after reset", static_cast<unsigned long long>(beats[2].addr_cycle),
+             beats[2].rdata);
+  }
+
+  // Send the buffer to check every byte
+  al::Desc d = base_desc();
+  d.psdu_len = 600;
+  push_exact(b, d, distance_for(d, 6, 1, 3));
+  settle(b);
+}
+
+// Reset in the wait state of a narrow buffer write, which is then performed with its wait state again
+void test_reset_wait_buffer(Bench& b) {
+  fill_buffer(b, 1, 69);
+  struct Narrow {
+    uint32_t lane;
+    uint8_t size;
+    int length;
+  };
+  for (const Narrow& n : {Narrow{1, 0, 1}, Narrow{3, 0, 3}, Narrow{2, 1, 2}}) {
+    uint32_t offset = 0x200 + 4 * n.lane;
+    uint32_t lanes = (n.size == 0 ? 1u : 3u) << n.lane;
+    uint32_t data = 0xA5C3965Au ^ (n.lane * 0x01010101u);
+    uint32_t before = mirror_word(b, 1, offset);
+    uint32_t want = before;
+    for (uint32_t j = 0; j < 4; j++)
+      if ((lanes >> j) & 1) want = (want & ~(0xFFu << (8 * j))) | (data & (0xFFu << (8 * j)));
+    std::printf("  reset of %d cycle%s in the wait state of a %s write to byte lane %u\n", n.length,
+                n.length == 1 ? "" : "s", n.size == 0 ? "byte" : "halfword", n.lane);
+    Beat idle_beat;
+    idle_beat.trans = kIdle;
+    std::vector<Beat> beats = {write_beat(reg::kTxBuf1 + offset + n.lane, data, n.size), idle_beat,
+                               read_beat(reg::kTxBuf1 + offset)};
+    uint64_t first = b.cycle();
+    b.reset_during(first + 1, n.length, first, beats);
+    mirror_write(b, 1, offset, data, lanes);
+    if (beats[0].error || beats[0].data_cycle != b.reset_end() + 1)
+      b.fail("narrow write held over reset completed in cycle %llu%s, expected %llu after its wait state",
+             static_cast<unsigned long long>(beats[0].data_cycle), beats[0].error ? " with ERROR" : "",
+             static_cast<unsigned long long>(b.reset_end() + 1));
+    if (beats[2].error || beats[2].rdata != want)
+      b.fail("word after the held narrow write reads 0x%08x, expected 0x%08x (0x%08x before)", beats[2].rdata, want, before);
+  }
+  if (b.expect_read(reg::kError, false, "ERROR") != 0) b.fail("an ERROR bit is set after the held buffer writes");
+
+  // Send the buffer to check every byte
+  al::Desc d = base_desc();
+  d.buffer = 1;
+  d.psdu_len = 600;
+  push_exact(b, d, distance_for(d, 6, 2, 3));
+  settle(b);
 }
 
 void test_sqnr_frame(Bench& b, const std::string& dump) {
@@ -1159,6 +1332,7 @@ void test_reset_sts(Bench& b) {
   beats[0].addr = reg::kSlotCtrl;
   beats[1].addr = reg::kStatus;
   b.reset_with_transfers(5, beats);
+  expect_first_after_reset(b, beats, "SLOT_CTRL read held over reset");
   if (beats[0].error || beats[0].rdata != 0) b.fail("SLOT_CTRL read over reset gives 0x%08x", beats[0].rdata);
   if (beats[1].error || beats[1].rdata != 0) b.fail("STATUS read in the first cycle after reset gives 0x%08x", beats[1].rdata);
   b.check_batch();
@@ -1535,6 +1709,10 @@ std::vector<Test> directed_tests(const std::string& build) {
       {"long_payloads", test_long_payloads, ""},
       {"afe", test_afe, ""},
       {"reset", test_reset, "design review row 5"},
+      {"reset_owned_write", test_reset_owned_write, "design review row 5"},
+      {"reset_other_slave", test_reset_other_slave, "design review row 5"},
+      {"reset_wait_read", test_reset_wait_read, "design review row 5"},
+      {"reset_wait_buffer", test_reset_wait_buffer, "design review row 5"},
       {"sqnr_frame", [build](Bench& b) { test_sqnr_frame(b, build + "/sqnr_frame.txt"); }, ""},
       {"bus", test_bus, "design review row 9"},
       {"irq", test_irq, ""},

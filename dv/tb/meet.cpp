@@ -21,20 +21,6 @@ struct Poll {
   uint32_t value;
 };
 
-Beat read_beat(uint32_t addr) {
-  Beat beat;
-  beat.addr = addr;
-  return beat;
-}
-
-Beat write_beat(uint32_t addr, uint32_t data) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = true;
-  beat.wdata = data;
-  return beat;
-}
-
 void add_reads(std::vector<Beat>& beats, uint32_t addr, size_t count) {
   for (size_t k = 0; k < count; k++) beats.push_back(read_beat(addr));
 }
@@ -847,6 +833,7 @@ void test_reset_full(Bench& b) {
   std::vector<Beat> beats = {write_beat(reg::kRecPop, 1)};
   for (uint32_t addr : reads) beats.push_back(read_beat(addr));
   b.reset_with_transfers(5, beats);
+  expect_first_after_reset(b, beats, "REC_POP held over the reset");
   if (beats[0].error) b.fail("REC_POP held over the reset got ERROR");
   for (size_t k = 1; k < beats.size(); k++)
     if (beats[k].error || beats[k].rdata != 0)

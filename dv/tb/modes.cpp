@@ -603,6 +603,7 @@ void test_reset_modes(Bench& b) {
   beats[0].addr = reg::kTestCtrl;
   beats[1].addr = reg::kStatus;
   b.reset_with_transfers(4, beats);
+  expect_first_after_reset(b, beats, "TEST_CTRL read held over the reset in CW");
   if (beats[0].error || beats[0].rdata != 0) b.fail("TEST_CTRL read over the reset in CW gives 0x%08x", beats[0].rdata);
   if (beats[1].error || beats[1].rdata != 0) b.fail("STATUS read after the reset in CW gives 0x%08x", beats[1].rdata);
   b.check_batch();
@@ -626,6 +627,7 @@ void test_reset_modes(Bench& b) {
   pair[0].wdata = 0x22;
   pair[1].addr = reg::kTestCw;
   b.reset_with_transfers(3, pair);
+  expect_first_after_reset(b, pair, "TEST_CW write held over the reset in PN");
   if (pair[0].error) b.fail("TEST_CW write held over the reset in PN got ERROR");
   if (pair[1].error || pair[1].rdata != 0x22) b.fail("TEST_CW read in the first cycle after reset gives 0x%08x", pair[1].rdata);
   b.check_batch();
@@ -643,6 +645,7 @@ void test_reset_modes(Bench& b) {
   seq[0].wdata = 0x81;
   seq[1].addr = reg::kStatus;
   b.reset_with_transfers(6, seq);
+  expect_first_after_reset(b, seq, "SEQ_NEXT write held over the reset in repeated-frame mode");
   if (seq[0].error) b.fail("SEQ_NEXT write held over the reset got ERROR");
   if (seq[1].error || seq[1].rdata != 0) b.fail("STATUS read after the reset in repeated-frame mode gives 0x%08x", seq[1].rdata);
   b.assume_seq_next(0x81);
@@ -655,6 +658,52 @@ void test_reset_modes(Bench& b) {
   settle(b);
 }
 
+
+// Reset in each wait state of a repeated push, which is then performed on the reset state
+void test_reset_wait_push(Bench& b) {
+  fill_buffer(b, 0, 85);
+  al::Desc d = repeat_desc();
+  uint64_t airtime = checked_airtime(b, d);
+  for (int at = 0; at < kRepeatPushWait; at++) {
+    int length = 1 + at % 3;
+    enter_repeat(b, airtime + (at % 2 ? 300 * 80 : 0) - (at == 2 ? 1 : 0));
+    al::Desc p = d;
+    set_first(p, (b.now_time() + 20000 * 80) & kMask);
+    b.stage(p);
+
+    // The push's data phase waits from the cycle after its address phase
+    std::printf("  reset of %d cycle%s in wait state %d of a repeated push, %s the airtime\n", length,
+                length == 1 ? "" : "s", at + 1, at == 2 ? "one unit short of" : "at or above");
+    std::vector<Beat> beats = {write_beat(reg::kDescPush, 1), read_beat(reg::kError), read_beat(reg::kQueueStatus),
+                               read_beat(reg::kTestCtrl), read_beat(reg::kStatus)};
+    uint64_t first = b.cycle();
+    b.reset_during(first + 1 + static_cast<uint64_t>(at), length, first, beats);
+
+    // The reset staging values make the push invalid, with no wait state outside the mode
+    if (!beats[0].error) b.fail("push held over reset of reset staging values got OKAY");
+    if (beats[0].data_cycle != b.reset_end() + 1)
+      b.fail("held push answered in cycles %llu and %llu, expected %llu and %llu",
+             static_cast<unsigned long long>(beats[0].data_cycle - 1), static_cast<unsigned long long>(beats[0].data_cycle),
+             static_cast<unsigned long long>(b.reset_end()), static_cast<unsigned long long>(b.reset_end() + 1));
+    if (beats[1].rdata != reg::kErrPushInvalid) b.fail("ERROR 0x%03x after the held push, expected PUSH_INVALID", beats[1].rdata);
+    if (beats[2].rdata != 0) b.fail("QUEUE_STATUS %u after the held push", beats[2].rdata);
+    if (beats[3].rdata != 0) b.fail("TEST_CTRL 0x%02x after the held push", beats[3].rdata);
+    if (beats[4].rdata != 0) b.fail("STATUS 0x%08x after the held push", beats[4].rdata);
+    for (size_t k = 1; k < beats.size(); k++)
+      if (beats[k].error) b.fail("read of 0x%03x after the held push got ERROR", beats[k].addr);
+    b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
+    b.check_batch();
+  }
+
+  // The mode works again after the resets
+  std::printf("  repeated-frame mode after the resets\n");
+  uint64_t interval = airtime + 500 * 80;
+  Repeat r = start_repeat(b, d, interval, distance_for(d, 40, 2, 6), {Expect::kSent, Expect::kSent});
+  if (r.base < 0) return;
+  b.run_until(r.middle_cycle(b, 1));
+  stop_repeat(b);
+  settle(b);
+}
 
 // Stop request swept across the arms of late repetitions
 
@@ -917,5 +966,6 @@ std::vector<Test> mode_tests(const std::string& build) {
       {"repeat_interval", test_repeat_interval, "design review row 12"},
       {"repeat_stop_sweep", test_repeat_stop_sweep, "design review rows 4 and 11"},
       {"reset_modes", test_reset_modes, "design review row 5"},
+      {"reset_wait_push", test_reset_wait_push, "design review row 5"},
   };
 }

@@ -166,4 +166,46 @@ inline void expect_errors(Bench& b, uint32_t bits, const char* what) {
   b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
 }
 
+inline Beat read_beat(uint32_t addr) {
+  Beat beat;
+  beat.addr = addr;
+  return beat;
+}
+
+inline Beat write_beat(uint32_t addr, uint32_t data, uint8_t size = 2) {
+  Beat beat;
+  beat.addr = addr;
+  beat.write = true;
+  beat.size = size;
+  beat.wdata = data;
+  return beat;
+}
+
+// Word of a TX buffer as the bench last wrote it, and its update after a write of some byte lanes
+inline uint32_t mirror_word(Bench& b, int buffer, uint32_t offset) {
+  uint32_t word = 0;
+  for (uint32_t j = 0; j < 4; j++) word |= static_cast<uint32_t>(b.mirror()[1024 * static_cast<size_t>(buffer) + offset + j]) << (8 * j);
+  return word;
+}
+
+inline void mirror_write(Bench& b, int buffer, uint32_t offset, uint32_t data, uint32_t lanes) {
+  for (uint32_t j = 0; j < 4; j++)
+    if ((lanes >> j) & 1) b.mirror()[1024 * static_cast<size_t>(buffer) + offset + j] = static_cast<uint8_t>(data >> (8 * j));
+}
+
+// A transfer held over reset is performed in the first cycle after it, with no wait state, and
+// the next address phase is taken in its last data-phase cycle
+inline void expect_first_after_reset(Bench& b, const std::vector<Beat>& beats, const char* what) {
+  if (beats.empty()) return;
+  const Beat& held = beats[0];
+  uint64_t performed = held.error ? held.data_cycle - 1 : held.data_cycle;
+  if (held.addr_cycle + 1 != b.reset_end() || performed != b.reset_end())
+    b.fail("%s: held transfer with address phase in cycle %llu performed in cycle %llu, expected %llu and %llu", what,
+           static_cast<unsigned long long>(held.addr_cycle), static_cast<unsigned long long>(performed),
+           static_cast<unsigned long long>(b.reset_end() - 1), static_cast<unsigned long long>(b.reset_end()));
+  if (beats.size() > 1 && beats[1].addr_cycle != b.reset_end() + (held.error ? 1 : 0))
+    b.fail("%s: next address phase in cycle %llu, expected %llu", what, static_cast<unsigned long long>(beats[1].addr_cycle),
+           static_cast<unsigned long long>(b.reset_end() + (held.error ? 1 : 0)));
+}
+
 }  // namespace tb
