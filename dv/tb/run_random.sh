@@ -41,6 +41,18 @@ for seed in "$@"; do
   failed=$((failed + f))
 done
 
+# Resets over all seeds; a run in which none came up fails
+resets=0
+for seed in "$@"; do
+  n=$(grep -E "^  [0-9]+ batches, .* [0-9]+ resets$" "$dir/random-$seed.log" | tail -n 1 | sed -E 's/.* ([0-9]+) resets$/\1/')
+  resets=$((resets + ${n:-0}))
+done
+echo "resets over all seeds: $resets"
+if [ "$resets" -eq 0 ]; then
+  echo "FAIL no reset came up in the random schedules"
+  failed=$((failed + 1))
+fi
+
 # Lane and phase cells over all seeds
 cells=$(for seed in "$@"; do grep "^cells:" "$dir/random-$seed.log" | cut -d: -f2; done | tr ' ' '\n' | grep -v '^$' | sort -u | wc -l)
 echo "lane and phase cells covered over all seeds: $cells of 80"
