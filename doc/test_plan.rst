@@ -91,7 +91,8 @@ Test targets
    * - ``test-top-random``
      - 2,000 random schedules over every mode, lane, phase, timing mode
        (slot frames included) and wrap, every STS mode and segment count, with
-       short preambles and payloads weighted
+       short preambles and payloads weighted, and some lone frames cut by a
+       reset. The run fails when no reset has come up over all seeds.
      - the reference model
    * - ``formal-gearbox``
      - unbounded, by chip position: every chip, zero chips included, leaves
@@ -126,11 +127,38 @@ queue_full_invalid, owned_buffer, time_load_busy, abort_mid_frame,
 abort_overlap, flush, psdu_shapes (PHR-only blink, a final RS block of one
 symbol, header on and off), long_payloads (330 bytes at 128-chip symbols and
 1,023 bytes with header at 512-chip symbols), code_index, preamble_lengths, afe (leads and lags
-of 0 and 4095, merged windows), reset (reset in mid-frame with a transfer in
-the last reset cycle and in the first cycle after it, while another slave
-drives ``i_hready``), sqnr_frame (a 1,000-symbol frame with an STS at full
-gain, dumped for ``make sqnr``), bus (write and read bursts on one buffer
-with BUSY beats), irq, registers, record_latency and meeting_requests.
+of 0 and 4095, merged windows), sqnr_frame (a 1,000-symbol frame with an STS
+at full gain, dumped for ``make sqnr``), bus (write and read bursts on one
+buffer with BUSY beats), irq, registers, record_latency and meeting_requests.
+
+The reset cases are reset, reset_owned_write, reset_other_slave,
+reset_wait_read, reset_wait_buffer, reset_sts, reset_full and, among the
+test-mode cases, reset_modes and reset_wait_push. In reset, a reset in
+mid-frame holds a ``SEQ_NEXT`` write presented in its last cycle, and a
+``DESC_PUSH`` held the same way gets the ``PUSH_INVALID`` ERROR of the reset
+staging values. In reset_owned_write, a write to the TX buffer of the frame
+that the reset cuts is held over the last reset cycle and completes OKAY,
+and a read in the first cycle after returns the word, which the next frame
+sends. In reset_other_slave, another slave holds ``i_hready`` low for one or
+three wait states over the last reset cycles, and the block takes the
+``SYSTIME_LO`` read behind it when that data phase ends, in the last reset
+cycle or the first after. The time the read returns (0 or 80) fixes the cycle
+of its data phase. In reset_wait_read, a reset of 1 or 4 cycles begins in the
+wait state of a buffer read that meets a write. The read must then complete
+with the written word in the first cycle after reset, because no write meets
+it on the reset state. In reset_wait_buffer, a reset begins in the wait state
+of a byte or halfword buffer write, which is then performed with its wait
+state again, and a read shows that only its byte lanes changed. Wherever a
+transfer is held over reset, it must be performed in the first cycle after
+it and the next address phase must be taken in that cycle (the second
+cycle of an ERROR response instead).
+
+At every reset the bench checks that ``o_hreadyout``, ``o_hresp`` and
+``o_hrdata`` are low from the first reset cycle and that every other
+output, ``o_rmarker_lane`` and ``o_time`` included, is low from the second.
+``o_time`` must read 0 in the first two cycles after reset and then the
+system time of the previous cycle. The register cases follow time loads only
+in their own model, so they check ``o_time`` in and just after reset.
 
 The STS cases are sts_modes (each position with 1, 2 and 4 segments),
 sts_long_preamble (four segments before the PHR after 1,024 preamble
@@ -147,8 +175,12 @@ repeat_late, repeat_owned_buffer, repeat_flush, repeat_abort,
 repeat_exit_armed, repeat_interval (below the airtime refused, at it
 accepted), repeat_stop_sweep (a stop write and an abort at 16 consecutive
 cycles around the repetition arms, with the release checked against the
-last record or the stop) and reset_modes (reset in CW, PN and repeated-frame mode, each
-followed by an access in the first cycle after reset).
+last record or the stop), reset_modes (reset in CW, PN and repeated-frame mode, each
+with a transfer held over the last reset cycle and an access in the first
+cycle after reset) and reset_wait_push (a reset of 1 to 3 cycles in each of
+the four wait states of a repeated push, which is then answered at once with
+the ``PUSH_INVALID`` ERROR of the reset staging values, the mode left and the
+queue empty, and the mode used again afterwards).
 
 The cases of requests that meet place the two requests in one cycle and in
 the cycle either side of it, and check from an event whose cycle the
