@@ -43,16 +43,16 @@ rx-top-build:
 
 # Directed cases, one process each, JOBS at a time. The cases that fail and
 # stand in the known-issues list run under test-rx-top-known.
-RX_TOP_KNOWN :=
+RX_TOP_KNOWN := edge_lost_after_reloads_12db
 
 test-rx-top: rx-top-build
 	SKIP="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
 
 .PHONY: test-rx-top-known
 test-rx-top-known: rx-top-build
-	$(RX_TOP_BIN) $(RX_TOP_ARGS) $(addprefix --test ,$(RX_TOP_KNOWN))
+	ONLY="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
 
-# Link targets of the receiver's plan, in shards; hours at the full counts, so not in CI
+# Link figures in shards; hours at the full counts, so not in CI
 test-rx-link: rx-top-build
 	sh dv/rx_tb/run_link.sh link $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
 		$(LINK_BEACONS) $(LINK_EDGE) $(LINK_TWO_PATH) $(LINK_NOISE)
@@ -63,4 +63,4 @@ test-rx-curves: rx-top-build
 	sh dv/rx_tb/run_link.sh curves $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
 		$(CURVE_BEACONS) $(CURVE_EBN0)
 
-TESTS += test-rx-top
+TESTS += test-rx-top test-rx-top-known

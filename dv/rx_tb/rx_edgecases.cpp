@@ -1073,15 +1073,15 @@ constexpr double kRakeAfterLockMin = 9 + kCirSymbols + 1;
 constexpr double kRakeAfterLockMax = 1 + 9 + kCirSymbols + 1 + 20.0 / kSymbolSamples;
 
 // After the cut the rake output holds receiver noise alone, far below half the first block's
-// sum at 20 dB. The block that holds the cut, or else the next one, falls below half the first
+// sum at 12 dB and above. The block that holds the cut, or else the next one, falls below half the first
 // block, and the 16th symbol of that block ends at most 32 symbols after the cut. One symbol more
 // covers the symbol that straddles the cut and one the decision that follows it.
 constexpr double kLostWithinSymbols = 2 * 16 + 2;
 
-// A beacon at 20 dB whose air stops after a count of raked symbols, planned from the nominal
+// A beacon at ebn0_db whose air stops after a count of raked symbols, planned from the nominal
 // lock of a preamble that starts in window symbol 1. The window must end SFD_TIMEOUT within
 // kLostWithinSymbols of the cut, long before the SFD limit, and leave no other record.
-void lost_after_cut(Bench& b, int preamble, int64_t raked, int64_t reloads_before) {
+void lost_after_cut(Bench& b, int preamble, int64_t raked, int64_t reloads_before, double ebn0_db) {
   Host h(b);
   h.init();
   watchdog_for(b, preamble + kAcqSymbols + kSfdLimitSymbols + 300);
@@ -1092,7 +1092,7 @@ void lost_after_cut(Bench& b, int preamble, int64_t raked, int64_t reloads_befor
   x.air.clock_ppm = x.air.carrier_ppm;
   x.air.carrier_phase = kTwoPi * fraction(b);
   x.air.noise = true;
-  x.air.ebn0_db = 20.0;
+  x.air.ebn0_db = ebn0_db;
   x.air.seed = b.random();
   x.payload_seed = b.random();
   x.status = AL_RX_SFD_TIMEOUT;
@@ -1178,8 +1178,10 @@ void add_edge_cases(std::vector<Case>& list) {
   add("edge_acquisition_one", acquisition_one, "");
   add("edge_half_sample_1024_plus", [](Bench& b) { half_sample_1024(b, 40.0, 40.0); }, "row 18");
   add("edge_half_sample_1024_inverse", [](Bench& b) { half_sample_1024(b, -40.0, 40.0); }, "row 18");
-  add("edge_lost_before_reload", [](Bench& b) { lost_after_cut(b, 256, 19, 0); }, "");
-  add("edge_lost_after_reloads", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4); }, "");
+  add("edge_lost_before_reload", [](Bench& b) { lost_after_cut(b, 256, 19, 0, 20.0); }, "");
+  add("edge_lost_after_reloads", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4, 20.0); }, "");
+  add("edge_lost_before_reload_12db", [](Bench& b) { lost_after_cut(b, 256, 19, 0, 12.0); }, "");
+  add("edge_lost_after_reloads_12db", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4, 12.0); }, "");
 }
 
 }  // namespace rxtb

@@ -734,10 +734,10 @@ void test_reset_wait_read(Bench& b) {
       b.fail("read held over reset gives 0x%08x%s, expected 0x%08x", beats[1].rdata, beats[1].error ? " with ERROR" : "",
              value);
 
-    // No write's data phase meets the read on the reset state, so it has no wait state
-    if (beats[1].data_cycle != b.reset_end())
-      b.fail("read held over reset completed in cycle %llu, expected %llu, the first after reset",
-             static_cast<unsigned long long>(beats[1].data_cycle), static_cast<unsigned long long>(b.reset_end()));
+    // The held read starts its RAM read when reset ends, so it waits one cycle
+    if (beats[1].data_cycle != b.reset_end() + 1)
+      b.fail("read held over reset completed in cycle %llu, expected %llu, the second after reset",
+             static_cast<unsigned long long>(beats[1].data_cycle), static_cast<unsigned long long>(b.reset_end() + 1));
     if (beats[2].addr_cycle != beats[1].data_cycle || beats[2].error || beats[2].rdata != 0)
       b.fail("STATUS with address phase in cycle %llu reads 0x%08x after reset", static_cast<unsigned long long>(beats[2].addr_cycle),
              beats[2].rdata);

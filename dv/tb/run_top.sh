@@ -16,6 +16,14 @@ long=" ${AL_LONG_CASES:-} "
 
 tests=$($bin $args --list) || { echo "cannot list the tests"; echo "0 passed, 1 failed"; exit 1; }
 
+# Keep only the cases named in ONLY where it is set, each of which must exist
+if [ -n "${ONLY+set}" ]; then
+  for name in $ONLY; do
+    case " $(echo $tests) " in *" $name "*) ;; *) echo "FAIL $name (no such case)"; echo "0 passed, 1 failed"; exit 1 ;; esac
+  done
+  tests=$ONLY
+fi
+
 # Leave out the cases named in SKIP, which run under a target of their own
 if [ -n "${SKIP:-}" ]; then
   tests=$(for name in $tests; do case " $SKIP " in *" $name "*) ;; *) echo "$name" ;; esac; done)
