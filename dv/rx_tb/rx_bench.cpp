@@ -161,6 +161,10 @@ void Bench::monitor() {
   if (top_->i_rst_n == 0) {
     if (!in_reset_) {
       in_reset_ = true;
+      reset_start_ = cycle_;
+      reset_start_ready_ = top_->o_hreadyout != 0;
+      reset_start_resp_ = top_->o_hresp != 0;
+      reset_start_rdata_ = top_->o_hrdata;
     } else if (top_->o_hreadyout || top_->o_hresp || top_->o_irq || top_->o_rx_en || top_->o_hrdata) {
       fail("output not low in reset");
     }

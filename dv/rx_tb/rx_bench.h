@@ -65,6 +65,12 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx>, public runner::CaseLog<Benc
   bool in_reset() const { return in_reset_; }
   uint64_t reset_end() const { return reset_end_; }
 
+  // AHB-Lite outputs in the first cycle of the latest reset
+  uint64_t reset_start() const { return reset_start_; }
+  bool reset_start_ready() const { return reset_start_ready_; }
+  bool reset_start_resp() const { return reset_start_resp_; }
+  uint32_t reset_start_rdata() const { return reset_start_rdata_; }
+
   // ADC model: one word every second cycle from the source, always or only while o_rx_en
   // has been high for settle cycles
   void set_source(std::shared_ptr<Source> source) { source_ = std::move(source); }
@@ -107,6 +113,10 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx>, public runner::CaseLog<Benc
   uint64_t watchdog_ = 0;
   bool in_reset_ = false;
   uint64_t reset_end_ = 0;
+  uint64_t reset_start_ = 0;
+  bool reset_start_ready_ = false;
+  bool reset_start_resp_ = false;
+  uint32_t reset_start_rdata_ = 0;
 
   // ADC and transmitter enable
   std::shared_ptr<Source> source_;
