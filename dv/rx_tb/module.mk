@@ -7,6 +7,7 @@ RX_TOP_SRC := dv/rx_tb/rx_bench.cpp dv/rx_tb/rx_sources.cpp dv/rx_tb/rx_host.cpp
 	dv/rx_tb/rx_status.cpp dv/rx_tb/rx_hostcases.cpp dv/rx_tb/rx_link.cpp dv/rx_tb/rx_main.cpp \
 	dv/rx_channel/channel.cpp
 RX_TOP_SRC += dv/rx_tb/rx_covercases.cpp dv/rx_tb/rx_synccases.cpp dv/rx_tb/rx_edgecases.cpp
+RX_TOP_SRC += dv/rx_tb/rx_resetcases.cpp
 RX_TOP_HDR := dv/rx_tb/rx_bench.h dv/rx_tb/rx_sources.h dv/rx_tb/rx_host.h dv/rx_tb/rx_cases.h \
 	dv/rx_channel/channel.h dv/ahb/ahb_bfm.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/common/case_log.h \
 	dv/common/case_run.h

@@ -378,6 +378,7 @@ std::vector<Case> directed_cases() {
   add_cover_cases(list);
   add_sync_cases(list);
   add_edge_cases(list);
+  add_reset_cases(list);
   return list;
 }
 
