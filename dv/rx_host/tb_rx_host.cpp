@@ -1085,24 +1085,27 @@ void test_reset(Bench& b) {
     int64_t when = k == 0 ? static_cast<int64_t>(w.c_d) + 50 : (k == 1 ? w.c_open + 10 : p.phr + 12);
     b.run_until(static_cast<uint64_t>(when));
 
-    // The last reset cycle carries an address phase, the first cycle after it another
-    std::vector<Beat> in_reset(1);
-    in_reset[0].addr = k == 1 ? AL_RX_STATUS_OFFSET : AL_RX_W_LEAD_OFFSET;
-    in_reset[0].write = k != 1;
-    in_reset[0].wdata = 0x123;
+    // The last reset cycle carries an address phase, the first cycle after it the next one
+    std::vector<Beat> around(3);
+    around[0].addr = k == 1 ? AL_RX_STATUS_OFFSET : AL_RX_W_LEAD_OFFSET;
+    around[0].write = k != 1;
+    around[0].wdata = 0x123;
+    around[1].addr = AL_RX_W_ACQ_OFFSET;
+    around[2].addr = AL_RX_W_LEAD_OFFSET;
     int64_t reset_start = static_cast<int64_t>(b.cycle());
-    b.reset_with_transfers(4, in_reset);
-    std::vector<Beat> after(2);
-    after[0].addr = AL_RX_W_ACQ_OFFSET;
-    after[1].addr = AL_RX_W_LEAD_OFFSET;
-    b.transfer(after);
-    int64_t reset_end = static_cast<int64_t>(b.cycle());
-    if (in_reset[0].error || after[0].error || after[1].error) b.fail("access around reset got ERROR");
-    if (k == 1 && in_reset[0].rdata != 0) b.fail("STATUS read presented in reset returned 0x%x", in_reset[0].rdata);
-    if (after[0].rdata != AL_RX_W_ACQ_RESET) b.fail("W_ACQ not at its reset value after reset");
+    b.reset_with_transfers(4, around);
+    int64_t reset_end = reset_start + 4;
+    if (static_cast<int64_t>(around[0].addr_cycle) != reset_end - 1)
+      b.fail("address phase in cycle %" PRIu64 ", the last reset cycle is %" PRId64, around[0].addr_cycle, reset_end - 1);
+    if (static_cast<int64_t>(around[1].addr_cycle) != reset_end)
+      b.fail("W_ACQ read's address phase in cycle %" PRIu64 ", reset ended with cycle %" PRId64, around[1].addr_cycle,
+             reset_end);
+    if (around[0].error || around[1].error || around[2].error) b.fail("access around reset got ERROR");
+    if (k == 1 && around[0].rdata != 0) b.fail("STATUS read presented in reset returned 0x%x", around[0].rdata);
+    if (around[1].rdata != AL_RX_W_ACQ_RESET) b.fail("W_ACQ not at its reset value in the first cycle after reset");
     uint32_t want_lead = k == 1 ? 0 : 0x123;
-    if (after[1].rdata != want_lead) b.fail("W_LEAD reads 0x%x after reset, expected 0x%x", after[1].rdata, want_lead);
-    b.expect_rx_en(reset_start + 1, reset_end, false, "reset in a window");
+    if (around[2].rdata != want_lead) b.fail("W_LEAD reads 0x%x after reset, expected 0x%x", around[2].rdata, want_lead);
+    b.expect_rx_en(reset_start + 1, static_cast<int64_t>(b.cycle()), false, "reset in a window");
     b.idle(20);
     if (b.read(AL_RX_STATUS_OFFSET) != 0 || b.read(AL_RX_REC_COUNT_OFFSET) != 0 || b.read(AL_RX_ERROR_OFFSET) != 0)
       b.fail("state left after reset");
