@@ -321,6 +321,9 @@ void reset_mid_frame(Bench& b) {
   b.reset_with_transfers(6, beats);
   h.reset_model();
   h.forget(w.buffer, static_cast<size_t>(x.desc.psdu_len));
+  if (beats[1].addr_cycle != b.reset_end())
+    b.fail("REC_COUNT read's address phase in cycle %" PRIu64 ", reset ended with cycle %" PRIu64, beats[1].addr_cycle,
+           b.reset_end());
   if (beats[0].error || beats[0].rdata != 0) b.fail("STATUS after reset reads 0x%08x", beats[0].rdata);
   if (beats[1].error || beats[1].rdata != 0) b.fail("REC_COUNT after reset reads 0x%08x", beats[1].rdata);
   if (beats[2].error || beats[3].rdata != AL_RX_IRQ_DONE) b.fail("IRQ_ENABLE write in the first cycle after reset lost");
@@ -331,7 +334,9 @@ void reset_mid_frame(Bench& b) {
   h.check_buffer(0, "buffer 0 after reset");
   h.check_buffer(1, "buffer 1 after reset");
 
-  // Reset in SEARCH, then a start in the first cycle after reset and a good reception
+  // Reset in SEARCH with a STATUS read held over the last reset cycle and a start in the first
+  // cycle after it, which the W_ registers at their reset values make CONFIG_INVALID; then a
+  // good reception
   b.set_source(quiet_noise(b, 6));
   WindowConfig s;
   s.timeout = 40 * kSym;
@@ -339,9 +344,21 @@ void reset_mid_frame(Bench& b) {
   h.watch(w, w.c_t, [](const Window& now) { return now.phase_now == kPhaseSearch; });
   b.idle(100);
   b.note("reset in SEARCH");
-  std::vector<Beat> restart = {beat_of(AL_RX_STATUS_OFFSET)};
+  std::vector<Beat> restart = {beat_of(AL_RX_STATUS_OFFSET), beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START),
+                               beat_of(AL_RX_STATUS_OFFSET)};
   b.reset_with_transfers(4, restart);
   h.reset_model();
+  if (restart[0].error || restart[0].rdata != 0)
+    b.fail("STATUS read held over reset returns 0x%08x%s", restart[0].rdata, restart[0].error ? " (ERROR)" : "");
+  if (restart[1].addr_cycle != b.reset_end())
+    b.fail("start's address phase in cycle %" PRIu64 ", reset ended with cycle %" PRIu64, restart[1].addr_cycle,
+           b.reset_end());
+  if (!restart[1].error) b.fail("start in the first cycle after reset taken with the W_ registers at reset");
+  if (restart[2].rdata != 0) b.fail("STATUS reads 0x%08x after the start in the first cycle after reset", restart[2].rdata);
+  uint32_t error = h.read_error(true);
+  if (error != AL_RX_ERROR_CONFIG_INVALID)
+    b.fail("ERROR reads 0x%02x after the start in the first cycle after reset, expected 0x%02x", error,
+           AL_RX_ERROR_CONFIG_INVALID);
   h.init();
   Beacon y;
   y.desc = beacon(128, 1, 128, 18, 2, 0x2F, 0x5151);
