@@ -515,9 +515,10 @@ Receiver test targets
        overflow of TIMEOUT and OK records, a pop and a W1C in the record write
        cycle, the record readable two cycles after the ending cycle. RX_STOP in
        every phase, in the ending cycle and after it, events meeting in one
-       cycle, reset in three phases with an access in the last reset cycle and
-       one in the first cycle after, a start in the record write cycle, and
-       configuration writes during a window.
+       cycle, reset in three phases with a transfer held over the last reset
+       cycle and the next one's address phase in the first cycle after, a
+       start in the record write cycle, and configuration writes during a
+       window.
      - the bench's own model of the specification's window, record and buffer
        rules, and ADC samples tagged with their absolute time
    * - ``test-rx-top``
@@ -971,9 +972,15 @@ Receiver top-level cases
      - two blinks while a window waits for ``T_open``, the second ending in
        ``c_r - 2``, and the beacon then received
    * - reset_mid_frame
-     - reset in ``DATA`` and in ``SEARCH`` with records stored, a transfer
-       held over the last reset cycle and accesses in the first cycle after
-       it, buffer contents kept, then a beacon received
+     - reset in the PHR in ``DATA`` with a record stored, and in
+       ``SEARCH``, each with a ``STATUS`` read held over the last reset cycle,
+       which must read 0. After the reset in ``DATA`` a ``REC_COUNT`` read in
+       the first cycle after reset reads 0, an ``IRQ_ENABLE`` write right
+       after it takes effect, ``o_rx_en`` and ``o_irq`` stay low, and the
+       buffers keep their contents outside the PSDU. After the one in
+       ``SEARCH`` a start in the first cycle after reset is refused with
+       ``CONFIG_INVALID`` alone, because the ``W_`` registers are back at
+       their reset values, and a beacon is then received.
    * - config_latched
      - ``W_`` writes during a window leave it alone and take effect in the next
        window
@@ -1112,6 +1119,62 @@ Receiver top-level cases
        cycle that finds the SFD and in the cycle before. The first ABORTED
        record must carry the timestamp, first path, peak and carrier offset
        of the reference, the second none of them.
+   * - reset_acquisition
+     - a window opened 60 symbols before a 128-symbol preamble, reset 10
+       symbols into the preamble, with ``STATUS`` reading ``SEARCH`` in the
+       cycle before the reset, then a beacon received straight away
+   * - reset_estimate
+     - reset 14 symbols after lock, in the channel estimate, with ``STATUS``
+       reading ``SFD`` in the cycle before, then a beacon received straight
+       away
+   * - reset_phr, reset_payload
+     - reset at the ADC word of the middle chip of the PHR, and of the
+       payload of a 60-byte PSDU, with ``STATUS`` reading ``DATA`` in the
+       cycle before, then a beacon received straight away and the other
+       buffer unchanged
+   * - reset_data_first, reset_data_phr0
+     - a clean beacon received once to find its first ``DATA`` cycle, then
+       sent again from a cycle of the same parity and reset in that cycle
+       (``STATUS`` reads ``SFD`` in the cycle before), or 1, 40, 120, 250 and
+       400 cycles after it, across the final weight load and PHR symbol 0.
+       The case fails if the repeated window's lock or first ``DATA`` cycle
+       moved. Each reset is followed by a beacon received straight away.
+   * - reset_held_records
+     - two OK records hold both buffers (a start is refused with
+       ``NO_BUFFER``), then reset with a ``STATUS`` read held over the last
+       reset cycle. That read and ``STATUS``, ``REC_COUNT``, ``REC_STATUS``
+       and ``IRQ_STATUS`` from the first cycle after reset read 0, and both
+       PSDUs read as received. The next beacon must take buffer 0 and the one
+       after it buffer 1, and the PSDU in buffer 1 is still readable between
+       them.
+   * - reset_subword_write
+     - byte and halfword writes to both RX buffers, with reset from the
+       first cycle of the data phase, the read-modify-write's wait state.
+       ``o_hreadyout``, ``o_hresp`` and ``o_hrdata`` must be low in that
+       cycle, and the data phase held until reset ends and then performed
+       from its start: OKAY after one wait state, the word holding the
+       written lanes over its old contents, and ``ERROR`` at 0.
+   * - reset_read_after_write
+     - a word write to an RX buffer followed by a read of the same word,
+       whose data phase waits a cycle, with reset from that cycle. The bus
+       outputs are low in the first reset cycle, and the read is held
+       through the reset and returns the written word with OKAY.
+   * - reset_other_slave
+     - another slave's read whose data phase waits through every reset
+       cycle, from its first cycle or from two cycles before reset, and ends
+       in the first cycle after reset. The receiver's ``W_ACQ`` read has its
+       address phase in that cycle and returns the reset value, and a
+       ``W_LEAD`` write and read back follow.
+
+After each reset in reset_acquisition to reset_data_phr0, the ``W_PHY``
+write has its address phase in the last reset cycle, so its data phase is
+held over it, ``W_SCRAMBLER`` follows in the first cycle after reset, then
+``W_TIMEOUT`` and the start of an immediate window, whose data phase must be
+the third cycle after reset. A start in the first cycle after reset would be
+refused with ``CONFIG_INVALID``, because ``SFD`` and ``W_SCRAMBLER`` reset
+to 0. ``STATUS`` then reads ``PENDING`` with buffer 0 owned, and the beacon,
+on the air across the reset, gets every check of a received beacon. Its record
+must be the only one in the FIFO.
 
 Where an edge case checks the record's peak magnitude, the expected value is
 the window sum of the path's strongest tap taken from the channel's quantised
@@ -1166,7 +1229,12 @@ with chosen RS symbols inverted before the encoder.
        reset, every output idle
      - reset_phases (``SEARCH``, ``SFD``, payload in ``DATA``, ``DECODE``);
        reset_mid_frame (``SEARCH`` and the PHR in ``DATA``, with a transfer
-       held over the last reset cycle)
+       held over the last reset cycle); reset_acquisition, reset_estimate,
+       reset_phr, reset_payload, reset_data_first and reset_data_phr0, each
+       followed by a beacon received straight away
+   * - reset with records held, and reset while a data phase waits
+     - reset_held_records; reset_subword_write, reset_read_after_write and
+       reset_other_slave
 
 For a timing step the case works out, from the channel's placement of every
 pulse, how many samples a grid kept on the ADC sample nearest to the first
