@@ -4,11 +4,13 @@ Known issues
 This list holds every missed target, every failing or missing test and every
 weakness found in the code on the main line, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
-at present only ``test-rx-sync-edges`` (First path at the rake window's
-edges, below). Every feature of the transmitter's requirements and of the
+at present ``test-rx-sync-edges`` (First path at the rake window's edges,
+below) and ``test-rx-top-known`` (Lost-preamble check after a weight reload,
+below). Every feature of the transmitter's requirements and of the
 beacon receiver's plan is built. Release 1.2 misses the receiver's AWGN
-target in the 512-chip, 124.8 MHz mode, and its lost-preamble check stops
-working after the first weight reload, as listed under Beacon receiver.
+target in the 512-chip, 124.8 MHz mode, and its lost-preamble check misses a
+fade after the weight reloads unless the beacon is strong, as listed under
+Beacon receiver.
 
 Transmitter weaknesses
 ----------------------
@@ -132,18 +134,30 @@ Beacon receiver
    * - Lost-preamble check after a weight reload
      - The SFD unit sums the rake output's magnitude in blocks of 16
        symbols and reports a lost preamble when a block falls below half the
-       first block. The first block is raked with the estimate's weights,
-       and every reload scales the weights to a fixed range, 5 to 30 times
-       larger in the traced windows, so after the first reload the check
-       never fired in any of 38 traced windows. A missed SFD therefore runs
-       on until the pattern matches by chance in the frame or after it (55
-       of the run's 81 lost beacons ended PHR_ERROR that way) or until the
-       SFD limit (SFD_TIMEOUT), where the plan expects SFD_TIMEOUT within
-       16 symbols of the fade. It costs no beacon, since the SFD was already
-       missed, and no OK record in the run carried a wrong PSDU, but the
-       window stays open and the record's status is PHR_ERROR rather than
-       SFD_TIMEOUT. The reference must be taken again after each reload or
-       the magnitude scaled to the weights. It is not mended in release 1.2.
+       first block, which is raked with the estimate's weights. Every reload
+       scales the weights to a fixed range, 5 to 30 times larger in windows
+       traced with probes that are not in the repository, so after the
+       reloads a block of noise alone reaches half the reference unless the
+       beacon was strong. In ``test-rx-top``, a beacon whose air is cut about
+       19 raked symbols in, before the first reload, ends SFD_TIMEOUT 13.4
+       symbols after the cut at 20 dB and at 12 dB
+       (``edge_lost_before_reload`` and ``edge_lost_before_reload_12db``).
+       Cut after four reloads, the window ends 29.4 symbols after the cut at
+       20 dB (``edge_lost_after_reloads``, within its bound of 34), but at
+       12 dB it runs on to a false SFD and a PHR_ERROR record
+       (``edge_lost_after_reloads_12db``, a known failure that
+       ``test-rx-top-known`` runs). At 8 dB, two trial draws of the cut
+       before the first reload also ran on, so at the link run's level even
+       the first block's reference does not detect a fade. These trial draws
+       are not a committed case. A missed SFD therefore runs on until the
+       pattern matches by chance in the frame or after it (55 of the link
+       run's 81 lost beacons ended PHR_ERROR that way) or until the SFD
+       limit. It costs no beacon, since the SFD was already missed, and no OK
+       record in the run carried a wrong PSDU, but the window stays open and
+       the record's status is PHR_ERROR rather than SFD_TIMEOUT. The
+       reference must be taken again after each reload or the magnitude
+       scaled to the weights, and the rule needs a lower fraction at 8 dB.
+       It is not mended in release 1.2.
    * - First-path timestamps in the two-path channel
      - Two-path beacons at Eb/N0 10 dB whose first path is half the later
        one, 5 to 25 samples earlier, met the frame-error target (2 of 1,000

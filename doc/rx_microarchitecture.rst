@@ -1349,8 +1349,8 @@ A later block whose sum is below ``floor(R / 2)`` ends the search with
 ``o_lost`` at its 16th symbol, together with ``o_grid_stop``. The SFD limit
 itself is counted by the window control. Note that ``R`` is not taken again
 when the weights are reloaded. A reload scales the weights up, so in release
-1.2 the check does not fire after the first reload (Known issues, Beacon
-receiver).
+1.2 the check misses a fade after the reloads unless the beacon is strong
+(Known issues, Lost-preamble check after a weight reload).
 
 Symbol schedule
 ~~~~~~~~~~~~~~~

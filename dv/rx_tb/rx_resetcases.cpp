@@ -437,7 +437,8 @@ void reset_subword_write(Bench& b) {
 }
 
 // A buffer read whose address phase meets a word write's data phase waits one cycle; reset begins
-// in that cycle. The read is performed after reset and returns the word the write left.
+// in that cycle. The read starts its RAM read when reset ends, so it ends one cycle later with the
+// word the write left.
 void reset_read_after_write(Bench& b) {
   Host h(b);
   h.init();
@@ -456,9 +457,9 @@ void reset_read_after_write(Bench& b) {
       b.fail("%s: bench: the write's data phase (cycle %" PRIu64 ") does not meet the read's address phase", what,
              write.data_cycle);
     if (read.error) b.fail("%s: held read got ERROR", what);
-    if (read.data_cycle < b.reset_end())
-      b.fail("%s: held read ended in cycle %" PRIu64 ", before reset ended with cycle %" PRIu64, what, read.data_cycle,
-             b.reset_end());
+    if (read.data_cycle != b.reset_end() + 1)
+      b.fail("%s: held read ended in cycle %" PRIu64 ", expected %" PRIu64 ", one wait after its RAM read starts at the end "
+             "of reset", what, read.data_cycle, b.reset_end() + 1);
     if (read.rdata != value) b.fail("%s: held read returns 0x%08x, the write left 0x%08x", what, read.rdata, value);
     if (held.done[2].error || held.done[2].rdata != value)
       b.fail("%s: word reads 0x%08x after reset, expected 0x%08x", what, held.done[2].rdata, value);

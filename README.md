@@ -145,7 +145,9 @@ it misses the AWGN target: at Eb/N0 8 dB 30 of 1,000 beacons were lost
 (3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode. Known
 issues lists what else is open, of which these matter most:
 
-- The lost-preamble check stops working after the first weight reload.
+- The lost-preamble check misses a fade after the weight reloads unless the
+  beacon is strong (`edge_lost_after_reloads_12db`, run by
+  `test-rx-top-known`, is a known failure in CI).
 - `test-rx-sync-edges` is a known failure in CI. With the first path on the
   rake window's edge taps (0 or 31), the PHR starts up to 0.86 sample off,
   against the bench's limit of a quarter sample.
