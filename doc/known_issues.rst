@@ -144,9 +144,10 @@ Beacon receiver
        (``edge_lost_before_reload`` and ``edge_lost_before_reload_12db``).
        Cut after four reloads, the window ends 29.4 symbols after the cut at
        20 dB (``edge_lost_after_reloads``, within its bound of 34), but at
-       12 dB it runs on to a false SFD and a PHR_ERROR record
+       12 dB it runs on to the SFD limit, 810 symbols after the cut
        (``edge_lost_after_reloads_12db``, a known failure that
-       ``test-rx-top-known`` runs). At 8 dB, two trial draws of the cut
+       ``test-rx-top-known`` runs), and two trial draws at 12 dB ran on to a
+       false SFD and a PHR_ERROR record. At 8 dB, two trial draws of the cut
        before the first reload also ran on, so at the link run's level even
        the first block's reference does not detect a fade. These trial draws
        are not a committed case. A missed SFD therefore runs on until the

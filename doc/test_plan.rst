@@ -1184,9 +1184,10 @@ Receiver top-level cases
      - the same with a 1,024-symbol preamble cut about 195 raked symbols in,
        after the reload at a count of 192
    * - edge_lost_before_reload_12db, edge_lost_after_reloads_12db
-     - the same two cuts at Eb/N0 12 dB. The cut after four reloads fails
-       (a known failure, run by ``test-rx-top-known``), while the cut before
-       the first reload passes
+     - the same two cuts at Eb/N0 12 dB. The cut before the first reload
+       passes (SFD_TIMEOUT 13.4 symbols after the cut). The cut after four
+       reloads fails, with SFD_TIMEOUT only at the SFD limit, 810 symbols
+       after the cut (a known failure, run by ``test-rx-top-known``)
    * - reset_acquisition
      - a window opened 60 symbols before a 128-symbol preamble, reset 10
        symbols into the preamble, with ``STATUS`` reading ``SEARCH`` in the
