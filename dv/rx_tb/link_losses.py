@@ -17,7 +17,7 @@ DATA_SYMBOLS_512 = 296
 TWO_SAMPLES = 2 * SAMPLE_UNITS
 MODES = ["512 chips 62.4 MHz", "512 chips 124.8 MHz", "128 chips 62.4 MHz", "128 chips 124.8 MHz"]
 EDGE_MODE = 1
-SETS = ["awgn", "edge", "two_path", "noise"]
+BEACON_SETS = ["awgn", "edge", "long", "two_path"]
 
 NOTE = re.compile(r"^  \[link-(\d+)\] cycle (\d+): (.*)$")
 DETAIL = re.compile(
@@ -26,7 +26,7 @@ DETAIL = re.compile(
 LOSS = re.compile(r"^(\w+) beacon, (.*) at (-?[\d.]+) ppm: (\w+)(, PSDU wrong)?$")
 NOISE_NOTE = re.compile(r"^noise window (\d+) ended (\w+)$")
 BEACON = re.compile(
-    r"^BEACON (\w+) (-?[\d.]+) (\d) (-?[\d.]+) (\w+) ([01]) (-|-?[\d.]+) (-|-?[\d.]+) (-|-?\d+) ([\d.]+) (\d+)$")
+    r"^BEACON (\w+) (-?[\d.]+) (\d) (-?[\d.]+) (\w+) ([01]) (-|-?[\d.]+) (-|-?[\d.]+) (-|-?\d+) ([\d.]+) (\d+)((?: \d+)*)$")
 NOISE = re.compile(r"^NOISE (\d+) (\d) (\w+) ([\d.]+)$")
 OTHER = [
     re.compile(r"^link shard (\d+) of (\d+): W_ACQ 0x[0-9a-f]+, W_CIR 0x[0-9a-f]+$"),
@@ -268,9 +268,9 @@ def main():
         return 1
 
     # Tabulate by set and mode
-    print("\n%-9s %-20s %7s %5s %12s %10s %6s" % ("set", "mode", "beacons", "lost", "before SFD", "after SFD",
-                                                 "other"))
-    for name in SETS[:3]:
+    print("\n%-9s %-20s %7s %5s %12s %10s %6s %10s" % ("set", "mode", "beacons", "lost", "before SFD", "after SFD",
+                                                      "other", "PHR_ERROR"))
+    for name in BEACON_SETS:
         for m in range(len(MODES)):
             group = [b for b in beacons if b.set == name and b.mode == m]
             if not group:
@@ -278,8 +278,10 @@ def main():
             lost = [b for b in group if not b.good]
             before = [b for b in lost if b.status in ("TIMEOUT", "SFD_TIMEOUT")]
             after = [b for b in lost if b.detail is not None]
-            print("%-9s %-20s %7d %5d %12d %10d %6d" % (name, MODES[m], len(group), len(lost), len(before),
-                                                        len(after), len(lost) - len(before) - len(after)))
+            phr = [b for b in lost if b.status == "PHR_ERROR"]
+            print("%-9s %-20s %7d %5d %12d %10d %6d %10d" % (name, MODES[m], len(group), len(lost), len(before),
+                                                             len(after), len(lost) - len(before) - len(after),
+                                                             len(phr)))
     other = [w for w in noise if w[3] != "TIMEOUT"]
     print("noise windows: %d, %d ended other than TIMEOUT" % (len(noise), len(other)))
 

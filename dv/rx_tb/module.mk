@@ -14,9 +14,11 @@ RX_TOP_RTL := $(shell cat $(RX_TOP_F) dv/models/models.f 2>/dev/null)
 RX_TOP_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Link figures and curves outside CI: beacons at 8 dB, 512-chip 124.8 MHz beacons at each offset
-# limit, two-path beacons, noise-only windows, and curve beacons at each Eb/N0 point
+# limit, 1,024-symbol-preamble beacons at the offset limits, two-path beacons, noise-only windows,
+# and curve beacons at each Eb/N0 point
 LINK_BEACONS ?= 1000
 LINK_EDGE ?= 100
+LINK_LONG ?= 100
 LINK_TWO_PATH ?= 1000
 LINK_NOISE ?= 1000
 LINK_SHARDS ?= $(JOBS)
@@ -55,7 +57,7 @@ test-rx-top-known: rx-top-build
 # Link targets of the receiver's plan, in shards; hours at the full counts, so not in CI
 test-rx-link: rx-top-build
 	sh dv/rx_tb/run_link.sh link $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) $(LINK_SHARDS) "$(RX_TOP_ARGS) $(LINK_ARGS)" \
-		$(LINK_BEACONS) $(LINK_EDGE) $(LINK_TWO_PATH) $(LINK_NOISE)
+		$(LINK_BEACONS) $(LINK_EDGE) $(LINK_TWO_PATH) $(LINK_NOISE) $(LINK_LONG)
 
 # Frame-error and timestamp curves over Eb/N0, tables in the build folder; hours, so not in CI
 .PHONY: test-rx-curves

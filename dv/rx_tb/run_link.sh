@@ -15,10 +15,14 @@ case "$kind" in
     edge=$2
     two_path=$3
     noise=$4
-    options="--beacons $beacons --edge $edge --two-path $two_path --noise $noise"
-    items=$((beacons + 2 * edge + two_path))
+    long=${5:-0}
+    options="--beacons $beacons --edge $edge --long $long --two-path $two_path --noise $noise"
+
+    # A long-preamble beacon takes the time of about two short ones
+    items=$((beacons + 2 * edge + 2 * long + two_path))
     windows=$noise
     echo "link: $beacons beacons at 8 dB, $edge at +40 and $edge at -40 ppm in the 512-chip 124.8 MHz mode," \
+      "$long with 1,024-symbol preambles at 8 dB and +40 or -40 ppm over every mode," \
       "$two_path two-path beacons at 10 dB with the first path at 0.5 of the later one, $noise noise-only windows," \
       "$shards shards, $jobs at a time"
     ;;
@@ -66,9 +70,30 @@ done
 
 if [ "$kind" = link ]; then
   cat "$dir"/link-*.log | awk -v missing="$missing" -v shards="$shards" -v elapsed="$elapsed" \
-    -v want_awgn="$beacons" -v want_edge="$((2 * edge))" -v want_two="$two_path" -v want_noise="$noise" '
+    -v want_awgn="$beacons" -v want_edge="$((2 * edge))" -v want_long="$long" -v want_two="$two_path" \
+    -v want_noise="$noise" '
     function abs(x) { return x < 0 ? -x : x }
     function rate(a, b) { return b > 0 ? a / b : 0 }
+
+    # Count one beacon under group k
+    function tally(k) {
+      n[k]++; tsec[k] += $11
+      if (!good) e[k]++
+      if (status == "OK") { r[k]++; if (abs($9) <= 64) w[k]++ }
+      if (status == "TIMEOUT" || status == "SFD_TIMEOUT") before[k]++
+      else if (!good && (status == "OK" || status == "PHR_ERROR" || status == "CRC_ERROR")) after[k]++
+      else if (!good) other[k]++
+      if (status == "PHR_ERROR") phr[k]++
+      if ((status == "OK" || status == "CRC_ERROR") && NF >= 14 && $14 != $13) length_wrong[k]++
+      if ($8 != "-") {
+        locked[k]++; acq_sum[k] += $8
+        if (!(k in acq_max) || $8 + 0 > acq_max[k]) acq_max[k] = $8 + 0
+      }
+    }
+    function lock_text(k) {
+      if (locked[k] == 0) return "no window locked"
+      return sprintf("lock %.1f symbols on average and %.1f at most over %d locked", acq_sum[k] / locked[k], acq_max[k], locked[k])
+    }
     BEGIN {
       name[0] = "512 chips 62.4 MHz"; name[1] = "512 chips 124.8 MHz"
       name[2] = "128 chips 62.4 MHz"; name[3] = "128 chips 124.8 MHz"
@@ -76,20 +101,12 @@ if [ "$kind" = link ]; then
     }
     /^BEACON / {
       set = $2; mode = $4; status = $6; good = status == "OK" && $7 == 1
-      key = set == "edge" ? ($5 > 0 ? "+40" : "-40") : mode
-      n[set]++; n[set, key]++; tsec[set] += $11; tsec[set, key] += $11
-      if (!good) { e[set]++; e[set, key]++ }
+      sign = $5 > 0 ? "+40" : "-40"
+      key = set == "edge" ? sign : mode
+      tally(set); tally(set SUBSEP key)
+      if (set == "long") { tally(set SUBSEP sign); tally(set SUBSEP mode SUBSEP sign) }
       if (status == "OK") {
-        r[set]++; r[set, key]++
-        if (abs($9) <= 64) { w[set]++; w[set, key]++ }
         fix[set] += $12; if ($12 > 0) fixed[set]++; if ($12 > fix_max[set]) fix_max[set] = $12
-      }
-      if (status == "TIMEOUT" || status == "SFD_TIMEOUT") before[set, key]++
-      else if (!good && (status == "OK" || status == "PHR_ERROR" || status == "CRC_ERROR")) after[set, key]++
-      else if (!good) other[set, key]++
-      if ($8 != "-") {
-        locked[set, key]++; acq_sum[set, key] += $8
-        if (!((set, key) in acq_max) || $8 > acq_max[set, key]) acq_max[set, key] = $8
       }
       if ($10 != "-") {
         gaps++
@@ -103,17 +120,19 @@ if [ "$kind" = link ]; then
     /^  FAIL / { bench_fail++ }
     END {
       # AWGN set over all modes and per mode
-      printf "AWGN 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
-        n["awgn"], e["awgn"], rate(e["awgn"], n["awgn"]), tsec["awgn"]
-      printf "AWGN 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
-        w["awgn"], r["awgn"], rate(w["awgn"], r["awgn"])
-      for (m = 0; m < 4; m++)
-        printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after, %.0f s\n", \
-          name[m], n["awgn", m], e["awgn", m], rate(e["awgn", m], n["awgn", m]), w["awgn", m], r["awgn", m], \
-          before["awgn", m], after["awgn", m], tsec["awgn", m]
+      if (want_awgn > 0) {
+        printf "AWGN 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
+          n["awgn"], e["awgn"], rate(e["awgn"], n["awgn"]), tsec["awgn"]
+        printf "AWGN 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
+          w["awgn"], r["awgn"], rate(w["awgn"], r["awgn"])
+        for (m = 0; m < 4; m++)
+          printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after, %.0f s\n", \
+            name[m], n["awgn", m], e["awgn", m], rate(e["awgn", m], n["awgn", m]), w["awgn", m], r["awgn", m], \
+            before["awgn", m], after["awgn", m], tsec["awgn", m]
+      }
 
       # Edge mode at the offset limits
-      for (s = 0; s < 2; s++) {
+      for (s = 0; s < 2 && want_edge > 0; s++) {
         k = s ? "-40" : "+40"
         printf "512 chips 124.8 MHz at %s ppm: %d beacons, %d frame errors (%.4f), lost %d before the SFD (%.4f) and %d after (%.4f)", \
           k, n["edge", k], e["edge", k], rate(e["edge", k], n["edge", k]), before["edge", k], \
@@ -127,27 +146,67 @@ if [ "$kind" = link ]; then
           printf "  %s ppm: no window locked, so no acquisition time\n", k
       }
 
-      printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples, %.0f s\n", \
-        n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], tsec["two_path"]
-      printf "noise only: %d windows, %d records other than TIMEOUT (target 0), %.0f s\n", nw, no, tn
-      split("awgn edge two_path", kinds, " ")
-      for (i = 1; i <= 3; i++)
+      # Long preambles at the offset limits, per offset and per mode
+      if (want_long > 0) {
+        printf "1,024-symbol preamble 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
+          n["long"], e["long"], rate(e["long"], n["long"]), tsec["long"]
+        printf "1,024-symbol preamble 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
+          w["long"], r["long"], rate(w["long"], r["long"])
+        for (s = 0; s < 2; s++) {
+          k = s ? "-40" : "+40"
+          printf "  at %s ppm: %d beacons, %d frame errors (%.4f), lost %d before the SFD and %d after", \
+            k, n["long", k], e["long", k], rate(e["long", k], n["long", k]), before["long", k], after["long", k]
+          if (other["long", k] > 0) printf ", %d other", other["long", k]
+          printf ", %d of %d timestamps within two samples, %s, %.0f s\n", w["long", k], r["long", k], \
+            lock_text("long" SUBSEP k), tsec["long", k]
+          for (m = 0; m < 4; m++) {
+            c = "long" SUBSEP m SUBSEP k
+            printf "    %s at %s ppm: %d beacons, %d frame errors, lost %d before the SFD and %d after, %d of %d timestamps within two samples, %s\n", \
+              name[m], k, n[c], e[c], before[c], after[c], w[c], r[c], lock_text(c)
+          }
+        }
+      }
+
+      if (want_two > 0)
+        printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples, %.0f s\n", \
+          n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], tsec["two_path"]
+      if (want_noise > 0)
+        printf "noise only: %d windows, %d records other than TIMEOUT (target 0), %.0f s\n", nw, no, tn
+
+      # The record holds one RS count for the PHR and payload together, so only whole-PHR outcomes are told apart
+      split("awgn edge long two_path", kinds, " ")
+      for (i = 1; i <= 4; i++) {
+        if (n[kinds[i]] == 0) continue
         printf "RS corrections in the received %s beacons: %d in all, %d beacons with any, %d at most in one\n", \
           kinds[i], fix[kinds[i]], fixed[kinds[i]], fix_max[kinds[i]]
+        printf "PHR in the %s beacons: %d PHR_ERROR records, %d decoded records with a PSDU length other than the one sent\n", \
+          kinds[i], phr[kinds[i]], length_wrong[kinds[i]]
+      }
+      print "PHR symbol errors: not told apart, as the record counts the RS corrections of the PHR and the payload together"
       printf "record: %d windows ran to the decoders, the latest ended %d cycles after the ADC word of the last chip, %d later than %d\n", \
         gaps, gap_max, late, limit
       printf "run time: %d s wall, %.0f s of shard time, %.0f cycles, %.0f cycles a second a shard\n", \
         elapsed, all_sec, all_cyc, rate(all_cyc, all_sec)
-      split("awgn edge two_path noise", sets, " ")
-      for (i = 1; i <= 4; i++)
+      split("awgn edge long two_path noise", sets, " ")
+      for (i = 1; i <= 5; i++)
         printf "  %s: %.0f s of shard time, %.0f cycles\n", sets[i], sec[sets[i]], cyc[sets[i]]
 
-      # Targets, each failed where it could not be judged
+      # Targets of the sets asked for, each failed where it could not be judged
       passed = 0; failed = 0
-      if (n["awgn"] == want_awgn && n["awgn"] > 0 && rate(e["awgn"], n["awgn"]) <= 0.01) passed++; else { failed++; print "missed: AWGN frame-error rate" }
-      if (r["awgn"] > 0 && rate(w["awgn"], r["awgn"]) >= 0.99) passed++; else { failed++; print "missed: AWGN timestamps" }
-      if (n["two_path"] == want_two && n["two_path"] > 0 && rate(e["two_path"], n["two_path"]) <= 0.01) passed++; else { failed++; print "missed: two-path frame-error rate" }
-      if (nw == want_noise && nw > 0 && no == 0) passed++; else { failed++; print "missed: noise-only windows" }
+      if (want_awgn > 0) {
+        if (n["awgn"] == want_awgn && rate(e["awgn"], n["awgn"]) <= 0.01) passed++; else { failed++; print "missed: AWGN frame-error rate" }
+        if (r["awgn"] > 0 && rate(w["awgn"], r["awgn"]) >= 0.99) passed++; else { failed++; print "missed: AWGN timestamps" }
+      }
+      if (want_long > 0) {
+        if (n["long"] == want_long && rate(e["long"], n["long"]) <= 0.01) passed++; else { failed++; print "missed: 1,024-symbol preamble frame-error rate" }
+        if (r["long"] > 0 && rate(w["long"], r["long"]) >= 0.99) passed++; else { failed++; print "missed: 1,024-symbol preamble timestamps" }
+      }
+      if (want_two > 0) {
+        if (n["two_path"] == want_two && rate(e["two_path"], n["two_path"]) <= 0.01) passed++; else { failed++; print "missed: two-path frame-error rate" }
+      }
+      if (want_noise > 0) {
+        if (nw == want_noise && no == 0) passed++; else { failed++; print "missed: noise-only windows" }
+      }
       if (gaps > 0 && late == 0) passed++; else { failed++; print "missed: record within " limit " cycles of the last chip" }
       if (n["edge"] != want_edge) { failed++; print "missed: edge beacons not all run" }
       if (missing > 0 || bench_fail > 0 || reported != shards) {

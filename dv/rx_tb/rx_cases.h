@@ -42,6 +42,7 @@ struct LinkOptions {
   double ppm = 0.0;                  // fixed carrier and clock offset, used where ppm_fixed is set
   bool ppm_fixed = false;
   int edge = 0;                      // 512-chip 124.8 MHz beacons at +40 ppm, and as many at -40 ppm
+  int long_beacons = 0;              // 1,024-symbol preambles at +40 and -40 ppm over every mode
   std::vector<double> curve;         // Eb/N0 points of a curve run, each with the beacon count
 };
 int run_link(Bench& b, const LinkOptions& options);

@@ -29,6 +29,11 @@ constexpr uint64_t kTagAwgn = 0;
 constexpr uint64_t kTagTwoPath = 1;
 constexpr uint64_t kTagEdge = 2;
 constexpr uint64_t kTagCurve = 3;
+constexpr uint64_t kTagLong = 4;
+
+// Preamble lengths of the link beacons
+constexpr int kPreamble = 128;
+constexpr int kLongPreamble = 1024;
 
 // What one beacon of a set is
 struct Draw {
@@ -36,6 +41,7 @@ struct Draw {
   uint64_t seed = 0;
   int mode = 0;  // 0: 512 chips 62.4 MHz, 1: 512 chips 124.8 MHz, 2: 128 chips 62.4 MHz, 3: 128 chips 124.8 MHz
   double ebn0_db = 8.0;
+  int preamble = kPreamble;
   bool ppm_fixed = false;
   double ppm = 0.0;
   bool two_path = false;
@@ -60,7 +66,7 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
   std::mt19937_64 rng(al_channel::splitmix64(draw.seed));
   auto uniform = [&](double lo, double hi) { return std::uniform_real_distribution<double>(lo, hi)(rng); };
   Beacon x;
-  x.desc = beacon(draw.mode < 2 ? 512 : 128, draw.mode % 2, 128, 20, static_cast<int>(rng() % 18),
+  x.desc = beacon(draw.mode < 2 ? 512 : 128, draw.mode % 2, draw.preamble, 20, static_cast<int>(rng() % 18),
                   static_cast<uint8_t>(1 + rng() % 255), static_cast<uint16_t>(1 + rng() % 0x7FFF));
   double ppm = uniform(-40.0, 40.0);
   if (draw.ppm_fixed) ppm = draw.ppm;
@@ -131,9 +137,9 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
 
   // A window whose own record could not be read counts as a frame error
   const char* status = r.valid ? status_name(r.status) : "NONE";
-  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f %d\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
+  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f %d %d %d\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
               psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start),
-              r.valid && r.status == AL_RX_OK ? r.corrections : 0);
+              r.valid && r.status == AL_RX_OK ? r.corrections : 0, x.desc.psdu_len, r.valid ? r.length : 0);
   if (!r.valid || r.status != AL_RX_OK || !psdu_good)
     b.note("%s beacon, %s at %.1f ppm: %s%s", draw.set, mode_name(x.desc), ppm, status, psdu_good ? "" : ", PSDU wrong");
   std::fflush(stdout);
@@ -257,6 +263,21 @@ int run_link(Bench& b, const LinkOptions& o) {
       link_beacon(h, o, d);
     });
     edge.done(done);
+
+    // Long preambles at exactly +40 and -40 ppm, each mode in turn and the offset changing every round
+    SetClock long_set(b, "long");
+    done = for_shard(o, o.long_beacons, "long", [&](uint64_t i) {
+      Draw d;
+      d.set = "long";
+      d.mode = static_cast<int>(i % 4);
+      d.ebn0_db = o.ebn0_db;
+      d.preamble = kLongPreamble;
+      d.ppm_fixed = true;
+      d.ppm = (i / 4) % 2 ? -40.0 : 40.0;
+      d.seed = 8 * i + kTagLong;
+      link_beacon(h, o, d);
+    });
+    long_set.done(done);
 
     SetClock two(b, "two_path");
     done = for_shard(o, o.two_path, "two_path", [&](uint64_t i) {

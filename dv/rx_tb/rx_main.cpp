@@ -34,6 +34,7 @@ int main(int argc, char** argv) {
     else if (arg == "--two-path") options.two_path = std::atoi(value().c_str());
     else if (arg == "--noise") options.noise_windows = std::atoi(value().c_str());
     else if (arg == "--edge") options.edge = std::atoi(value().c_str());
+    else if (arg == "--long") options.long_beacons = std::atoi(value().c_str());
     else if (arg == "--curve") {
       // Eb/N0 points, separated by commas
       std::string points = value();
