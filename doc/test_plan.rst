@@ -593,17 +593,25 @@ The targets below run outside ``make ci``.
        lost before the SFD (TIMEOUT and SFD_TIMEOUT) and after it (PHR_ERROR,
        CRC_ERROR or a wrong PSDU), and lock after the first preamble symbol
        inside the window (mean and maximum, from the cycle before
-       ``STATUS.PHASE`` reads ``SFD``). ``LINK_TWO_PATH`` two-path beacons
-       (1,000) at 10 dB whose first path has half the later one's amplitude
-       and comes 5 to 25 samples (160 to 800 units) before it, inside the
-       rake window: frame-error rate at most 1%, and the share of timestamps
-       within two samples of the first path is reported.
+       ``STATUS.PHASE`` reads ``SFD``). ``LINK_LONG`` beacons (100) with a
+       1,024-symbol preamble at 8 dB, each rate and burst mode in turn, at
+       exactly +40 ppm and -40 ppm in alternate rounds of the four modes,
+       reported apart per offset and per mode with the same figures and the
+       AWGN targets.
+       ``LINK_TWO_PATH`` two-path beacons (1,000) at 10 dB whose first path
+       has half the later one's amplitude and comes 5 to 25 samples (160 to
+       800 units) before it, inside the rake window: frame-error rate at
+       most 1%, and the share of timestamps within two samples of the first
+       path is reported.
        ``LINK_NOISE`` windows (1,000) of 100 us on noise alone at the
        8 dB noise level of each mode in turn: no record other than TIMEOUT.
        Every window that runs to the decoders ends within 2,000 cycles of
        the ADC word that holds the last chip, and the latest is reported.
-       The run fails when a target is missed, a set has fewer beacons than
-       asked, or a shard does not report.
+       PHR_ERROR records are counted per set. PHR symbol errors are not
+       told apart, because the record counts the RS corrections of the PHR
+       and the payload together. A set whose count is 0 is not run and its
+       targets are not judged. The run fails when a target is missed, a set
+       has fewer beacons than asked, or a shard does not report.
      - the channel model and the targets of the receiver plan
    * - ``test-rx-curves``
      - ``CURVE_BEACONS`` beacons (200) at each Eb/N0 of ``CURVE_EBN0``
@@ -619,11 +627,12 @@ The link figures of the receiver plan and the curves over Eb/N0 run on the
 top-level testbench, outside ``make ci``, because they take hours at their
 full counts. Both split their beacons over ``LINK_SHARDS`` processes (``JOBS``
 by default), ``JOBS`` at a time, and sum the shards' figures. Every beacon is
-a 20-byte PSDU with a 128-symbol preamble, a random code index, SFD byte,
-scrambler seed and payload, a delay of 0 to 64 units, a random carrier
-phase, equal carrier and clock offsets, and a window that opens 1 to 8
-symbols before the first chip with ``W_ACQ`` and ``W_CIR`` at their reset
-values (``LINK_ARGS`` can pass ``--acq`` and ``--cir``). The modes take turns
+a 20-byte PSDU with a 128-symbol preamble (1,024 symbols in the
+``LINK_LONG`` set), a random code index, SFD byte, scrambler seed and
+payload, a delay of 0 to 64 units, a random carrier phase, equal carrier and
+clock offsets, and a window that opens 1 to 8 symbols before the first chip
+with ``W_ACQ`` and ``W_CIR`` at their reset values (``LINK_ARGS`` can pass
+``--acq`` and ``--cir``). The modes take turns
 over the beacons, so every rate and burst mode gets a quarter. A frame error
 is any record other than OK, or an OK record whose PSDU differs from the one
 sent. Timestamp errors are taken against the true arrival, for OK records.
@@ -633,7 +642,8 @@ of them fails the shard.
 Both targets print each set's figures with its time and simulated cycles,
 the wall time and the simulated cycles a second, and end with
 ``N passed, M failed``. A 20-byte beacon takes about 180,000 cycles at
-512 chips and 110,000 at 128 chips, and a noise-only window 40,000. At the
+512 chips and 110,000 at 128 chips (540,000 and 480,000 with a 1,024-symbol
+preamble), and a noise-only window 40,000. At the
 full counts ``test-rx-link`` simulated 369 million cycles in 58,938 s of
 shard time (16.4 hours of one core, 6,263 cycles a second a shard on a
 loaded machine), and ``test-rx-curves`` at its default of 200 beacons a
@@ -1455,6 +1465,50 @@ frame; 3 took the SFD a few symbols from the right one; 12 ended
 SFD_TIMEOUT and 2 TIMEOUT; and one two-path beacon ended PHR_ERROR with the SFD right. No
 beacon ended CRC_ERROR, and no OK record carried a wrong PSDU. The
 known-issues list gives the traced mechanism.
+
+The ``LINK_LONG`` set ran on its own on release 1.2 with 40 beacons instead
+of its default of 100, five of each rate and burst mode at each offset
+(``make test-rx-link LINK_BEACONS=0 LINK_EDGE=0 LINK_TWO_PATH=0
+LINK_NOISE=0 LINK_LONG=40 LINK_SHARDS=8 JOBS=4``). On a machine loaded well
+beyond its eight cores a received long beacon took 120 to 450 s of shard
+time, 320 s in the median, so 100 would have needed about two hours on four
+processes. The run simulated 18.8 million cycles in 11,894 s of shard time
+and 3,071 s of wall time (1,579 cycles a second a shard). One lost beacon is
+already 2.5% of 40, so the run can show a miss of the frame-error target but
+cannot show it met. Before it, one beacon of each mode at +40 ppm and Eb/N0
+20 dB was received with the PSDU exact and the timestamp within 1.1 units
+of the true arrival.
+
+.. list-table::
+   :header-rows: 1
+
+   * - 1,024-symbol preamble, Eb/N0 8 dB
+     - Result
+   * - frame-error rate at most 1%, 40 beacons
+     - missed: 5 lost (12.5%), all in the 512-chip 124.8 MHz mode, 2 of 5
+       at +40 ppm and 3 of 5 at -40 ppm. The other three modes received 30
+       of 30.
+   * - 99% of timestamps within two samples
+     - met: 35 of 35 received, all within one sample, 14.6 units at most
+       and 4.6 rms
+   * - lost before the SFD
+     - 1, an SFD_TIMEOUT at -40 ppm in the 512-chip 124.8 MHz mode after
+       lock
+   * - lost after an SFD was taken
+     - 4 PHR_ERROR records, each a false SFD 299 to 931 symbols before the
+       true one, inside the preamble (``link_losses.py``)
+   * - lock after the first preamble symbol in the window
+     - 31.6 symbols on average and 54.4 at most at +40 ppm, 29.4 and 49.3
+       at -40 ppm, every window locked. The 512-chip 124.8 MHz mode locked
+       latest, 38.8 symbols on average at +40 ppm and 32.2 at -40 ppm, and
+       every window of the other modes within 31.7 symbols.
+   * - PHR errors
+     - 4 PHR_ERROR records, no decoded record with a wrong PSDU length, no
+       RS correction in any received beacon. PHR symbol errors cannot be
+       counted apart from the payload's at the ports.
+   * - record after the ADC word of the last chip
+     - 35 windows ran to the decoders, the latest ended 203 cycles after the
+       word
 
 ``test-rx-curves`` with ``CURVE_BEACONS=20`` on release 1.2 (five beacons of
 each rate and burst mode at each point, offsets across +-40 ppm, 15.0
