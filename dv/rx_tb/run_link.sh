@@ -1,5 +1,5 @@
 #!/bin/sh
-# Receiver link figures and curves from several shards, summed against the plan's targets
+# Receiver link figures and curves from several shards, summed against their targets
 
 kind=$1
 bin=$2
