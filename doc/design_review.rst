@@ -285,7 +285,9 @@ the symbol budget before the SFD search held. Four faults were found.
        channel, timestamp within one sample, PSDU exact),
        edge_half_sample_1024_plus and edge_half_sample_1024_inverse (within
        half a sample); ``test-rx-link`` (outside CI): the link run's
-       1,024-symbol set (``LINK_LONG``)
+       1,024-symbol set (``LINK_LONG``). In its run of 40 beacons at 8 dB
+       every timestamp was within two samples, but 5 were lost in the
+       512-chip, 124.8 MHz mode (Known issues, AWGN target missed)
    * - Two paths, the first at half the amplitude of the later one and 10
        samples earlier, at Eb/N0 10 dB. If the final first-path rule also
        places the window after ``E`` = 16 symbols, the first path misses it
@@ -330,4 +332,7 @@ the symbol budget before the SFD search held. Four faults were found.
        clean-channel cases at both rates and burst modes,
        sync_reload_in_sfd, edge_reload_32, edge_reload_64 and
        edge_reload_128 (the SFD's last symbol two symbols either side of a
-       reload); ``test-rx-link`` (outside CI), PHR errors counted apart
+       reload); ``test-rx-link`` (outside CI), with PHR_ERROR records
+       counted for each set. The ports do not tell the PHR's symbol errors
+       apart from the payload's RS corrections, so the record count stands
+       in for them. Every clean-channel case requires 0 RS corrections.

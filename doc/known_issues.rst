@@ -106,7 +106,12 @@ Beacon receiver
        3.0% is the only figure at the full counts. A reduced run before the
        hand-over (``test-rx-link`` with ``LINK_BEACONS=120 LINK_EDGE=20
        LINK_TWO_PATH=60 LINK_NOISE=100``) lost 6 of 120 (5.0%), 6 of 30 in
-       the same mode. It is not mended in release 1.2. A fix must remove the
+       the same mode. The link run's set of 40 beacons with 1,024-symbol
+       preambles at exactly +40 and -40 ppm (``LINK_LONG=40``, the other sets
+       at 0) lost 5, all in the same mode (5 of its 10), 4 of them
+       PHR_ERROR after a false SFD 299 to 931 symbols before the true one,
+       and received the other three modes' 30 of 30, every timestamp within
+       two samples. It is not mended in release 1.2. A fix must remove the
        causes that the next row names.
    * - Cause of the remaining losses
      - Of the 30 AWGN losses, 26 took a false SFD (17 in the PHR or payload,

@@ -142,7 +142,8 @@ into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
 `o_time`. It meets its clean-channel, two-path and noise-only targets, but
 it misses the AWGN target: at Eb/N0 8 dB 30 of 1,000 beacons were lost
-(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode. Known
+(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode, and 5 of 40
+beacons with 1,024-symbol preambles were lost in the same mode. Known
 issues lists what else is open, of which these matter most:
 
 - The lost-preamble check misses a fade after the weight reloads unless the
@@ -193,6 +194,7 @@ issues lists what else is open, of which these matter most:
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
 | AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 1,000 beacons: 30 frame errors (3.0%, missed), all in the 512-chip, 124.8 MHz mode (30 of 250); 970 of 970 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
 | 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 100 beacons at each limit, 100 and 98 locked (34.9 and 36.1 symbols mean, 62.4 and 86.9 at most); 22 and 27 lost, 6 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
+| 1,024-symbol preambles at Eb/N0 8 dB at exactly +40 and -40 ppm, every rate and burst mode | 40 beacons, 5 per mode and limit: 5 frame errors (12.5%, missed), all in the 512-chip, 124.8 MHz mode (2 of 5 at +40 and 3 of 5 at -40 ppm), 4 of them PHR_ERROR from a false SFD in the preamble and 1 SFD_TIMEOUT; 35 of 35 received timestamps within two samples; 51 min on four processes, 11,894 s of shard time. PHR symbol errors cannot be told apart from payload corrections at the ports, so PHR_ERROR records are counted instead | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link LINK_BEACONS=0 LINK_EDGE=0 LINK_TWO_PATH=0 LINK_NOISE=0 LINK_LONG=40` (outside CI) |
 | Two-path channel at Eb/N0 10 dB, first path at half the later one | 1,000 beacons: 2 frame errors (0.2%), 498 of 998 timestamps within two samples of the first path | at most 1% frame errors | `test-rx-link` (outside CI) |
 | Noise only, windows of 100 us at the 8 dB noise level | 1,000 windows, 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
 | Record after the ADC word of the frame's last chip, link run | 2,119 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
