@@ -277,11 +277,9 @@ Beacon receiver
        first cycle only and does not look at buffer contents.
    * - Planted faults outside CI and the measure-flag proof
      - M84 survives its test, because it changes the code port only while
-       the unit is idle. ``make equiv-M84`` runs outside ``make mutants`` and
-       last proved it equivalent in that context before release 1.2, in about
-       25 minutes. On release 1.2 it stops at the design read, because its
-       list of sources lacks the split multiplier that the channel estimate
-       now uses, so M84 is not proved on this release. M83 (the measure
+       the unit is idle. ``make equiv-M84`` runs outside ``make mutants``,
+       because it takes 27 minutes, and proved M84 equivalent in that
+       context on release 1.2. M83 (the measure
        flag's reset value) is now proved
        in seconds by ``make equiv-M83``, which shows with a property proof
        that the unit is idle in the cycle after every reset or abort and

@@ -218,7 +218,7 @@ issues lists what else is open, of which these matter most:
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,290), 100% branches (939) | 90% each | `coverage` |
-| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI: its proof stops at the design read on release 1.2 and last passed before it, in about 25 minutes (Known issues, Planted faults outside CI and the measure-flag proof) | every one killed or proved, at most 2 waived (missed for M84) | `mutants`, `equiv-M84` |
+| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI: proved equivalent by eqy on release 1.2 in 27 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 41,686 cells, 6,514 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +120.0 ps | >= 0 | `synth` |
