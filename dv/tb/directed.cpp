@@ -205,6 +205,11 @@ void back_to_back(Bench& b, uint16_t lo_lead, uint16_t lo_lag, int sym_len) {
   set_first(n, (t_last + kTwoMicroseconds + 5) & kMask);
   std::printf("  second frame 2 us after the last pulse of an L=%d frame (%zu zero chips at its end), lo_en lead %d, lag %d\n",
               sym_len == al::kSym512 ? 512 : 128, pulse.zeros_after, lo_lead, lo_lag);
+
+  // Premise: a 512-chip payload's last burst lies in the first half of its symbol
+  if (sym_len == al::kSym512 && pulse.zeros_after < 256)
+    b.fail("premise: the last burst leaves %zu zero chips of its 512-chip symbol, not an early burst",
+           pulse.zeros_after);
   b.frame(b.push(n)).expect = Expect::kSent;
   settle(b);
 }
