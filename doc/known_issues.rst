@@ -72,6 +72,11 @@ Transmitter weaknesses
      - The STS section of the measured frame reaches 41.5 dB (``sqnr``), and
        the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
        1.5 dB above the target.
+   * - Gate-level reset checks known outputs only
+     - The gate-level reset benches of both blocks, which ``make pnr`` runs
+       on the synthesized netlists, check that every output is known in and
+       after reset, not that it is low. That outputs are low in reset is
+       checked on the RTL by the top-level benches only.
    * - Run time
      - ``make ci`` runs every stage side by side in shared slots, and the
        time of each target is listed under Building and testing in the
