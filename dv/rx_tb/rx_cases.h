@@ -52,6 +52,25 @@ constexpr int64_t kSym = kSymbolUnits;
 constexpr int64_t kLeadTime = 1500 * kUnitsPerCycle;  // from now to a window's T_open
 constexpr int kLead = 64;
 
+// Symbol and frame figures
+constexpr double kTwoPi = 6.283185307179586;
+constexpr int kSymbolSamples = 1016;
+constexpr int kChipsPerSymbol = 508;
+constexpr int kSfdSymbols = 8;
+
+// Integrations and estimate after reset
+constexpr int64_t kAcqSymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_SYMBOLS_MASK) >> AL_RX_W_ACQ_SYMBOLS_SHIFT;
+constexpr int64_t kVerifySymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_VERIFY_MASK) >> AL_RX_W_ACQ_VERIFY_SHIFT;
+constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >> AL_RX_W_CIR_SYMBOLS_SHIFT;
+
+// Lock follows the word that completes the verify integration by about 355 cycles (0.87 symbol)
+constexpr double kLockDelaySymbols = 0.87;
+
+// Nominal symbols from the lock symbol to the first symbol raked on the window, made up of the
+// estimate's first symbol, nine symbols of carrier offset, the E symbols of the first estimate and
+// the switch. It is not specified, so cases print where their events fell, and those that aim at a
+// count of raked symbols cover a symbol either side of it.
+constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
 
 al::Desc beacon(int chips, int burst, int preamble, int psdu, int code, uint8_t sfd, uint16_t seed, int shape = 0);
 const char* mode_name(const al::Desc& d);

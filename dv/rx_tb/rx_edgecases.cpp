@@ -14,24 +14,7 @@ namespace {
 
 using al_channel::Complex;
 
-constexpr double kTwoPi = 6.283185307179586;
-constexpr int kSymbolSamples = 1016;
-constexpr int kChipsPerSymbol = 508;
-constexpr int kSfdSymbols = 8;
 constexpr int kPreambleMax = 1024;
-
-// Settings after reset
-constexpr int64_t kAcqSymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_SYMBOLS_MASK) >> AL_RX_W_ACQ_SYMBOLS_SHIFT;
-constexpr int64_t kVerifySymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_VERIFY_MASK) >> AL_RX_W_ACQ_VERIFY_SHIFT;
-constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >> AL_RX_W_CIR_SYMBOLS_SHIFT;
-
-// Lock follows the word that completes the verify integration by about 0.87 symbol
-constexpr double kLockDelaySymbols = 0.87;
-
-// Nominal symbols from the lock symbol to the first raked symbol (the estimate's first symbol,
-// nine of carrier offset, E of the first estimate and the switch). It is not specified, so the
-// cases that aim at a count of raked symbols cover a symbol either side of it.
-constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
 
 // Two paths of the noise-multiple cases, the first 10 samples before the later one, at an Eb/N0
 // that puts the later path near 25 times the floor of a window sum of about 20 symbols

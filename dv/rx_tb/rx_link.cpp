@@ -13,8 +13,6 @@ namespace rxtb {
 
 namespace {
 
-constexpr double kTwoPi = 6.283185307179586;
-
 // The 512-chip 124.8 MHz mode, whose acquisition is the weakest
 constexpr int kEdgeMode = 1;
 

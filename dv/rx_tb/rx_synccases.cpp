@@ -14,26 +14,10 @@ namespace {
 
 using al_channel::Complex;
 
-constexpr double kTwoPi = 6.283185307179586;
-constexpr int kSymbolSamples = 1016;
-constexpr int kChipsPerSymbol = 508;
-constexpr int kSfdSymbols = 8;
-
-// Integrations and estimate after reset
-constexpr int64_t kAcqSymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_SYMBOLS_MASK) >> AL_RX_W_ACQ_SYMBOLS_SHIFT;
-constexpr int64_t kVerifySymbols = (AL_RX_W_ACQ_RESET & AL_RX_W_ACQ_VERIFY_MASK) >> AL_RX_W_ACQ_VERIFY_SHIFT;
-constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >> AL_RX_W_CIR_SYMBOLS_SHIFT;
+// First-path and noise settings after reset
 constexpr int kFpReset = static_cast<int>((AL_RX_W_CIR_RESET & AL_RX_W_CIR_FP_MASK) >> AL_RX_W_CIR_FP_SHIFT);
 constexpr double kNoiseMultiple =
     static_cast<double>((AL_RX_W_CIR_RESET & AL_RX_W_CIR_NOISE_MASK) >> AL_RX_W_CIR_NOISE_SHIFT) / 16.0;
-
-// Lock follows the word that completes the verify integration by about 355 cycles (0.87 symbol)
-constexpr double kLockDelaySymbols = 0.87;
-
-// Nominal symbols from the lock symbol to the first symbol raked on the window: the estimate's
-// first symbol, nine symbols of carrier offset, the E symbols of the first estimate and the switch.
-// Cases place their events against this and print where they fell, since it is not specified.
-constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
 
 // Draw an arrival, a carrier offset shared with the clock and a carrier phase, in that order
 void random_one_crystal(Bench& b, Air& air) {
