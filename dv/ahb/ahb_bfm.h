@@ -30,6 +30,23 @@ struct Beat {
   uint64_t data_cycle = 0;  // last cycle of the data phase, the second of an ERROR's two cycles
 };
 
+// Build single beats of a transfer
+inline Beat read_beat(uint32_t addr, uint8_t size = 2) {
+  Beat beat;
+  beat.addr = addr;
+  beat.size = size;
+  return beat;
+}
+
+inline Beat write_beat(uint32_t addr, uint32_t data, uint8_t size = 2) {
+  Beat beat;
+  beat.addr = addr;
+  beat.write = true;
+  beat.size = size;
+  beat.wdata = data;
+  return beat;
+}
+
 // Master of one bus, a base of the bench that supplies tick(), cycle(), rng(), fail() and top_.
 // The bus ends in one slave port, or in a decoder whose o_hreadyout is the ready of the slave
 // that owns the data phase. Each bench instantiates it in its own source file, beside the
@@ -212,11 +229,7 @@ bool Master<Bench, Top>::write(uint32_t addr, uint32_t data, uint8_t size) {
     idle_beat.trans = bench().rng()() % 2 ? kIdle : kBusy;
     beats.push_back(idle_beat);
   }
-  Beat beat;
-  beat.addr = addr;
-  beat.write = true;
-  beat.size = size;
-  beat.wdata = data;
+  Beat beat = write_beat(addr, data, size);
   if (random_idle_ && bench().rng()() % 2) beat.trans = kSeq;
   beats.push_back(beat);
   transfer(beats);
@@ -225,9 +238,7 @@ bool Master<Bench, Top>::write(uint32_t addr, uint32_t data, uint8_t size) {
 
 template <class Bench, class Top>
 uint32_t Master<Bench, Top>::read(uint32_t addr, bool* error, uint8_t size) {
-  std::vector<Beat> beats(1);
-  beats[0].addr = addr;
-  beats[0].size = size;
+  std::vector<Beat> beats = {read_beat(addr, size)};
   transfer(beats);
   if (error) *error = beats[0].error;
   return beats[0].rdata;

@@ -31,6 +31,8 @@ using ahb::kBusy;
 using ahb::kIdle;
 using ahb::kNonSeq;
 using ahb::kSeq;
+using ahb::read_beat;
+using ahb::write_beat;
 
 // Level changes of an output or a driven input, by cycle
 struct Edge {

@@ -20,14 +20,6 @@ std::shared_ptr<ChannelSource> noise_only(Bench& b, uint64_t seed) {
   return source_at(b, beacon(128, 0, 128, 20, 0, 1, 1), 1, place(b, 0), air);
 }
 
-Beat beat_of(uint32_t addr, bool write = false, uint32_t data = 0) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = write;
-  beat.wdata = data;
-  return beat;
-}
-
 Expect expect_status(int status, bool pop = true) {
   Expect e;
   e.status = status;
@@ -258,7 +250,7 @@ void tx_en_end_events(Bench& b) {
     if (planned == 0 && now.phase_now == kPhaseSearch && b.cycle() >= now.c_search + 400) {
       planned = b.cycle() + 2;
       b.schedule_tx_en(planned, true);
-      h.inject(beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_STOP), [&](const Beat& done) {
+      h.inject(write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_STOP), [&](const Beat& done) {
         if (done.error) b.fail("RX_STOP got ERROR");
         data_phase = done.data_cycle;
       });
@@ -403,7 +395,7 @@ void reset_in(Host& h, int phase) {
   Window stored = h.start(t);
   h.watch(stored, stored.c_t + 2000);
   h.finish(stored, expect_status(AL_RX_TIMEOUT, false));
-  std::vector<Beat> bad = {beat_of(0x01C)};
+  std::vector<Beat> bad = {read_beat(0x01C)};
   b.transfer(bad);
   if (!bad[0].error) b.fail("unmapped read answered OKAY");
 
@@ -448,17 +440,17 @@ void reset_in(Host& h, int phase) {
   uint32_t error_expected = 0;
   switch (phase) {
     case kPhaseSearch:
-      first = {beat_of(AL_RX_STATUS_OFFSET)};
+      first = {read_beat(AL_RX_STATUS_OFFSET)};
       break;
     case kPhaseSfd:
-      first = {beat_of(AL_RX_IRQ_ENABLE_OFFSET, true, AL_RX_IRQ_DONE)};
+      first = {write_beat(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE)};
       irq_enable = AL_RX_IRQ_DONE;
       break;
     case kPhaseData:
-      first = {beat_of(AL_RX_BUF_OFFSET(static_cast<uint32_t>(w.buffer)) + 0x3FC)};
+      first = {read_beat(AL_RX_BUF_OFFSET(static_cast<uint32_t>(w.buffer)) + 0x3FC)};
       break;
     default:
-      first = {beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START)};
+      first = {write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START)};
       error_expected = AL_RX_ERROR_CONFIG_INVALID;
       break;
   }

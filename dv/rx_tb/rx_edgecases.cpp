@@ -55,20 +55,6 @@ int cmag(int64_t re, int64_t im) {
   return static_cast<int>(std::max(l, l - l / 8 + s / 2));
 }
 
-Beat write_beat(uint32_t addr, uint32_t data) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = true;
-  beat.wdata = data;
-  return beat;
-}
-
-Beat read_beat(uint32_t addr) {
-  Beat beat;
-  beat.addr = addr;
-  return beat;
-}
-
 // The W_ register writes of a window, W_CIR only where asked
 std::vector<Beat> window_writes(const WindowConfig& c, bool with_cir) {
   uint64_t open = wrap(c.t_open);

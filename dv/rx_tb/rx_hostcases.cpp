@@ -20,15 +20,6 @@ std::shared_ptr<ChannelSource> quiet_noise(Bench& b, uint64_t seed) {
   return source_at(b, beacon(128, 0, 128, 20, 0, 1, 1), 1, place(b, 0), air);
 }
 
-Beat beat_of(uint32_t addr, bool write = false, uint32_t data = 0, uint8_t size = 2) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = write;
-  beat.wdata = data;
-  beat.size = size;
-  return beat;
-}
-
 Expect expect_status(int status, bool pop = true) {
   Expect e;
   e.status = status;
@@ -85,7 +76,7 @@ void start_refused(Bench& b) {
   WindowConfig far = good;
   far.at_time = true;
   far.t_open = b.now() + 30000 * kUnitsPerCycle;
-  std::vector<Beat> after = {beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START)};
+  std::vector<Beat> after = {write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START)};
   Window w = h.start(far, &after);
   if (!after[0].error) b.fail("start in the cycle after a taken start was not refused");
   if (h.read_error(true) != AL_RX_ERROR_START_BUSY) b.fail("start after a start: ERROR is not START_BUSY alone");
@@ -93,7 +84,7 @@ void start_refused(Bench& b) {
   h.start_refused(invalid[0].first, AL_RX_ERROR_START_BUSY, "invalid start while pending");
 
   // The refused writes left the window alone: a stop ends it
-  h.inject(beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_STOP));
+  h.inject(write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_STOP));
   h.watch(w, b.cycle() + 2000);
   Expect aborted = expect_status(AL_RX_ABORTED);
   aborted.rise = false;
@@ -103,7 +94,7 @@ void start_refused(Bench& b) {
   w = h.start(good);
   h.set_hook([&](Window& now) {
     if (now.phase_now == kPhaseSearch && b.cycle() == now.c_search + 100) {
-      h.inject(beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START | AL_RX_CTRL_STOP), [&](const Beat& done) {
+      h.inject(write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START | AL_RX_CTRL_STOP), [&](const Beat& done) {
         if (!done.error) b.fail("START with STOP during SEARCH was not refused");
       });
     }
@@ -153,7 +144,7 @@ void buffer_ownership(Bench& b) {
   auto source = source_at(b, x.desc, 31, p, x.air);
   b.set_source(source);
   WindowConfig c = window_at(x.desc, p, x.open_to_first);
-  std::vector<Beat> after = {beat_of(AL_RX_BUF_OFFSET(0)), beat_of(AL_RX_BUF_OFFSET(1) + 8)};
+  std::vector<Beat> after = {read_beat(AL_RX_BUF_OFFSET(0)), read_beat(AL_RX_BUF_OFFSET(1) + 8)};
   Window w = h.start(c, &after);
   if (!after[0].error || after[0].rdata != 0) b.fail("buffer 0 read with its address phase in c_d was served");
   if (after[1].error) b.fail("buffer 1 read during the window got ERROR");
@@ -166,9 +157,9 @@ void buffer_ownership(Bench& b) {
         if (done.error) owned_errors++;
         if (done.rdata != 0) b.fail("access to an owned buffer read 0x%08x", done.rdata);
       };
-      h.inject(beat_of(AL_RX_BUF_OFFSET(0) + 4), check);
-      h.inject(beat_of(AL_RX_BUF_OFFSET(0) + 0x3FC, true, 0xDEADBEEF), check);
-      h.inject(beat_of(AL_RX_BUF_OFFSET(0) + 2, false, 0, 1), check);
+      h.inject(read_beat(AL_RX_BUF_OFFSET(0) + 4), check);
+      h.inject(write_beat(AL_RX_BUF_OFFSET(0) + 0x3FC, 0xDEADBEEF), check);
+      h.inject(read_beat(AL_RX_BUF_OFFSET(0) + 2, 1), check);
     }
   });
   h.watch(w, end_limit(b, *source));
@@ -193,17 +184,17 @@ void buffer_ownership(Bench& b) {
   h.set_hook([&](Window& now) {
     uint64_t c_now = b.cycle();
     if (c_now == now.c_search + 10) {
-      h.inject(beat_of(AL_RX_BUF_OFFSET(1) + 12), [&](const Beat& done) {
+      h.inject(read_beat(AL_RX_BUF_OFFSET(1) + 12), [&](const Beat& done) {
         if (!done.error) b.fail("read of buffer 1 during its window was served");
       });
-      h.inject(beat_of(AL_RX_BUF_OFFSET(0) + 0), [&](const Beat& done) {
+      h.inject(read_beat(AL_RX_BUF_OFFSET(0) + 0), [&](const Beat& done) {
         if (done.error) b.fail("read of the held buffer 0 got ERROR");
       });
     }
 
     // Reads of buffer 1 with their address phases around the end
     if (c_now + 3 >= now.c_t && c_now <= now.c_t + 3) {
-      h.inject(beat_of(AL_RX_BUF_OFFSET(1) + 16), [&](const Beat& done) {
+      h.inject(read_beat(AL_RX_BUF_OFFSET(1) + 16), [&](const Beat& done) {
         edge_reads.push_back({done.addr_cycle, done.error});
       });
     }
@@ -244,7 +235,7 @@ void buffer_ownership(Bench& b) {
   uint64_t start_cycle = 0;
   h.set_hook([&](Window& now) {
     if (b.cycle() == now.c_t - 1) {
-      h.inject(beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START), [&](const Beat& done) {
+      h.inject(write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START), [&](const Beat& done) {
         if (done.error) b.fail("start in the record cycle refused");
         start_cycle = done.data_cycle;
       });
@@ -316,8 +307,8 @@ void reset_mid_frame(Bench& b) {
   h.watch(w, end_limit(b, *source), [](const Window& now) { return now.phase_now == kPhaseData; });
   b.idle(3000);
   b.note("reset in DATA");
-  std::vector<Beat> beats = {beat_of(AL_RX_STATUS_OFFSET), beat_of(AL_RX_REC_COUNT_OFFSET),
-                             beat_of(AL_RX_IRQ_ENABLE_OFFSET, true, AL_RX_IRQ_DONE), beat_of(AL_RX_IRQ_ENABLE_OFFSET)};
+  std::vector<Beat> beats = {read_beat(AL_RX_STATUS_OFFSET), read_beat(AL_RX_REC_COUNT_OFFSET),
+                             write_beat(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE), read_beat(AL_RX_IRQ_ENABLE_OFFSET)};
   b.reset_with_transfers(6, beats);
   h.reset_model();
   h.forget(w.buffer, static_cast<size_t>(x.desc.psdu_len));
@@ -344,8 +335,8 @@ void reset_mid_frame(Bench& b) {
   h.watch(w, w.c_t, [](const Window& now) { return now.phase_now == kPhaseSearch; });
   b.idle(100);
   b.note("reset in SEARCH");
-  std::vector<Beat> restart = {beat_of(AL_RX_STATUS_OFFSET), beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START),
-                               beat_of(AL_RX_STATUS_OFFSET)};
+  std::vector<Beat> restart = {read_beat(AL_RX_STATUS_OFFSET), write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START),
+                               read_beat(AL_RX_STATUS_OFFSET)};
   b.reset_with_transfers(4, restart);
   h.reset_model();
   if (restart[0].error || restart[0].rdata != 0)
@@ -393,13 +384,13 @@ void config_latched(Bench& b) {
   h.set_hook([&](Window& now) {
     if (!written && now.phase_now == kPhaseSearch) {
       written = true;
-      h.inject(beat_of(AL_RX_W_PHY_OFFSET, true,
-                       static_cast<uint32_t>(next.symlen) | (static_cast<uint32_t>(next.burst) << 4) |
-                           (static_cast<uint32_t>(next.code) << AL_RX_W_PHY_CODE_SHIFT) |
-                           (static_cast<uint32_t>(next.sfd) << AL_RX_W_PHY_SFD_SHIFT)));
-      h.inject(beat_of(AL_RX_W_ANTD_OFFSET, true, next.antd));
-      h.inject(beat_of(AL_RX_W_LEAD_OFFSET, true, static_cast<uint32_t>(next.lead)));
-      h.inject(beat_of(AL_RX_W_TIMEOUT_OFFSET, true, next.timeout));
+      h.inject(write_beat(AL_RX_W_PHY_OFFSET,
+                          static_cast<uint32_t>(next.symlen) | (static_cast<uint32_t>(next.burst) << 4) |
+                              (static_cast<uint32_t>(next.code) << AL_RX_W_PHY_CODE_SHIFT) |
+                              (static_cast<uint32_t>(next.sfd) << AL_RX_W_PHY_SFD_SHIFT)));
+      h.inject(write_beat(AL_RX_W_ANTD_OFFSET, next.antd));
+      h.inject(write_beat(AL_RX_W_LEAD_OFFSET, static_cast<uint32_t>(next.lead)));
+      h.inject(write_beat(AL_RX_W_TIMEOUT_OFFSET, next.timeout));
     }
   });
   h.watch(w, end_limit(b, *source));
@@ -443,12 +434,12 @@ void registers(Bench& b) {
     const char* what;
   };
   const Bad bad[] = {
-      {beat_of(0x01C), "unmapped register read"},
-      {beat_of(0x7FC, true, 1), "unmapped register write"},
-      {beat_of(AL_RX_W_LEAD_OFFSET, true, 5, 1), "halfword register write"},
-      {beat_of(AL_RX_W_LEAD_OFFSET + 1), "unaligned read"},
-      {beat_of(AL_RX_BUF_OFFSET(0), false, 0, 3), "doubleword buffer read"},
-      {beat_of(AL_RX_CTRL_OFFSET, true, AL_RX_CTRL_START, 0), "byte write of START"},
+      {read_beat(0x01C), "unmapped register read"},
+      {write_beat(0x7FC, 1), "unmapped register write"},
+      {write_beat(AL_RX_W_LEAD_OFFSET, 5, 1), "halfword register write"},
+      {read_beat(AL_RX_W_LEAD_OFFSET + 1), "unaligned read"},
+      {read_beat(AL_RX_BUF_OFFSET(0), 3), "doubleword buffer read"},
+      {write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START, 0), "byte write of START"},
   };
   for (const Bad& x : bad) {
     std::vector<Beat> beats = {x.beat};
@@ -469,7 +460,7 @@ void registers(Bench& b) {
     b.fail("W_SCRAMBLER mask");
   if (b.expect_read(AL_RX_W_LEAD_OFFSET, false, "W_LEAD") != AL_RX_W_LEAD_MASK) b.fail("W_LEAD mask");
   b.expect_write(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_ERROR, false, "IRQ_ENABLE");
-  std::vector<Beat> one = {beat_of(0x01C)};
+  std::vector<Beat> one = {read_beat(0x01C)};
   b.transfer(one);
   b.idle(2);
   if (!b.irq()) b.fail("o_irq low with ERROR enabled and set");

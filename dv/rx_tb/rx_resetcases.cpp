@@ -15,21 +15,6 @@ namespace {
 constexpr int kResetCycles = 4;
 constexpr double kSymbolCycles = static_cast<double>(kSym) / kUnitsPerCycle;
 
-Beat read_of(uint32_t addr) {
-  Beat beat;
-  beat.addr = addr;
-  return beat;
-}
-
-Beat write_of(uint32_t addr, uint32_t data, uint8_t size = 2) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = true;
-  beat.wdata = data;
-  beat.size = size;
-  return beat;
-}
-
 uint32_t phy_of(const WindowConfig& c) {
   return static_cast<uint32_t>(c.symlen) | (static_cast<uint32_t>(c.burst) << 4) |
          (static_cast<uint32_t>(c.code) << AL_RX_W_PHY_CODE_SHIFT) |
@@ -117,12 +102,12 @@ Window reset_and_receive(Host& h, const Beacon& x, const char* what) {
 
   // Write the configuration and start back to back
   std::vector<Beat> beats = {
-      write_of(AL_RX_W_PHY_OFFSET, phy_of(c)),
-      write_of(AL_RX_W_SCRAMBLER_OFFSET, c.scrambler),
-      write_of(AL_RX_W_TIMEOUT_OFFSET, c.timeout),
-      write_of(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START),
-      write_of(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE),
-      read_of(AL_RX_STATUS_OFFSET),
+      write_beat(AL_RX_W_PHY_OFFSET, phy_of(c)),
+      write_beat(AL_RX_W_SCRAMBLER_OFFSET, c.scrambler),
+      write_beat(AL_RX_W_TIMEOUT_OFFSET, c.timeout),
+      write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START),
+      write_beat(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE),
+      read_beat(AL_RX_STATUS_OFFSET),
   };
   uint64_t reset_start = b.cycle();
   b.note("%s: reset in cycles %" PRIu64 " to %" PRIu64 ", then %s", what, reset_start, reset_end - 1,
@@ -326,9 +311,9 @@ void reset_held_records(Bench& b) {
   h.start_refused(config_for(first.desc), AL_RX_ERROR_NO_BUFFER, "both buffers held");
 
   // Read STATUS across the last reset cycle, then the records
-  std::vector<Beat> beats = {read_of(AL_RX_STATUS_OFFSET), read_of(AL_RX_STATUS_OFFSET),
-                             read_of(AL_RX_REC_COUNT_OFFSET), read_of(AL_RX_REC_STATUS_OFFSET),
-                             read_of(AL_RX_IRQ_STATUS_OFFSET)};
+  std::vector<Beat> beats = {read_beat(AL_RX_STATUS_OFFSET), read_beat(AL_RX_STATUS_OFFSET),
+                             read_beat(AL_RX_REC_COUNT_OFFSET), read_beat(AL_RX_REC_STATUS_OFFSET),
+                             read_beat(AL_RX_IRQ_STATUS_OFFSET)};
   b.note("reset with both buffers held");
   b.reset_with_transfers(kResetCycles, beats);
   h.reset_model();
@@ -413,8 +398,8 @@ void reset_subword_write(Bench& b) {
     uint32_t expect = (before & ~mask) | (data & mask);
     b.expect_write(addr, before, false, what);
 
-    Held held = reset_under(b, {write_of(addr + step.lane, data, step.size)},
-                            {read_of(addr), read_of(AL_RX_ERROR_OFFSET)});
+    Held held = reset_under(b, {write_beat(addr + step.lane, data, step.size)},
+                            {read_beat(addr), read_beat(AL_RX_ERROR_OFFSET)});
     b.note("%s: address phase in cycle %" PRIu64 ", reset from %" PRIu64 ", data phase ended in %" PRIu64, what,
            held.done[0].addr_cycle, held.reset_start, held.done[0].data_cycle);
     expect_quiet_start(b, held, what);
@@ -447,7 +432,7 @@ void reset_read_after_write(Bench& b) {
     std::snprintf(what, sizeof what, "read after write in buffer %d", buffer);
     uint32_t addr = AL_RX_BUF_OFFSET(static_cast<uint32_t>(buffer)) + 4 * (17 + 90 * static_cast<uint32_t>(buffer));
     uint32_t value = static_cast<uint32_t>(b.random());
-    Held held = reset_under(b, {write_of(addr, value), read_of(addr)}, {read_of(addr), read_of(AL_RX_ERROR_OFFSET)});
+    Held held = reset_under(b, {write_beat(addr, value), read_beat(addr)}, {read_beat(addr), read_beat(AL_RX_ERROR_OFFSET)});
     const Beat& write = held.done[0];
     const Beat& read = held.done[1];
     b.note("%s: read's address phase in cycle %" PRIu64 ", reset from %" PRIu64 ", data phase ended in %" PRIu64, what,
@@ -481,10 +466,10 @@ void reset_other_slave(Bench& b) {
     b.expect_write(AL_RX_W_ACQ_OFFSET, 0x00040404, false, "W_ACQ");
     b.expect_write(AL_RX_W_LEAD_OFFSET, 0x155, false, "W_LEAD");
 
-    Beat other = read_of(0x0F0);
+    Beat other = read_beat(0x0F0);
     other.sel = false;
-    std::vector<Beat> mine = {read_of(AL_RX_W_ACQ_OFFSET), write_of(AL_RX_W_LEAD_OFFSET, 0x2AA),
-                              read_of(AL_RX_W_LEAD_OFFSET), read_of(AL_RX_STATUS_OFFSET)};
+    std::vector<Beat> mine = {read_beat(AL_RX_W_ACQ_OFFSET), write_beat(AL_RX_W_LEAD_OFFSET, 0x2AA),
+                              read_beat(AL_RX_W_LEAD_OFFSET), read_beat(AL_RX_STATUS_OFFSET)};
     std::vector<Beat> done(1 + mine.size());
     size_t next = 0;
     uint64_t reset_start = 0;

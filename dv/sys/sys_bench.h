@@ -41,6 +41,8 @@ inline int64_t time_diff(uint64_t a, uint64_t b) {
 inline uint64_t wrap(int64_t t) { return static_cast<uint64_t>(t) & kTimeMask; }
 
 using ahb::Beat;
+using ahb::read_beat;
+using ahb::write_beat;
 
 struct Edge {
   uint64_t cycle = 0;

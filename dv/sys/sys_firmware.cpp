@@ -137,13 +137,7 @@ bool Firmware::rx_open(const RxWindow& w, bool at_time, uint64_t* data_cycle) {
       {AL_RX_CTRL_OFFSET, AL_RX_CTRL_START | (at_time ? AL_RX_CTRL_AT_TIME : 0u)},
   };
   std::vector<Beat> beats;
-  for (const auto& value : values) {
-    Beat beat;
-    beat.addr = kRxBase + value[0];
-    beat.write = true;
-    beat.wdata = value[1];
-    beats.push_back(beat);
-  }
+  for (const auto& value : values) beats.push_back(write_beat(kRxBase + value[0], value[1]));
   bus_.transfer(beats);
   for (const Beat& beat : beats) {
     if (beat.error) {
@@ -265,13 +259,7 @@ bool Firmware::tx_push(const al::Desc& d) {
       {AL_DESC_PUSH_OFFSET, 1},
   };
   std::vector<Beat> beats;
-  for (const auto& value : values) {
-    Beat beat;
-    beat.addr = kTxBase + value[0];
-    beat.write = true;
-    beat.wdata = value[1];
-    beats.push_back(beat);
-  }
+  for (const auto& value : values) beats.push_back(write_beat(kTxBase + value[0], value[1]));
   bus_.transfer(beats);
   for (const Beat& beat : beats) {
     if (beat.error) {

@@ -39,6 +39,8 @@ using ahb::kBusy;
 using ahb::kIdle;
 using ahb::kNonSeq;
 using ahb::kSeq;
+using ahb::read_beat;
+using ahb::write_beat;
 
 struct Record {
   int status = 0;

@@ -1231,21 +1231,9 @@ class Traffic {
   int next_report_ = 1000;
 };
 
-void Traffic::read(uint32_t address, uint8_t size) {
-  Beat beat;
-  beat.addr = address;
-  beat.size = size;
-  beats_.push_back(beat);
-}
+void Traffic::read(uint32_t address, uint8_t size) { beats_.push_back(read_beat(address, size)); }
 
-void Traffic::write(uint32_t address, uint32_t data, uint8_t size) {
-  Beat beat;
-  beat.addr = address;
-  beat.write = true;
-  beat.size = size;
-  beat.wdata = data;
-  beats_.push_back(beat);
-}
+void Traffic::write(uint32_t address, uint32_t data, uint8_t size) { beats_.push_back(write_beat(address, data, size)); }
 
 // A staging write, tracked in the plan so that later steps see the staged value
 void Traffic::stage(uint32_t address, uint32_t data) {

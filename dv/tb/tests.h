@@ -166,21 +166,6 @@ inline void expect_errors(Bench& b, uint32_t bits, const char* what) {
   b.expect_write(reg::kError, reg::kErrAll, false, "ERROR clear");
 }
 
-inline Beat read_beat(uint32_t addr) {
-  Beat beat;
-  beat.addr = addr;
-  return beat;
-}
-
-inline Beat write_beat(uint32_t addr, uint32_t data, uint8_t size = 2) {
-  Beat beat;
-  beat.addr = addr;
-  beat.write = true;
-  beat.size = size;
-  beat.wdata = data;
-  return beat;
-}
-
 // Word of a TX buffer as the bench last wrote it, and its update after a write of some byte lanes
 inline uint32_t mirror_word(Bench& b, int buffer, uint32_t offset) {
   uint32_t word = 0;
