@@ -84,10 +84,15 @@ Transmitter weaknesses
        keeps its wall-clock limit. The gearbox and receiver host proof tasks
        have the tightest, 600 s each, and the late-rule tasks have none, so
        a machine busy with other work can time out the first two groups. The
-       run took 22.4 minutes on 8 cores for release 1.2. It needs about three
-       CPU hours, so on a 2-core machine it would take about 90 minutes,
-       three times the requirements' aim of half an hour. This was estimated
-       from the CPU time of an 8-core run and not measured.
+       last run for release 1.2 took 54.2 minutes on an idle 8-core
+       machine, against 22.4 minutes for the release's first run, and so
+       misses the requirements' aim of half an hour. The run since gained 13
+       receiver cases, a known-failure case, 5 transmitter cases and a
+       system case, and what caused the rest of the increase was not
+       measured. The slots were full for most of the run, so it needs about
+       seven CPU hours, and on a 2-core machine it would take over three
+       hours, past CI's limit of two hours. This was estimated from the
+       8-core run and not measured.
 
 Beacon receiver
 ---------------

@@ -100,26 +100,26 @@ on every core before the run starts. Each case keeps its wall-clock limit, so
 on a machine that is busy with other work you should expect time-outs rather
 than a slower pass.
 
-The table gives one `.ci/run` of release 1.2 on a clean clone with an empty
-HOME, on an 8-core machine on which the last shards of a link run, at a
-higher priority, took up to six cores during its first nine minutes. A
-target's time runs from its start to its end, slot waits included, so the
-unit tests show the time they waited behind the long cases.
+The table gives the last `.ci/run` of release 1.2, on a clean clone with an
+empty HOME, on an otherwise idle 8-core machine. A target's time runs from its
+start to its end, slot waits included, so the shorter targets show the time
+they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 4.5 min |
-| `test-rx-top` (96 cases) | 17.6 min |
-| `coverage` | 15.6 min |
-| `test-top` (64 cases) | 15.4 min |
-| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 13.9 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 11.5 min |
-| `test-rx-demod-sweep` (200 frames) | 12.9 min |
-| `test-rx-sync-edges` (a known failure) | 12.3 min |
-| `test-sys` | 5.5 min |
-| longest proof task (`formal-late-lead`) | 9.9 min |
-| `lint`, `elab`, `sqnr` | 10.3, 3.6 and 0.0 min |
-| `make ci` in all (`.ci/run`) | 22.4 min |
+| packages, Python environment and bench builds before the run | about 5.7 min |
+| `test-rx-top` (109 cases) | 48.5 min |
+| `coverage` | 43.6 min |
+| `test-top` (69 cases) | 40.0 min |
+| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 38.1 min |
+| `test-sys` (3 cases) | 30.5 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 29.6 min |
+| `test-rx-top-known` (one case, a known failure) | 28.2 min |
+| `test-rx-demod-sweep` (200 frames) | 23.4 min |
+| `test-rx-sync-edges` (a known failure) | 18.7 min |
+| longest proof task (`formal-late-lead`) | 15.0 min |
+| `lint`, `elab`, `sqnr` | 14.6, 29.0 and 1.6 min |
+| `make ci` in all (`.ci/run`) | 54.2 min |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
@@ -189,9 +189,9 @@ issues lists what else is open, of which these matter most:
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits | 96 of 96 pass, each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits | 109 of 109 pass, and `edge_lost_after_reloads_12db` fails as a known failure (`test-rx-top-known`); each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
 | Record after the ADC word of the frame's last chip | checked on every window that runs to the decoders | 2,000 cycles | `test-rx-top` |
-| Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 2 of 2 cases | exact | `test-sys` |
+| Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 3 of 3 cases (one with both blocks reset in the slot frame) | exact | `test-sys` |
 | AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 1,000 beacons: 30 frame errors (3.0%, missed), all in the 512-chip, 124.8 MHz mode (30 of 250); 970 of 970 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
 | 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 100 beacons at each limit, 100 and 98 locked (34.9 and 36.1 symbols mean, 62.4 and 86.9 at most); 22 and 27 lost, 6 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
 | 1,024-symbol preambles at Eb/N0 8 dB at exactly +40 and -40 ppm, every rate and burst mode | 40 beacons, 5 per mode and limit: 5 frame errors (12.5%, missed), all in the 512-chip, 124.8 MHz mode (2 of 5 at +40 and 3 of 5 at -40 ppm), 4 of them PHR_ERROR from a false SFD in the preamble and 1 SFD_TIMEOUT; 35 of 35 received timestamps within two samples; 51 min on four processes, 11,894 s of shard time. PHR symbol errors cannot be told apart from payload corrections at the ports, so PHR_ERROR records are counted instead | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link LINK_BEACONS=0 LINK_EDGE=0 LINK_TWO_PATH=0 LINK_NOISE=0 LINK_LONG=40` (outside CI) |
