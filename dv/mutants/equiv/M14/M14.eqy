@@ -15,6 +15,12 @@ memory_map
 gold-nomatch cmpl_valid_*
 gold-nomatch cmpl_underrun_*
 
+# Induction first for the partitions with no unpaired state, then PDR for the rest
+[strategy induct]
+use sat
+depth 2
+timeout 20
+
 [strategy pdr]
 use sby
 engine abc pdr

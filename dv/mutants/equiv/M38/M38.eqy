@@ -18,6 +18,12 @@ gold-nomatch ready_hist_*
 gold-nomatch compare_valid
 gold-nomatch u_slot_seq.i_step
 
+# Induction first for the partitions with no unpaired state, then PDR for the rest
+[strategy induct]
+use sat
+depth 2
+timeout 20
+
 [strategy pdr]
 use sby
 engine abc pdr
