@@ -238,14 +238,16 @@ module al_ahb_slave
 
 `ifndef SYNTHESIS
   // Master holds a waited transfer
-  a_ap_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(
-      i_haddr
-  ) && $stable(
-      i_hwrite
-  ) && $stable(
-      i_hsize
-  ) && ap_active);
+  // One term a property, because the simulator takes a far slower engine for
+  // a consequent that joins several $stable terms.
+  a_ap_stable_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_haddr));
+  a_ap_stable_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_hwrite));
+  a_ap_stable_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_hsize));
+  a_ap_stable_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> ap_active);
   a_wdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    dp_valid_r && dp_write_r && !o_hreadyout |=> $stable(
