@@ -644,9 +644,24 @@ module al_frame_ctrl
   a_decide_when_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_decide |-> front_r == FRONT_DECIDE);
 
+  // Count the cycles left of the latest abort's hold
+  logic [HOLD_W-1:0] abort_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_left_r <= '0;
+    end else if (i_abort) begin
+      abort_left_r <= HOLD_LOAD;
+    end else if (abort_left_r != '0) begin
+      abort_left_r <= abort_left_r - 1'b1;
+    end
+  end
+
   // No arm while an abort drains, while a test mode holds or before the slot timer is ready
+  // The hold is counted, not written as a repetition, because the simulator takes a far
+  // slower engine for a repetition in a consequent.
   a_arm_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |=> !arm [* (ABORT_HOLD - 1)]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) abort_left_r != '0 |-> !arm);
   a_arm_test_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_test_hold |-> !arm);
   a_arm_slot_ready :
