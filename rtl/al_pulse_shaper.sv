@@ -455,9 +455,24 @@ module al_pulse_shaper
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_last |-> int'(i_last_lane) < LANES)
   else $error("last-chip lane out of range");
 
+  // Count the cycles left of the latest last chip's span, in place of a repetition
+  localparam int SPAN_W = $clog2(LAST_DELAY_MAX);
+  localparam logic [SPAN_W-1:0] SPAN_LOAD = SPAN_W'(LAST_DELAY_MAX - 1);
+
+  logic [SPAN_W-1:0] last_span_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_span_r <= '0;
+    end else if (i_last) begin
+      last_span_r <= SPAN_LOAD;
+    end else if (last_span_r != '0) begin
+      last_span_r <= last_span_r - 1'b1;
+    end
+  end
+
   a_last_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_last |=> !i_last [* (LAST_DELAY_MAX - 1)])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) last_span_r != '0 |-> !i_last)
   else $error("two last chips inside one delay line span");
 
 `endif
