@@ -254,6 +254,20 @@ module al_test_modes
     end
   end
 
+  // Flag a PN run from its entry up to its last tap
+  logic pn_open_r;
+  logic pn_open;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_last_tap) begin
+      pn_open_r <= 1'b0;
+    end else if (pn_enter) begin
+      pn_open_r <= 1'b1;
+    end
+  end
+
+  assign pn_open = pn_enter || pn_open_r;
+
   // Mode entry with nothing in the frame path and a usable seed
   a_cw_pn_exclusive :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(cw_on && pn_busy));
@@ -301,12 +315,13 @@ module al_test_modes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pn_busy && i_last_tap |-> state_r == PN_DRAIN && !i_last_tap_parity);
 
-  // Hold and status cover PN up to its last tap and fall right after it
+  // Hold and status cover PN up to its last tap and fall right after it. The run is
+  // tracked by a flag, not with until, because the simulator takes a far slower engine
+  // for an unbounded consequent.
   a_pn_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pn_enter |-> o_hold until_with i_last_tap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pn_open |-> o_hold);
   a_pn_force :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pn_enter |-> o_afe_force until i_last_tap);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pn_open && !i_last_tap |-> o_afe_force);
   a_pn_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pn_busy && i_last_tap |=> !o_active && !o_afe_force && !o_hold);
