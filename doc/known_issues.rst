@@ -80,10 +80,11 @@ Transmitter weaknesses
    * - Run time
      - ``make ci`` runs every stage side by side in shared slots, and the
        time of each target is listed under Building and testing in the
-       overview. Each case
-       keeps its wall-clock limit. The gearbox and receiver host proof tasks
-       have the tightest, 600 s each, and the late-rule tasks have none, so
-       a machine busy with other work can time out the first two groups. The
+       overview. A top-level case or random seed stops after 90 minutes, a
+       gearbox or receiver host proof task or a mutant's test after 30, and
+       the late-rule tasks have no limit. Each limit is at least five times
+       the longest time seen under a full CI load, and a mutant's
+       equivalence proof stops at the proof's own limit. The
        last run for release 1.2 took 54.2 minutes on an idle 8-core
        machine, against 22.4 minutes for the release's first run, and so
        misses the requirements' aim of half an hour. The run since gained 13

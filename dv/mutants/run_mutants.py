@@ -17,6 +17,7 @@ import os
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -80,6 +81,49 @@ def apply_fault(dest, row):
     return True
 
 
+# Process ids of a process and all its descendants
+def process_tree(root):
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, IndexError, ValueError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    tree, todo = [], [root]
+    while todo:
+        pid = todo.pop()
+        tree.append(pid)
+        todo += children.get(pid, [])
+    return tree
+
+
+def signal_all(pids, number):
+    for pid in pids:
+        try:
+            os.kill(pid, number)
+        except ProcessLookupError:
+            pass
+
+
+# Run a command and end it with all its descendants at the time-out, so that no bench or
+# solver goes on loading the machine after its run has been judged. The tree is stopped
+# before it is killed, because a solver may run in a session of its own and a killed
+# parent would leave it behind.
+def run_limited(command, timeout, **kwargs):
+    proc = subprocess.Popen(command, start_new_session=True, **kwargs)
+    try:
+        return proc.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        signal_all(process_tree(proc.pid), signal.SIGSTOP)
+        signal_all(process_tree(proc.pid), signal.SIGKILL)
+        proc.wait()
+        raise
+
+
 # Compile through ccache where it is installed, so the copies share the objects that
 # no fault changes. Paths under the work folder are hashed as relative ones.
 def cache_settings(work):
@@ -101,21 +145,21 @@ def run_make(dest, work, name, test, timeout, poll=1.0):
     start = time.time()
     try:
         with open(log_path, "w") as log:
-            proc = subprocess.run(
+            returncode = run_limited(
                 command,
+                timeout,
                 cwd=dest,
                 env=slots.child_env(env) if slot else env,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
-                timeout=timeout,
             )
     except subprocess.TimeoutExpired:
         return "TIMEOUT", "", log_path, time.time() - start
     finally:
         if slot:
             slot.close()
-    outcome, detail = judge_log(log_path, proc.returncode)
+    outcome, detail = judge_log(log_path, returncode)
     return outcome, detail, log_path, time.time() - start
 
 
@@ -173,29 +217,34 @@ def run_proof(root, build, work, row, timeout):
     # Rerun the equivalence proof that the table names for a survivor
     target = row["waiver"].split("proved by make ", 1)[1].split()[0]
     log_path = os.path.join(work, row["id"] + "-proof.log")
+    slot = slots.acquire()
     try:
         with open(log_path, "w") as log:
-            proc = slots.run(
+            returncode = run_limited(
                 ["make", "--no-print-directory", "EQUIV_JOBS=2", f"BUILD={build}", target],
+                timeout,
                 cwd=root,
+                env=slots.child_env() if slot else None,
                 stdout=log,
                 stderr=subprocess.STDOUT,
                 stdin=subprocess.DEVNULL,
-                timeout=timeout,
             )
     except subprocess.TimeoutExpired:
         return "PROOF-TIMEOUT", log_path
-    return ("EQUIVALENT" if proc.returncode == 0 else "PROOF-FAILED"), log_path
+    finally:
+        if slot:
+            slot.close()
+    return ("EQUIVALENT" if returncode == 0 else "PROOF-FAILED"), log_path
 
 
 def needs_proof(row):
     return row["waiver"].startswith("proved by make ")
 
 
-def run_row(root, build, work, row, timeout):
+def run_row(root, build, work, row, timeout, proof_timeout):
     row, verdict, log_path = run_test_row(root, work, row, timeout)
     if verdict == "SURVIVED" and needs_proof(row):
-        verdict, log_path = run_proof(root, build, work, row, timeout)
+        verdict, log_path = run_proof(root, build, work, row, proof_timeout)
     return row, verdict, log_path
 
 
@@ -233,7 +282,11 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of a test run, in seconds")
+
+    # Each proof stops itself at its own limit and reports the time-out, so this one only
+    # ends a proof whose own limit failed
+    parser.add_argument("--proof-timeout", type=int, default=5400, help="wall-clock limit of a proof, in seconds")
     parser.add_argument("--all", action="store_true", help="run every row, not only those enabled for CI")
     parser.add_argument("--only", default="", help="comma-separated row ids")
     parser.add_argument("--build", default="build", help="build folder of the tree, for the proofs and the copies")
@@ -274,9 +327,11 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=workers) as pool:
         proof_rows = [row for row in rows if needs_proof(row)]
         other_rows = [row for row in rows if not needs_proof(row)]
-        futures = [pool.submit(run_row, root, build, work, row, args.timeout) for row in proof_rows]
+        futures = [pool.submit(run_row, root, build, work, row, args.timeout, args.proof_timeout)
+                   for row in proof_rows]
         futures += [pool.submit(run_clean, root, work, test, args.timeout) for test in tests]
-        futures += [pool.submit(run_row, root, build, work, row, args.timeout) for row in other_rows]
+        futures += [pool.submit(run_row, root, build, work, row, args.timeout, args.proof_timeout)
+                    for row in other_rows]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             if isinstance(result[0], str):

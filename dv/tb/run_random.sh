@@ -10,6 +10,10 @@ shift 5
 
 start=$(date +%s)
 
+# Stop a seed only where it hangs, short of CI's own limit of two hours, so that the hang is
+# named. The longest seed takes about 12 minutes under a full CI load.
+limit=5400
+
 # Take a shared slot for each seed where the caller set them up. Seeds are the
 # longest cases, so they ask for a free slot more often than the others.
 slot=
@@ -22,10 +26,10 @@ if [ $# -eq 0 ]; then
   exit 1
 fi
 
-# Run every seed with a wall-clock limit, its exit status at the end of its log
+# Run every seed with the wall-clock limit, its exit status at the end of its log
 for seed in "$@"; do
   echo "$seed"
-done | xargs -P "$jobs" -I SEED sh -c "$slot timeout 1800 $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/random-SEED.log; echo \"seed SEED finished with exit status \$code\""
+done | xargs -P "$jobs" -I SEED sh -c "$slot timeout $limit $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/random-SEED.log; echo \"seed SEED finished with exit status \$code\""
 
 # Add up the per-seed results; a log without its summary, or a seed that ran no frame or
 # did not exit with status 0, counts as failed

@@ -8,6 +8,10 @@ args=$4
 
 start=$(date +%s)
 
+# Stop a case only where it hangs, short of CI's own limit of two hours, so that the hang is
+# named. The longest case takes about 15 minutes under a full CI load.
+limit=5400
+
 # Take a shared slot for each case where the caller set them up. The cases named
 # in AL_LONG_CASES start first and ask for a free slot more often than the others.
 slot=
@@ -36,7 +40,7 @@ if [ -z "$tests" ]; then
   exit 1
 fi
 
-# One process per test, each with a wall-clock limit, the long cases first. The log
+# One process per test, each with the wall-clock limit, the long cases first. The log
 # ends with the case's exit status.
 {
   for name in $tests; do
@@ -45,7 +49,7 @@ fi
   for name in $tests; do
     case "$long" in *" $name "*) ;; *) echo "$name" ;; esac
   done
-} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout 3600 $bin $args --test NAME > $dir/top-NAME.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/top-NAME.log; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result)'), exit status \$code\""
+} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout $limit $bin $args --test NAME > $dir/top-NAME.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/top-NAME.log; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result)'), exit status \$code\""
 
 # Count results; a case passes only with its PASS line and exit status 0
 passed=0

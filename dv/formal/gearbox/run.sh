@@ -9,10 +9,14 @@ mkdir -p "$work"
 work=$(cd "$work" && pwd)
 log="$work/$task.log"
 
+# Stop a task only where its solver hangs. The longest task takes about two minutes under a
+# full CI load.
+limit=1800
+
 # Run from the source folder, so that the file list resolves
 echo "gearbox formal: task $task, log in $log"
 start=$(date +%s)
-(cd "$here" && timeout 600 sby -f -d "$work/$task" gearbox.sby "$task") > "$log" 2>&1
+(cd "$here" && timeout $limit sby -f -d "$work/$task" gearbox.sby "$task") > "$log" 2>&1
 code=$?
 elapsed=$(($(date +%s) - start))
 

@@ -10,12 +10,16 @@ mkdir -p "$work"
 work=$(cd "$work" && pwd)
 log="$work/$task.log"
 
+# Stop a task only where its solver hangs. The longest task takes about four minutes under a
+# full CI load.
+limit=1800
+
 # Run from the source folder, so that the file list resolves
 echo "rx host formal: task $task, log in $log"
 start=$(date +%s)
 
 # Set a short TMPDIR, because the solver hangs when its temporary folder has a long path
-(cd "$here" && TMPDIR=/tmp timeout 600 sby -f -d "$work/$task" rx_host.sby "$task") > "$log" 2>&1
+(cd "$here" && TMPDIR=/tmp timeout $limit sby -f -d "$work/$task" rx_host.sby "$task") > "$log" 2>&1
 code=$?
 elapsed=$(($(date +%s) - start))
 

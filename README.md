@@ -96,9 +96,9 @@ you set `JOBS`), and a target that holds a slot builds with one job, so the
 run never asks for more cores than it has. Random seeds and the longest
 directed cases (`LONG_CASES` in the Makefile) take a free slot ahead of the
 others. The top-level and system benches and their coverage builds are built
-on every core before the run starts. Each case keeps its wall-clock limit, so
-on a machine that is busy with other work you should expect time-outs rather
-than a slower pass.
+on every core before the run starts. Each case keeps a wall-clock limit that
+lies several times above its longest time under a full load, so that only a
+hang reaches it.
 
 The table gives the last `.ci/run` of release 1.2, on a clean clone with an
 empty HOME, on an otherwise idle 8-core machine. A target's time runs from its
