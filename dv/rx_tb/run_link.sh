@@ -52,13 +52,13 @@ watchdog=$(((600000 * items + 60000 * windows) / shards + 2000000))
 
 # One process per shard, its exit status at the end of its log. With SUMMARY set, the logs of an
 # earlier or unfinished run are summed instead, and its unfinished shards fail.
+case_status="sh $(dirname "$0")/../common/run_case.sh"
 start=$(date +%s)
 if [ -z "${SUMMARY:-}" ]; then
   rm -f "$dir/$kind"-*.log
   seq 0 $((shards - 1)) | xargs -P "$jobs" -I SHARD sh -c \
-    "$bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog > $dir/$kind-SHARD.log 2>&1; code=\$?; \
-     echo \"exit status \$code\" >> $dir/$kind-SHARD.log; \
-     echo \"shard SHARD: exit status \$code, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
+    "$case_status run $dir/$kind-SHARD.log $bin $args --link $options --shard SHARD --shards $shards --watchdog $watchdog; \
+     echo \"shard SHARD: exit status \$?, \$(grep -E '^(PASS|FAIL) ' $dir/$kind-SHARD.log || echo 'no result')\""
 else
   echo "summing the logs in $dir of a run already made"
 fi
@@ -68,8 +68,7 @@ elapsed=$(($(date +%s) - start))
 missing=0
 for shard in $(seq 0 $((shards - 1))); do
   log=$dir/$kind-$shard.log
-  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log" ||
-     [ "$(tail -n 1 "$log")" != "exit status 0" ]; then
+  if ! grep -q "^LINK done " "$log" 2>/dev/null || ! grep -q "^PASS " "$log" || ! $case_status passed "$log"; then
     missing=$((missing + 1))
     echo "--- shard $shard did not report cleanly"
     grep -E "FAIL|stopped|exit status" "$log" 2>/dev/null | head -n 20

@@ -9,6 +9,7 @@ args=$5
 shift 5
 
 start=$(date +%s)
+case_status="sh $(dirname "$0")/../common/run_case.sh"
 
 # Stop a seed only where it hangs, short of CI's own limit of two hours, so that the hang is
 # named. The longest seed takes about 12 minutes under a full CI load.
@@ -29,15 +30,20 @@ fi
 # Run every seed with the wall-clock limit, its exit status at the end of its log
 for seed in "$@"; do
   echo "$seed"
-done | xargs -P "$jobs" -I SEED sh -c "$slot timeout $limit $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames > $dir/random-SEED.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/random-SEED.log; echo \"seed SEED finished with exit status \$code\""
+done | xargs -P "$jobs" -I SEED sh -c "$case_status run $dir/random-SEED.log $slot timeout $limit $bin $args +verilator+seed+SEED --random --seed SEED --frames $frames; echo \"seed SEED finished with exit status \$?\""
 
 # Add up the per-seed results; a log without its summary, or a seed that ran no frame or
 # did not exit with status 0, counts as failed
 passed=0
 failed=0
+timed_out=0
 for seed in "$@"; do
   log=$dir/random-$seed.log
   grep -E "FAIL|stopped|frames," "$log" | tail -n 12
+  if $case_status timed-out "$log"; then
+    timed_out=$((timed_out + 1))
+    echo "seed $seed reached the wall-clock limit of $limit s"
+  fi
   line=$(grep -E "^[0-9]+ passed, [0-9]+ failed$" "$log" | tail -n 1)
   if [ -z "$line" ]; then
     echo "seed $seed: no summary in $log"
@@ -48,7 +54,7 @@ for seed in "$@"; do
   f=${line#*, }
   f=${f%% failed*}
   status=$(tail -n 1 "$log")
-  if [ $((p + f)) -eq 0 ] || { [ "$f" -eq 0 ] && [ "$status" != "exit status 0" ]; }; then
+  if [ $((p + f)) -eq 0 ] || { [ "$f" -eq 0 ] && ! $case_status passed "$log"; }; then
     echo "seed $seed: $line, $status"
     f=$((f + 1))
   fi
@@ -74,4 +80,8 @@ echo "lane and phase cells covered over all seeds: $cells of 80"
 
 echo "random schedules took $(($(date +%s) - start)) s"
 echo "$passed passed, $failed failed"
+
+# Exit with status 2 after a time-out, which the test runner takes as a fault of the run,
+# so that a time-out never passes for a known failure
+[ "$timed_out" -eq 0 ] || exit 2
 [ "$failed" -eq 0 ]

@@ -7,6 +7,7 @@ jobs=$3
 args=$4
 
 start=$(date +%s)
+case_status="sh $(dirname "$0")/../common/run_case.sh"
 
 # Stop a case only where it hangs, short of CI's own limit of two hours, so that the hang is
 # named. The longest case takes about 15 minutes under a full CI load.
@@ -49,22 +50,31 @@ fi
   for name in $tests; do
     case "$long" in *" $name "*) ;; *) echo "$name" ;; esac
   done
-} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $slot timeout $limit $bin $args --test NAME > $dir/top-NAME.log 2>&1; code=\$?; echo \"exit status \$code\" >> $dir/top-NAME.log; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result)'), exit status \$code\""
+} | xargs -P "$jobs" -I NAME sh -c "poll=1; case '$long' in *' NAME '*) poll=0.2 ;; esac; $case_status run $dir/top-NAME.log $slot timeout $limit $bin $args --test NAME; code=\$?; echo \"\$(grep -E '^(PASS|FAIL) ' $dir/top-NAME.log || echo 'FAIL NAME (no result)'), exit status \$code\""
 
 # Count results; a case passes only with its PASS line and exit status 0
 passed=0
 failed=0
+timed_out=0
 for name in $tests; do
   log=$dir/top-$name.log
-  if grep -q "^PASS $name " "$log" && [ "$(tail -n 1 "$log")" = "exit status 0" ]; then
+  if grep -q "^PASS $name " "$log" && $case_status passed "$log"; then
     passed=$((passed + 1))
   else
     failed=$((failed + 1))
     echo "--- $name"
     grep -E "FAIL|stopped|exit status" "$log" | head -n 20
+    if $case_status timed-out "$log"; then
+      timed_out=$((timed_out + 1))
+      echo "$name reached the wall-clock limit of $limit s"
+    fi
   fi
 done
 
 echo "directed tests took $(($(date +%s) - start)) s"
 echo "$passed passed, $failed failed"
+
+# Exit with status 2 after a time-out, which the test runner takes as a fault of the run,
+# so that a time-out never passes for a known failure
+[ "$timed_out" -eq 0 ] || exit 2
 [ "$failed" -eq 0 ]

@@ -98,7 +98,8 @@ directed cases (`LONG_CASES` in the Makefile) take a free slot ahead of the
 others. The top-level and system benches and their coverage builds are built
 on every core before the run starts. Each case keeps a wall-clock limit that
 lies several times above its longest time under a full load, so that only a
-hang reaches it.
+hang reaches it. A case stopped by its limit fails the run, even where its
+target is a known failure.
 
 The table gives the last `.ci/run` of release 1.2, on a clean clone with an
 empty HOME, on an otherwise idle 8-core machine. A target's time runs from its
