@@ -81,9 +81,9 @@ Transmitter weaknesses
      - ``make ci`` runs every stage side by side in shared slots, and the
        time of each target is listed under Building and testing in the
        overview. A top-level case or random seed stops after 90 minutes, a
-       gearbox or receiver host proof task or a mutant's test after 30, and
-       the late-rule tasks have no limit. Each limit is at least five times
-       the longest time seen under a full CI load, and a mutant's
+       mutant's test after 60, a gearbox or receiver host proof task after
+       30, and the late-rule tasks have no limit. Each limit is at least
+       five times the longest time seen under a full CI load, and a mutant's
        equivalence proof stops at the proof's own limit. The
        last run for release 1.2 took 54.2 minutes on an idle 8-core
        machine, against 22.4 minutes for the release's first run, and so

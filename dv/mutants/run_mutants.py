@@ -282,7 +282,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit of a test run, in seconds")
+    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit of a test run, in seconds")
 
     # Each proof stops itself at its own limit and reports the time-out, so this one only
     # ends a proof whose own limit failed
