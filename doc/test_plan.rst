@@ -577,7 +577,7 @@ Receiver test targets
      - the directed top-level cases below, one process each. A case that
        fails and stands in the known-issues list runs under
        ``test-rx-top-known`` instead, which ``dv/known_failures.txt`` names
-       (none at present)
+       (at present edge_lost_after_reloads_12db)
      - the channel model, the reference model's frames and the receiver's
        interface specification
    * - ``test-sys``
