@@ -477,7 +477,10 @@ Receiver test targets
        the PHR end event comes once, with the word that holds the PHR's end,
        and nothing leaves after an abort. Two more frames get a drift far
        from the truth from the SFD unit and must decode with the timing
-       offset within its bound. About 60 s.
+       offset within its bound. Three take new weights at about twice or
+       half the amplitude of the set in use, one during the SFD search and
+       two into PHR symbol 0, and two windows run back to back with a lone
+       candidate claimed before its results, 32 frames in all. About 60 s.
      - the transmitter's model (coded bits, PSDU), the channel's truth
        (arrival, last chip, offsets), a coherent matched filter on the
        unquantised samples and the statistics of an ideal receiver
