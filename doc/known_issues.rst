@@ -27,7 +27,7 @@ Transmitter weaknesses
        over 6 minutes, so the shipped sizes are checked by the scheduler's
        concurrent assertions in simulation only. The late-rule tasks run
        with no time limit, and ``formal-late-lead``, the longest proof task,
-       took 9.9 minutes in the release 1.2 CI run.
+       took 4.6 minutes in the release 1.2 CI run.
        The proofs apply reset in the first cycle only and leave out
        ``al_afe_seq``.
    * - Limits of the gearbox proof
@@ -360,9 +360,9 @@ Beacon receiver
        in the host and top-level benches.
    * - Proof time limit of the planted faults
      - The equivalence proofs of surviving planted faults share the mutant
-       runner's 900 s limit. M14's proof (``make equiv-M14``) takes 9 to 12
-       minutes on an otherwise idle machine, so a busy machine can time it
-       out.
+       runner's 900 s limit and run with two jobs. With two jobs beside a CI
+       run, M18's proof (``make equiv-M18``) took 872 s, so a busy machine
+       can time it out.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
        the top-level host cases, the transmitter's field masks are written

@@ -2376,7 +2376,8 @@ full is not ended BLOCKED.
    * - ADC word of the frame's last chip to the end of the window, frames
        with payload
      - at most 204 over the 2,119 windows of the release 1.2
-       ``test-rx-link`` run
+       ``test-rx-link`` run, and at most 244 in ``test-rx-top``
+       (reset_held_records)
    * - the same, frames without payload
      - 81 measured (``test-rx-top``: phr_only)
    * - ADC word of the frame's last chip to the fall of ``o_rx_en``

@@ -1572,9 +1572,10 @@ as ``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
      - 388 slips at 512 chips and 99 at 128 chips, no hard error, grid within
        0.71 sample of the path
    * - ``test-rx-demod``
-     - sign error rate at Eb/N0 6 dB (Es/N0 5.4 dB), erasures counted half
-     - 0.059 and 0.062, against 0.046 for an ideal receiver and 0.043 to
-       0.049 for the matched filter on the unquantised samples
+     - sign error rate at Eb/N0 6 dB (Es/N0 5.4 and 5.2 dB), erasures
+       counted half
+     - 0.059 and 0.062, against 0.046 and 0.050 for an ideal receiver and
+       0.049 and 0.043 for the matched filter on the unquantised samples
    * - ``test-rx-demod``
      - soft values at zero in AWGN at Eb/N0 6 dB
      - 5 to 7% of the payload's values
@@ -1747,8 +1748,9 @@ not repeated on release 1.2, except where a row gives a release 1.2 figure.
    * - first preamble symbol inside the window to lock
      - 26.9 to 32.9 symbols
    * - window end after the ADC word of the last chip
-     - 236 cycles at most; on release 1.2, 204 at most over the 2,119
-       windows of the ``test-rx-link`` run above
+     - 236 cycles at most; on release 1.2, 244 at most in the directed
+       cases (reset_held_records) and 204 at most over the 2,119 windows of
+       the ``test-rx-link`` run above
    * - carrier-offset estimate at +-40 ppm
      - within 0.0001 turn per preamble symbol
    * - ``o_irq`` after the cycle that ends the window
