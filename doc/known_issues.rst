@@ -70,8 +70,8 @@ Transmitter weaknesses
        sequence directly.
    * - SQNR margin of the STS
      - The STS section of the measured frame reaches 41.5 dB (``sqnr``), and
-       the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
-       1.5 dB above the target.
+       the worst STS-like case of ``test-pulses`` is 41.5 dB (shape 0,
+       phase 3), 1.5 dB above the target.
    * - Gate-level reset checks known outputs only
      - The gate-level reset benches of both blocks, which ``make pnr`` runs
        on the synthesized netlists, check that every output is known in and
@@ -176,9 +176,10 @@ Beacon receiver
        It is not mended in release 1.2.
    * - First-path timestamps in the two-path channel
      - Two-path beacons at Eb/N0 10 dB whose first path is half the later
-       one, 5 to 25 samples earlier, met the frame-error target (2 of 1,000
-       lost), but only 498 of 998 timestamps were within two samples of the
-       first path, and every other one lay 5 to 25 samples late, the spread
+       one, 5 to 25 samples earlier, met the frame-error target in
+       ``test-rx-link`` at the plan's full counts (2 of 1,000 lost), but
+       only 498 of 998 timestamps were within two samples of the first
+       path, and every other one lay 5 to 25 samples late, the spread
        of the drawn spacing. The final decision thus took the later path in
        about half the windows. The reset first-path fraction (``W_CIR``
        ``FP`` of one half) sits exactly at the first path's amplitude, so

@@ -780,9 +780,10 @@ of I and of Q over the preamble. Each of I and Q is quantised as
 ``code = clamp(floor(G x + 1/2), -32, 31)``, and clamped values are counted,
 high and low apart. A noise-only window keeps the noise level and gain that
 its frame would set. At the default scale the noise at Eb/N0 8 dB is 5.9 LSB
-rms per part, clean frames of both rates and burst modes reach codes of 22
-and never clamp, and with ``adc_rms`` at 9 a clean frame in the 124.8 MHz mode
-clamps 882 of its 260,000 values.
+rms per part, and clean frames of both rates and burst modes reach codes of
+22 and never clamp (``test-rx-channel``). With ``adc_rms`` at 9 a clean frame
+in the 124.8 MHz mode clamps 882 of its 260,000 values
+(``test-rx-channel-py``).
 
 .. list-table:: Configuration (``Config``)
    :header-rows: 1
