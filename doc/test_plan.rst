@@ -100,8 +100,8 @@ Test targets
        positions per 4 cycles, first chip on its lane, an empty FIFO at a
        chip's time ends that frame with no later chip of it, flags and frame
        parity, with the start parity driven as frame control drives it (tasks
-       ``formal-gearbox-prove``, ``formal-gearbox-bmc`` and
-       ``formal-gearbox-cover``)
+       ``formal-gearbox-prove``, ``formal-gearbox-bmc`` to depth 30 and
+       ``formal-gearbox-cover``, 13 cover points to depth 30)
      - proof
    * - ``formal-late``
      - a frame is emitted at exactly its time, on its lane, or is decided
@@ -109,7 +109,8 @@ Test targets
        candidates, wraps, aborts and back-to-back arms of every timing mode,
        unbounded by k-induction at scaled sizes (tasks ``formal-late-small``
        with a 16-bit time and ``formal-late-lead`` with an 18-bit time and the
-       shipped fixed lead, and ``formal-late-cover``)
+       shipped fixed lead, and ``formal-late-cover``, 14 cover points to
+       depth 30)
      - proof
 
 Top-level cases
