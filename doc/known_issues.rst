@@ -27,7 +27,7 @@ Transmitter weaknesses
        over 6 minutes, so the shipped sizes are checked by the scheduler's
        concurrent assertions in simulation only. The late-rule tasks run
        with no time limit, and ``formal-late-lead``, the longest proof task,
-       took 4.6 minutes in the release 1.2 CI run.
+       took 4.6 minutes in the release 1.2 CI run, slot waits left out.
        The proofs apply reset in the first cycle only and leave out
        ``al_afe_seq``.
    * - Limits of the gearbox proof
