@@ -27,7 +27,7 @@ Transmitter weaknesses
        over 6 minutes, so the shipped sizes are checked by the scheduler's
        concurrent assertions in simulation only. The late-rule tasks run
        with no time limit, and ``formal-late-lead``, the longest proof task,
-       took 9.9 minutes in the release 1.2 CI run.
+       took 4.6 minutes in the release 1.2 CI run, slot waits left out.
        The proofs apply reset in the first cycle only and leave out
        ``al_afe_seq``.
    * - Limits of the gearbox proof
@@ -70,8 +70,8 @@ Transmitter weaknesses
        sequence directly.
    * - SQNR margin of the STS
      - The STS section of the measured frame reaches 41.5 dB (``sqnr``), and
-       the worst STS-like case of the table is 41.5 dB (shape 0, phase 3),
-       1.5 dB above the target.
+       the worst STS-like case of ``test-pulses`` is 41.5 dB (shape 0,
+       phase 3), 1.5 dB above the target.
    * - Gate-level reset checks known outputs only
      - The gate-level reset benches of both blocks, which ``make pnr`` runs
        on the synthesized netlists, check that every output is known in and
@@ -177,9 +177,10 @@ Beacon receiver
        It is not mended in release 1.2.
    * - First-path timestamps in the two-path channel
      - Two-path beacons at Eb/N0 10 dB whose first path is half the later
-       one, 5 to 25 samples earlier, met the frame-error target (2 of 1,000
-       lost), but only 498 of 998 timestamps were within two samples of the
-       first path, and every other one lay 5 to 25 samples late, the spread
+       one, 5 to 25 samples earlier, met the frame-error target in
+       ``test-rx-link`` at the plan's full counts (2 of 1,000 lost), but
+       only 498 of 998 timestamps were within two samples of the first
+       path, and every other one lay 5 to 25 samples late, the spread
        of the drawn spacing. The final decision thus took the later path in
        about half the windows. The reset first-path fraction (``W_CIR``
        ``FP`` of one half) sits exactly at the first path's amplitude, so
@@ -361,9 +362,9 @@ Beacon receiver
        in the host and top-level benches.
    * - Proof time limit of the planted faults
      - The equivalence proofs of surviving planted faults share the mutant
-       runner's 900 s limit. M14's proof (``make equiv-M14``) takes 9 to 12
-       minutes on an otherwise idle machine, so a busy machine can time it
-       out.
+       runner's 900 s limit and run with two jobs. With two jobs beside a CI
+       run, M18's proof (``make equiv-M18``) took 872 s, so a busy machine
+       can time it out.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
        the top-level host cases, the transmitter's field masks are written

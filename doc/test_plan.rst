@@ -100,8 +100,8 @@ Test targets
        positions per 4 cycles, first chip on its lane, an empty FIFO at a
        chip's time ends that frame with no later chip of it, flags and frame
        parity, with the start parity driven as frame control drives it (tasks
-       ``formal-gearbox-prove``, ``formal-gearbox-bmc`` and
-       ``formal-gearbox-cover``)
+       ``formal-gearbox-prove``, ``formal-gearbox-bmc`` to depth 30 and
+       ``formal-gearbox-cover``, 13 cover points to depth 30)
      - proof
    * - ``formal-late``
      - a frame is emitted at exactly its time, on its lane, or is decided
@@ -109,7 +109,8 @@ Test targets
        candidates, wraps, aborts and back-to-back arms of every timing mode,
        unbounded by k-induction at scaled sizes (tasks ``formal-late-small``
        with a 16-bit time and ``formal-late-lead`` with an 18-bit time and the
-       shipped fixed lead, and ``formal-late-cover``)
+       shipped fixed lead, and ``formal-late-cover``, 14 cover points to
+       depth 30)
      - proof
 
 Top-level cases
@@ -477,7 +478,10 @@ Receiver test targets
        the PHR end event comes once, with the word that holds the PHR's end,
        and nothing leaves after an abort. Two more frames get a drift far
        from the truth from the SFD unit and must decode with the timing
-       offset within its bound. About 60 s.
+       offset within its bound. Three take new weights at about twice or
+       half the amplitude of the set in use, one during the SFD search and
+       two into PHR symbol 0, and two windows run back to back with a lone
+       candidate claimed before its results, 32 frames in all. About 60 s.
      - the transmitter's model (coded bits, PSDU), the channel's truth
        (arrival, last chip, offsets), a coherent matched filter on the
        unquantised samples and the statistics of an ideal receiver
@@ -577,7 +581,7 @@ Receiver test targets
      - the directed top-level cases below, one process each. A case that
        fails and stands in the known-issues list runs under
        ``test-rx-top-known`` instead, which ``dv/known_failures.txt`` names
-       (none at present)
+       (at present edge_lost_after_reloads_12db)
      - the channel model, the reference model's frames and the receiver's
        interface specification
    * - ``test-sys``
@@ -777,9 +781,10 @@ of I and of Q over the preamble. Each of I and Q is quantised as
 ``code = clamp(floor(G x + 1/2), -32, 31)``, and clamped values are counted,
 high and low apart. A noise-only window keeps the noise level and gain that
 its frame would set. At the default scale the noise at Eb/N0 8 dB is 5.9 LSB
-rms per part, clean frames of both rates and burst modes reach codes of 22
-and never clamp, and with ``adc_rms`` at 9 a clean frame in the 124.8 MHz mode
-clamps 882 of its 260,000 values.
+rms per part, and clean frames of both rates and burst modes reach codes of
+22 and never clamp (``test-rx-channel``). With ``adc_rms`` at 9 a clean frame
+in the 124.8 MHz mode clamps 882 of its 260,000 values
+(``test-rx-channel-py``).
 
 .. list-table:: Configuration (``Config``)
    :header-rows: 1
@@ -1569,9 +1574,10 @@ as ``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
      - 388 slips at 512 chips and 99 at 128 chips, no hard error, grid within
        0.71 sample of the path
    * - ``test-rx-demod``
-     - sign error rate at Eb/N0 6 dB (Es/N0 5.4 dB), erasures counted half
-     - 0.059 and 0.062, against 0.046 for an ideal receiver and 0.043 to
-       0.049 for the matched filter on the unquantised samples
+     - sign error rate at Eb/N0 6 dB (Es/N0 5.4 and 5.2 dB), erasures
+       counted half
+     - 0.059 and 0.062, against 0.046 and 0.050 for an ideal receiver and
+       0.049 and 0.043 for the matched filter on the unquantised samples
    * - ``test-rx-demod``
      - soft values at zero in AWGN at Eb/N0 6 dB
      - 5 to 7% of the payload's values
@@ -1744,8 +1750,9 @@ not repeated on release 1.2, except where a row gives a release 1.2 figure.
    * - first preamble symbol inside the window to lock
      - 26.9 to 32.9 symbols
    * - window end after the ADC word of the last chip
-     - 236 cycles at most; on release 1.2, 204 at most over the 2,119
-       windows of the ``test-rx-link`` run above
+     - 236 cycles at most; on release 1.2, 244 at most in the directed
+       cases (reset_held_records) and 204 at most over the 2,119 windows of
+       the ``test-rx-link`` run above
    * - carrier-offset estimate at +-40 ppm
      - within 0.0001 turn per preamble symbol
    * - ``o_irq`` after the cycle that ends the window
