@@ -1,12 +1,13 @@
 Design review
 =============
 
-The plan was reviewed twice before design work, against the requirements and
+The plan was reviewed once before design work, against the requirements and
 the plan alone, and its STS, slot-timer and test-mode sections were reviewed
-once more before those were built. Each row below is a fault shown with a
-concrete case, the change that answers it, and the test or run that covers
-it. Test names are make targets, with the case name of the top-level
-testbench after a colon.
+once more before those were built. Rows marked Specification record three
+further faults whose fixes are in the specification. Each row below is a
+fault shown with a concrete case, the change that answers it, and the test
+or run that covers it. Test names are make targets, with the case name of
+the top-level testbench after a colon.
 
 .. list-table::
    :header-rows: 1
@@ -38,7 +39,7 @@ testbench after a colon.
        rule refuses it although lo_en is still high from the first frame.
      - critical
      - The late rule charges only the part of an enable's lead that it has not
-       already covered by being high (see the second-review row on aborts).
+       already covered by being high (see the Specification row on aborts).
      - ``test-top``: back_to_back_long_lead (after a 512-chip payload),
        sts_back_to_back (after an STS after the payload, 5 us lo_en lead);
        ``test-sched``
@@ -54,7 +55,8 @@ testbench after a colon.
        lost.
      - major
      - HREADYOUT is low in reset, and a transfer presented during reset waits
-       and is taken after it (see the second-review row on the address phase).
+       and is taken after it (see the Specification row on the address
+       phase).
      - ``test-top``: reset; ``test-host``
    * - Stepping 10^6 slots of 100 us in the top-level simulation takes
        4 x 10^10 cycles, hours against a ten-minute CI.
@@ -94,7 +96,7 @@ testbench after a colon.
      - The pulses and the ROM scale were chosen with the SQNR of every
        section type measured first.
      - ``test-pulses`` (per section); ``sqnr`` (top-level frame, per section)
-   * - Second review: only this block is in reset while the bus runs. The
+   * - Specification: only this block is in reset while the bus runs. The
        previous data phase belongs to another slave, so HREADY is high and a
        write's address phase completes into a slave whose address register is
        held in reset. The write is lost and answered OKAY.
@@ -104,7 +106,7 @@ testbench after a colon.
        transfer is then performed.
      - ``test-host`` (the other slave drives ``i_hready``); ``test-top``:
        reset
-   * - Second review: frame A's lo_en (4,000-cycle lead) rises and A is
+   * - Specification: frame A's lo_en (4,000-cycle lead) rises and A is
        aborted 10 cycles later. lo_en stays high for its lag, so queued frame
        B, 200 cycles away, passes a rule that waives the lead of any enable
        high at arm, and is sent with 210 cycles of LO settling.
@@ -112,7 +114,7 @@ testbench after a colon.
      - Each enable counts its consecutive high cycles ``h_e``. An enable high
        at the decision waives only ``h_e`` of its lead, so B is LATE.
      - ``test-top``: abort_in_lead; ``test-sched``
-   * - Second review: repeated-frame mode always has a frame armed, so an exit
+   * - Specification: repeated-frame mode always has a frame armed, so an exit
        is either never allowed or drops the buffer's only reference while an
        armed repeat has still to read it.
      - major
@@ -121,7 +123,7 @@ testbench after a colon.
        mode left and the buffer released.
      - ``test-top``: repeat_exit_armed, repeat_abort, repeat_stop_sweep;
        ``test-fctrl``
-   * - Third review: repeated-frame mode keeps descriptor D (buffer 0) at the
+   * - STS review: repeated-frame mode keeps descriptor D (buffer 0) at the
        queue head with E (buffer 1) queued behind it. A flush drops D with a
        FLUSHED record while a repetition still reads buffer 0, the host then
        writes the payload in mid-frame, and the release at the end of the
@@ -134,7 +136,7 @@ testbench after a colon.
        and is a stop request.
      - ``test-top``: repeat_flush, repeat_abort, repeat_exit_armed;
        ``test-fctrl``
-   * - Third review: a 50 us frame repeats every 10 us. Each late try takes a
+   * - STS review: a 50 us frame repeats every 10 us. Each late try takes a
        few cycles and its LATE record waits behind the frame on the air, so
        about nine tags need a tag FIFO of five, and records are lost or carry
        the wrong sequence number and timestamp.
