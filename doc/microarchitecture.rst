@@ -472,3 +472,18 @@ Parameters ``WIDTH`` and ``DEPTH``; ports ``i_clk``, ``i_en``, ``i_we``,
 ``o_rdata`` is undefined after a write. Up to 4,096 bits it is a flop array.
 Above that it instantiates the ASAP7 one-port macro of that shape, with its
 own simulation model in the testbench tree.
+
+Assertions
+----------
+
+Every module ends with its checks in a block that synthesis leaves out
+(```ifndef SYNTHESIS``), and the same modules serve both blocks. Write each
+concurrent assertion with a plain expression as its consequent: one
+``$stable`` term a property, and no repetition (``[* N]``) or ``until`` after
+the implication. Where a rule spans a window after an event, count the window
+in a small register inside the check block and assert the rule while the
+count runs, as ``a_arm_hold`` in frame control and ``a_last_spacing`` in the
+pulse shaper do. The simulator runs a design with any of those forms in a
+general engine that is 10 to 15 times slower, so one such assertion slows
+every test of the block that holds it. A repetition in the antecedent and a
+fixed delay (``##N``) are fine.
