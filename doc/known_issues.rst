@@ -361,10 +361,11 @@ Beacon receiver
        copy of the bench). The shared bus model's own wait-state checks run
        in the host and top-level benches.
    * - Proof time limit of the planted faults
-     - The equivalence proofs of surviving planted faults share the mutant
-       runner's 900 s limit and run with two jobs. With two jobs beside a CI
-       run, M18's proof (``make equiv-M18``) took 872 s, so a busy machine
-       can time it out.
+     - An equivalence proof of a surviving planted fault stops at its own
+       limit of 40 minutes and runs with two jobs on one slot. The longest
+       in CI, M18's (``make equiv-M18``), took 10 to 15 minutes with two jobs
+       beside a CI run, so a machine far busier than that can still time it
+       out, and a time-out fails ``make mutants``.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
        the top-level host cases, the transmitter's field masks are written
