@@ -208,19 +208,23 @@ module al_sys_tb
   a_rx_yields :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_en |=> !o_rx_en);
 
+  // Keep the reset of the last three cycles, the time load of the last two and the last time.
+  // The history is kept in registers, because the simulator takes a far slower engine for a
+  // $past of more than one cycle.
+  logic [       2:0] reset_history_r;
+  logic [       1:0] load_history_r;
+  logic [TIME_W-1:0] time_before_r;
+
+  always_ff @(posedge i_clk) begin
+    reset_history_r <= {reset_history_r[1:0], i_rst_n};
+    load_history_r  <= {load_history_r[0], u_tx.time_load};
+    time_before_r   <= system_time;
+  end
+
   // The shared time advances by one cycle's units between loads
   a_time_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
-      i_rst_n
-  ) && $past(
-      i_rst_n, 2
-  ) && $past(
-      i_rst_n, 3
-  ) && !$past(
-      u_tx.time_load, 2
-  ) |-> system_time == $past(
-      system_time
-  ) + TIME_W'(UNITS_PER_CYCLE));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    reset_history_r == 3'b111 && !load_history_r[1] |-> system_time == time_before_r + TIME_W'(UNITS_PER_CYCLE));
 `endif
 
 endmodule
