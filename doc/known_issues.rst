@@ -84,16 +84,13 @@ Transmitter weaknesses
        mutant's test after 60, a gearbox or receiver host proof task after
        30, and the late-rule tasks have no limit. Each limit is at least
        five times the longest time seen under a full CI load, and a mutant's
-       equivalence proof stops at the proof's own limit. The
-       last run for release 1.2 took 54.2 minutes on an idle 8-core
-       machine, against 22.4 minutes for the release's first run, and so
-       misses the requirements' aim of half an hour. The run since gained 13
-       receiver cases, a known-failure case, 5 transmitter cases and a
-       system case, and what caused the rest of the increase was not
-       measured. The slots were full for most of the run, so it needs about
-       seven CPU hours, and on a 2-core machine it would take over three
-       hours, past CI's limit of two hours. This was estimated from the
-       8-core run and not measured.
+       equivalence proof stops at the proof's own limit. The last run for
+       release 1.2 took 25.9 minutes on an idle 8-core machine, within the
+       requirements' aim of half an hour. The slots were full for most of
+       the 20 minutes after the builds, so the run needs about two and a
+       half CPU hours, and a 2-core machine would take about 80 minutes,
+       well inside CI's limit of two hours but not the aim. This was
+       estimated from the 8-core run and not measured.
 
 Beacon receiver
 ---------------

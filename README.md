@@ -108,19 +108,25 @@ they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 5.7 min |
-| `test-rx-top` (109 cases) | 48.5 min |
-| `coverage` | 43.6 min |
-| `test-top` (69 cases) | 40.0 min |
-| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 38.1 min |
-| `test-sys` (3 cases) | 30.5 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 29.6 min |
-| `test-rx-top-known` (one case, a known failure) | 28.2 min |
-| `test-rx-demod-sweep` (200 frames) | 23.4 min |
-| `test-rx-sync-edges` (a known failure) | 18.7 min |
-| longest proof task (`formal-late-lead`) | 15.0 min |
-| `lint`, `elab`, `sqnr` | 14.6, 29.0 and 1.6 min |
-| `make ci` in all (`.ci/run`) | 54.2 min |
+| packages, Python environment and bench builds before the run | about 5.6 min |
+| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 20.3 min |
+| `coverage` | 16.8 min |
+| `test-rx-top` (109 cases) | 16.2 min |
+| `test-top` (69 cases) | 14.1 min |
+| `test-rx-demod-sweep` (200 frames) | 10.6 min |
+| longest proof task (`formal-late-cover`) | 9.9 min |
+| `test-rx-top-known` (one case, a known failure) | 9.7 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 6.9 min |
+| `test-sys` (3 cases) | 5.9 min |
+| `test-rx-sync-edges` (a known failure) | 5.8 min |
+| `lint`, `elab`, `sqnr` | 11.5, 3.1 and 1.0 min |
+| `make ci` in all (`.ci/run`) | 25.9 min |
+
+The run took 54.2 minutes before six assertions were rewritten, five in the
+RTL and one in the system bench. Their forms had made the simulator run
+every bench that held them, the top-level and system benches among them, in
+a general engine 10 to 15 times slower than its usual one (Microarchitecture,
+Assertions). Every case, seed and count is the same as in that run.
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
