@@ -12,7 +12,7 @@ start=$(date +%s)
 case_status="sh $(dirname "$0")/../common/run_case.sh"
 
 # Stop a seed only where it hangs, short of CI's own limit of two hours, so that the hang is
-# named. The longest seed takes about 12 minutes under a full CI load.
+# named. The longest seed takes under a minute under a full CI load.
 limit=5400
 
 # Take a shared slot for each seed where the caller set them up. Seeds are the

@@ -10,7 +10,7 @@ start=$(date +%s)
 case_status="sh $(dirname "$0")/../common/run_case.sh"
 
 # Stop a case only where it hangs, short of CI's own limit of two hours, so that the hang is
-# named. The longest case takes about 15 minutes under a full CI load.
+# named. The longest case takes under a minute under a full CI load.
 limit=5400
 
 # Take a shared slot for each case where the caller set them up. The cases named
