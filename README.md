@@ -108,19 +108,19 @@ they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 5.6 min |
-| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 20.3 min |
-| `coverage` | 16.8 min |
-| `test-rx-top` (109 cases) | 16.2 min |
-| `test-top` (69 cases) | 14.1 min |
-| `test-rx-demod-sweep` (200 frames) | 10.6 min |
-| longest proof task (`formal-late-cover`) | 9.9 min |
-| `test-rx-top-known` (one case, a known failure) | 9.7 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 6.9 min |
-| `test-sys` (3 cases) | 5.9 min |
-| `test-rx-sync-edges` (a known failure) | 5.8 min |
-| `lint`, `elab`, `sqnr` | 11.5, 3.1 and 1.0 min |
-| `make ci` in all (`.ci/run`) | 25.9 min |
+| packages, Python environment and bench builds before the run | about 5.0 min |
+| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 17.3 min |
+| `coverage` | 14.9 min |
+| `test-rx-top` (109 cases) | 14.0 min |
+| `test-top` (69 cases) | 13.1 min |
+| `test-rx-demod-sweep` (200 frames) | 11.0 min |
+| longest proof task (`formal-late-cover`) | 10.4 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 7.5 min |
+| `test-rx-sync-edges` (a known failure) | 6.5 min |
+| `test-sys` (3 cases) | 5.2 min |
+| `test-rx-top-known` (one case, a known failure) | 2.2 min |
+| `lint`, `elab`, `sqnr` | 6.6, 8.0 and 0.1 min |
+| `make ci` in all (`.ci/run`) | 22.3 min |
 
 The run took 54.2 minutes before six assertions were rewritten, five in the
 RTL and one in the system bench. Their forms had made the simulator run
