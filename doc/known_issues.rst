@@ -363,6 +363,22 @@ Beacon receiver
        in CI, M18's (``make equiv-M18``), took 10 to 15 minutes with two jobs
        beside a CI run, so a machine far busier than that can still time it
        out, and a time-out fails ``make mutants``.
+   * - A killed proof reads as a failed one
+     - When a planted fault's equivalence proof is ended from outside (a
+       signal to its process), ``make mutants`` reports it as not proved,
+       the same as a disproof. The run fails either way, but its log does
+       not tell the two apart.
+   * - Coverage dumps named by process id
+     - Each coverage run writes its dump under its process id. The ids wrap
+       every few minutes in a full CI run, so two runs of one bench could
+       meet on one name and one dump would replace the other, lowering the
+       measured coverage. This has not been seen.
+   * - Correlator-bank bench on the slow engine
+     - ``test-rx-bank`` switches three of the bank's RTL assertions off
+       during the case that breaks the input rules on purpose, and that
+       assertion-control call keeps its build on the simulator's slow
+       engine (Microarchitecture, Assertions). The test takes about 2 s, so
+       it was left as it is.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
        the top-level host cases, the transmitter's field masks are written
