@@ -368,11 +368,6 @@ Beacon receiver
        signal to its process), ``make mutants`` reports it as not proved,
        the same as a disproof. The run fails either way, but its log does
        not tell the two apart.
-   * - Coverage dumps named by process id
-     - Each coverage run writes its dump under its process id. The ids wrap
-       every few minutes in a full CI run, so two runs of one bench could
-       meet on one name and one dump would replace the other, lowering the
-       measured coverage. This has not been seen.
    * - Correlator-bank bench on the slow engine
      - ``test-rx-bank`` switches three of the bank's RTL assertions off
        during the case that breaks the input rules on purpose, and that

@@ -19,8 +19,13 @@ inline void al_coverage_dump(VerilatedContext* context, const char* bench) {
 #if VM_COVERAGE
   static int count = 0;
   const char* dir = std::getenv("AL_COVERAGE_DIR");
-  const std::string path = std::string(dir && *dir ? dir : ".") + "/" + bench + "-" + std::to_string(getpid()) + "-" +
-                           std::to_string(count++) + ".dat";
+  const std::string stem = std::string(dir && *dir ? dir : ".") + "/" + bench + "-" + std::to_string(getpid()) + "-";
+
+  // Skip names left by an earlier process with the same id, because ids wrap within a long run
+  std::string path;
+  do {
+    path = stem + std::to_string(count++) + ".dat";
+  } while (access(path.c_str(), F_OK) == 0);
   context->coveragep()->write(path);
   context->coveragep()->clear();
   std::printf("coverage written to %s\n", path.c_str());
