@@ -85,10 +85,10 @@ Transmitter weaknesses
        30, and the late-rule tasks have no limit. Each limit is at least
        five times the longest time seen under a full CI load, and a mutant's
        equivalence proof stops at the proof's own limit. The last run for
-       release 1.2 took 22.3 minutes on an idle 8-core machine, within the
+       release 1.2 took 22.2 minutes on an idle 8-core machine, within the
        requirements' aim of half an hour. The slots were full for most of
-       the 17 minutes after the builds, so the run needs about two and a
-       quarter CPU hours, and a 2-core machine would take about 75 minutes,
+       the 18 minutes after the builds, so the run needs about two and a
+       half CPU hours, and a 2-core machine would take about 80 minutes,
        well inside CI's limit of two hours but not the aim. This was
        estimated from the 8-core run and not measured.
 

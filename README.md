@@ -108,19 +108,19 @@ they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 5.0 min |
-| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 17.3 min |
-| `coverage` | 14.9 min |
-| `test-rx-top` (109 cases) | 14.0 min |
-| `test-top` (69 cases) | 13.1 min |
-| `test-rx-demod-sweep` (200 frames) | 11.0 min |
-| longest proof task (`formal-late-cover`) | 10.4 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 7.5 min |
-| `test-rx-sync-edges` (a known failure) | 6.5 min |
-| `test-sys` (3 cases) | 5.2 min |
-| `test-rx-top-known` (one case, a known failure) | 2.2 min |
-| `lint`, `elab`, `sqnr` | 6.6, 8.0 and 0.1 min |
-| `make ci` in all (`.ci/run`) | 22.3 min |
+| packages, Python environment and bench builds before the run | about 4.5 min |
+| `coverage` | 17.7 min |
+| `test-rx-top` (109 cases) | 16.6 min |
+| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 16.1 min |
+| `test-top` (69 cases) | 14.9 min |
+| `test-rx-demod-sweep` (200 frames) | 12.8 min |
+| `test-sys` (3 cases) | 8.4 min |
+| `test-rx-sync-edges` (a known failure) | 8.3 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 7.7 min |
+| longest proof task (`formal-gearbox-cover`) | 7.3 min |
+| `test-rx-top-known` (one case, a known failure) | 2.6 min |
+| `lint`, `elab`, `sqnr` | 4.3, 9.4 and 0.4 min |
+| `make ci` in all (`.ci/run`) | 22.2 min |
 
 The run took 54.2 minutes before six assertions were rewritten, five in the
 RTL and one in the system bench. Their forms had made the simulator run
