@@ -300,13 +300,6 @@ Beacon receiver
        a later failure on a mutated copy as a kill. A test whose result varies
        between runs of the same build could pass its clean run and then fail
        on a mutated copy for a reason of its own, which would count as a kill.
-   * - Hold requirement on the inputs
-     - The receiver's constraints take every input as held for 180 ps after
-       the clock edge, as a register on a clock tree like the receiver's own
-       holds it (Synthesis and layout, Receiver). With 50 ps, hold buffers
-       behind the inputs made the system time's sum in the window control
-       miss setup. A system that launches the inputs from an earlier clock
-       leaf must meet this.
    * - Memories left in flops
      - The correlator bank's 128 accumulators and 128 holding registers
        (3,584 bits each) stay in flops, because up to 20 taps add into them

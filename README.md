@@ -161,8 +161,6 @@ issues lists what else is open, of which these matter most:
   against the bench's limit of a quarter sample.
 - In the two-path channel only 498 of 998 timestamps were within two samples
   of the first path. The others were taken on the later path.
-- The receiver's constraints take every input as held for 180 ps after the
-  clock edge, which the system that drives it must meet.
 
 ```
               +------------------------------- al_uwb_rx ---------------------------------+
