@@ -59,6 +59,26 @@ active-low reset, ``i_rst_n``. The AHB-Lite port runs on the same clock.
      - out
      - 40
      - system time of the previous cycle, for the beacon receiver's ``i_time``
+   * - ``i_poll_valid``
+     - in
+     - 1
+     - a receive window ended in this cycle (the beacon receiver's ``o_poll_valid``)
+   * - ``i_poll_match``
+     - in
+     - 1
+     - that window received a poll that passed the receiver's poll filter
+   * - ``i_poll_time``
+     - in
+     - 40
+     - that window's timestamp ``T_p``, an antenna time on this block's system time
+   * - ``i_poll_cfo``
+     - in
+     - 12
+     - that window's carrier-offset estimate, signed
+
+The four ``i_poll_*`` inputs are read only in cycles with ``i_poll_valid``
+high. A transmitter used without the beacon receiver ties ``i_poll_valid``
+low, and a response pushed there waits until it is flushed.
 
 Every output other than the AHB-Lite read path comes from a flop.
 
@@ -83,6 +103,9 @@ Constants
    * - ``DECIDE_LATENCY``
      - 4 cycles
      - from the arm cycle to the decision cycle, in which the late rule is applied
+   * - ``POLL_ARM_LATENCY``
+     - 1 cycle
+     - from a window outcome on ``i_poll_valid`` to the arm cycle of the response waiting for it, with the transmitter idle and the response at the head of the queue
    * - ``ABORT_TAIL``
      - 12 cycles
      - from the cycle an abort is applied to the last cycle that can carry a sample of an aborted frame
@@ -167,10 +190,19 @@ For a frame with ``R`` preamble symbols:
   follows as for an at-time frame. The frame takes the first candidate that
   is not late. When both are late the frame is LATE, with the second
   candidate's ``T_r`` as its timestamp.
+* Response (``D_TIMING.MODE`` = 3): ``D_TIME`` holds the reply delay ``D``,
+  and the poll's time ``T_p`` comes from the trigger (section Poll
+  response). The RMARKER is placed on the lane bus at
+  ``T_p + D - T_antd`` (modulo 2^40), and the first chip is at
+  ``T_first = T_p + D - T_antd - (R + 8) * 32512``. Here ``D_ANTD`` is the
+  transmit path from the lane bus to the antenna, so the RMARKER leaves the
+  antenna at ``T_r = T_p + D`` (modulo 2^40), and that antenna time is the
+  timestamp reported and inserted.
 
 ``T_dec`` is the system time in the frame's decision cycle and ``N`` is the
 lead need, both defined below. The timestamp reported in the frame's completion record
-is ``T_r``. ``o_rmarker`` is high in the single cycle whose lane bus carries
+is ``T_r``. In every mode but response mode the RMARKER is on the lane bus at
+``T_r``. ``o_rmarker`` is high in the single cycle whose lane bus carries
 tap 0 of the RMARKER chip, and ``o_rmarker_lane`` gives its lane in that
 cycle (0 otherwise).
 
@@ -182,11 +214,16 @@ descriptor, or when the previous frame's last chip has been produced by the
 frame sources. Nothing is armed while CW or PN mode is on or winding down. A
 slot frame at the head of the queue is not armed before the slot timer
 offers its starts, which is from ``SLOT_READY_LATENCY`` cycles after the
-enabling write. Repetitions in repeated-frame mode follow their own rule
+enabling write. A response at the head of the queue is not armed before the
+trigger latch holds a window outcome, and the descriptors behind it wait with
+it. Repetitions in repeated-frame mode follow their own rule
 (section Test modes). In the arm cycle ``c_arm`` the descriptor leaves the queue and
 its sequence number is taken from ``SEQ_NEXT``, which then increments by one
 modulo 256. With the transmitter idle, ``c_arm`` is exactly ``ARM_LATENCY``
-cycles after the data phase of the ``DESC_PUSH`` write. The late rule is
+cycles after the data phase of the ``DESC_PUSH`` write. With the
+transmitter idle and a response at the head, ``c_arm`` is exactly
+``POLL_ARM_LATENCY`` cycles after the cycle of the outcome that the latch
+takes (or after the push, when the latch already holds one). The late rule is
 applied in the decision cycle ``c_dec = c_arm + DECIDE_LATENCY``, and
 ``T_dec`` is the system time in that cycle.
 
@@ -197,8 +234,9 @@ which the enable output was high (0 if it is low in ``c_dec``, saturating at
 ``max(0, lead_e - h_e)`` when it is high. The frame's need is
 ``N = max_e need_e``.
 
-With ``d = (T_first - T_dec) mod 2^40``, an at-time frame is late when
-``d >= 2^39`` (the start is in the past) or ``d < (LEAD_FIXED + N) * 80``.
+With ``d = (T_first - T_dec) mod 2^40``, an at-time frame or a triggered
+response is late when ``d >= 2^39`` (the start is in the past) or
+``d < (LEAD_FIXED + N) * 80``.
 An immediate frame is never late, and a slot frame is late only when both of
 its candidates are. A late frame emits nothing, does not move
 the AFE enables, releases its buffer reference, and gets a LATE record in arm
@@ -413,7 +451,7 @@ makes.
      - 0 ``BUSY``, 3:1 queue count, 7:4 record count, 8 ``TX_EN``,
        9 ``PA_EN``, 10 ``LO_EN``, 11 buffer 0 owned, 12 buffer 1 owned,
        13 ``SLOT_ON`` (slot timer enabled), 14 ``TEST_ACTIVE`` (as
-       ``TEST_CTRL.ACTIVE``)
+       ``TEST_CTRL.ACTIVE``), 15 ``RESPONSE`` (a response is queued or armed)
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
@@ -432,7 +470,7 @@ makes.
      - 0
      - 0 ``PUSH_INVALID``, 1 ``PUSH_FULL``, 2 ``TIME_LOAD_BUSY``,
        3 ``BUF_OWNED``, 4 ``BAD_ACCESS``, 5 ``RECORD_OVF``, 6 ``UNDERRUN``,
-       7 ``SLOT_REFUSED``, 8 ``MODE_REFUSED``
+       7 ``SLOT_REFUSED``, 8 ``MODE_REFUSED``, 9 ``RESPONSE_BUSY``
    * - 0x020
      - ``SYSTIME_LO``
      - RO
@@ -529,17 +567,17 @@ makes.
      - ``D_TIMING``
      - RW
      - 0
-     - 1:0 ``MODE`` (0 immediate, 1 at time, 2 at slot)
+     - 1:0 ``MODE`` (0 immediate, 1 at time, 2 at slot, 3 response)
    * - 0x104
      - ``D_TIME_LO``
      - RW
      - 0
-     - scheduled time ``T_s`` 31:0
+     - scheduled time ``T_s`` 31:0, or reply delay ``D`` 31:0 in response mode
    * - 0x108
      - ``D_TIME_HI``
      - RW
      - 0
-     - 7:0 ``T_s`` 39:32
+     - 7:0 ``T_s`` 39:32, or ``D`` 39:32 in response mode
    * - 0x10C
      - ``D_SLOT_OFFSET``
      - RW
@@ -586,7 +624,8 @@ makes.
      - ``D_ANTD``
      - RW
      - 0
-     - 15:0 antenna delay in time units
+     - 15:0 antenna delay in time units (in response mode the transmit path
+       from the lane bus to the antenna)
    * - 0x148
      - ``D_TAG``
      - RW
@@ -602,6 +641,13 @@ makes.
      - RW
      - 0
      - 11:0 lead, 27:16 lag, in cycles
+   * - 0x15C
+     - ``D_RESPONSE``
+     - RW
+     - 0
+     - 0 ``ENABLE`` (insert the response block), 25:16 ``OFFSET`` (PSDU byte
+       of the block's first byte, counted from the first PSDU byte with the
+       automatic header included)
    * - 0x160
      - ``DESC_PUSH``
      - WO
@@ -683,12 +729,24 @@ only what changes. A write to ``DESC_PUSH`` checks the staged values and, if
 they pass, copies all of them into the next queue entry and takes a reference
 on the named TX buffer. It completes OKAY with no wait state, except in
 repeated-frame mode until a push is accepted, where every push has
-``REPEAT_PUSH_WAIT`` wait states (section Test modes). A push to a full
-queue gets an ERROR response, sets ``PUSH_FULL`` and changes nothing. Otherwise
-a push with an invalid field gets an ERROR response, sets ``PUSH_INVALID`` and
-changes nothing. A field is invalid when:
+``REPEAT_PUSH_WAIT`` wait states (section Test modes). A refused push gets an
+ERROR response, sets one ``ERROR`` bit and changes nothing. The checks are
+made in this order, and only the first that fails sets its bit:
 
-* ``D_TIMING.MODE`` is 3, or 2 while the slot timer is off,
+#. The queue is full: ``PUSH_FULL``.
+#. A field is invalid: ``PUSH_INVALID``.
+#. ``D_TIMING.MODE`` is 3 while a response is queued or armed
+   (``STATUS.RESPONSE`` is 1): ``RESPONSE_BUSY``.
+
+A field is invalid when:
+
+* ``D_TIMING.MODE`` is 2 while the slot timer is off, or 3 while
+  ``TEST_CTRL.MODE`` is 3 (repeated frame),
+* ``D_RESPONSE.ENABLE`` is set and ``D_TIMING.MODE`` is not 3,
+* ``D_RESPONSE.ENABLE`` is set and the block does not end before the FCS
+  (``OFFSET + 12 > PSDU_LEN - 2``, which includes ``PSDU_LEN`` 0), or
+  ``AUTOHDR`` is set and the block overlaps the automatic header
+  (``OFFSET < 3``),
 * ``PSDU_LEN`` is 1, or 1 to 4 with ``AUTOHDR`` set (a PSDU must have room
   for the FCS and, when enabled, the header),
 * ``SYMLEN`` is 3, ``CODE`` is above 17, or ``SFD`` is 0,
@@ -728,16 +786,21 @@ of repeated-frame mode, which ends in one record per repetition.
    * - ``UNDERRUN``
      - 4
      - when the chip path ran dry (never expected)
+   * - ``NO_POLL``
+     - 5
+     - a response whose window outcome was a cancel, written as a LATE record
 
 The timestamp of a ``SENT``, ``LATE``, ``ABORTED`` or ``UNDERRUN`` record is the
 frame's ``T_r``, and its sequence number is the one taken at arm. A frame
 aborted before its decision cycle has ``T_s + T_antd`` as its timestamp when
-it is an at-time frame, and 0 when it is immediate or a slot frame. A
+it is an at-time frame, ``T_p + D`` when it is a triggered response, and 0
+when it is immediate, a slot frame or a cancelled response. A ``NO_POLL``
+record has timestamp 0 and the sequence number taken at arm. A
 ``FLUSHED`` record has sequence number 0 and timestamp 0. Records of armed
 frames are written in arm order. The buffer reference of a frame is released
 in the cycle its record is written (repetitions keep theirs, see section
 Test modes), and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
-LATE record) is set in that cycle. The record FIFO holds 8 records. A record
+LATE record, but not for ``NO_POLL``) is set in that cycle. The record FIFO holds 8 records. A record
 that finds it full is dropped. It sets ``ERROR.RECORD_OVF``, and so
 ``IRQ_STATUS.ERROR``, but neither ``DONE`` nor ``LATE``, and its buffer
 reference is still released.
@@ -752,13 +815,18 @@ No chip whose tap 0 would reach the lane bus in cycle ``c_a + PIPE`` or later
 is emitted. Chips with tap 0 in earlier cycles are emitted in full, so the
 lane bus returns to 0 by cycle ``c_a + ABORT_TAIL``. Queued descriptors are
 kept. The first of them is armed in cycle ``c_a + ABORT_HOLD``, or later only
-while a test mode holds the queue or a slot frame at its head waits for the
-slot timer's first starts.
+while a test mode holds the queue, a slot frame at its head waits for the
+slot timer's first starts, or a response at its head waits for its window
+outcome. A queued response keeps waiting for its outcome, and an outcome
+latched before the abort is kept. An armed response ends ABORTED like any
+armed frame.
 
 A write of ``CTRL.FLUSH`` is applied in the same cycle ``c_a``. Every
 descriptor still in the queue in that cycle is dropped with a FLUSHED record,
 in queue order, and its buffer reference released. A descriptor armed in that
-cycle is not in the queue and is not flushed. FLUSHED records are written when
+cycle is not in the queue and is not flushed. A flushed response ends its
+response state in ``c_a``: ``STATUS.RESPONSE`` reads 0 from ``c_a + 1``, and
+a latched outcome is dropped with it. FLUSHED records are written when
 the flush is applied and can therefore precede the record of a frame that is
 still on the air. With both bits set, the abort is applied and then the flush,
 and the ABORTED records come before the FLUSHED ones.
@@ -846,6 +914,36 @@ Where requests meet
      - that repetition is sent, and no later one is armed
    * - host access to the repeated descriptor's TX buffer before its release is seen
      - ERROR, ``BUF_OWNED``, no effect
+   * - window outcome (``i_poll_valid``) in the data-phase cycle ``w`` of
+       a taken response push
+     - not latched; the first outcome from ``w + 1`` on is latched
+   * - response push while a response is queued or armed, including the
+       cycle its record is written and the cycle a flush that drops it is
+       applied
+     - ERROR, ``RESPONSE_BUSY``, no change
+   * - window outcome while no response is queued or armed, or while the
+       latch already holds one
+     - ignored
+   * - response queued behind other descriptors
+     - its outcome is latched while it waits, and it is armed in queue order
+       once it reaches the head; a late arm makes it LATE by the usual rule
+   * - descriptors queued behind a response that waits for its outcome
+     - they wait, so frame order never changes
+   * - ``TIME_LOAD`` while a response is queued or armed
+     - ignored, ``TIME_LOAD_BUSY``, because the transmitter is busy
+   * - ``CTRL.FLUSH`` with a response queued and waiting
+     - FLUSHED record, the response state ends, and a later outcome is
+       ignored
+   * - ``CTRL.FLUSH`` in the arm cycle of a response
+     - the response is armed and not flushed
+   * - ``CTRL.ABORT`` with a response queued and waiting
+     - kept, still waiting for (or holding) its outcome
+   * - ``CTRL.ABORT`` with a response armed
+     - ABORTED record, timestamp ``T_p + D`` (0 for a cancelled response
+       aborted before its decision)
+   * - reset with a response queued or armed
+     - the response is dropped without a record, the latch is cleared, and
+       ``STATUS.RESPONSE`` reads 0 from the first cycle after reset
 
 TDMA slot timer
 ---------------
@@ -911,6 +1009,118 @@ first pair, and a read in that time copies 0. ``SLOT_NEXT_HI`` reads 0 while
 the timer is off, and after each enabling write until the first
 ``SLOT_NEXT_LO`` read that follows it, so it never returns a copy taken in an
 earlier run of the timer.
+
+Poll response
+-------------
+
+A response is a frame sent a fixed reply delay ``D`` after a poll that the
+beacon receiver recognised, for two-way ranging. You prepare it as an
+ordinary descriptor with ``D_TIMING.MODE`` = 3 and ``D`` in ``D_TIME``, and
+push it. It goes through the queue in order with every other descriptor. At
+most one response can be queued or armed at a time, and ``STATUS.RESPONSE``
+is 1 from the cycle after its push is taken to the cycle its record is
+written, or to the cycle ``c_a`` of a flush that drops it.
+
+Trigger latch
+~~~~~~~~~~~~~
+
+The trigger latch holds the outcome of one receive window. A taken response
+push with data phase ``w`` clears it. From cycle ``w + 1`` on, the first cycle
+with ``i_poll_valid`` high loads it, and it ignores every later outcome until
+the next response push. An outcome in cycle ``w`` itself is not taken, and
+neither is an outcome while no response is queued or armed.
+
+* With ``i_poll_match`` high the outcome is a trigger. The latch keeps
+  ``T_p = i_poll_time`` and the carrier estimate ``i_poll_cfo``.
+* With ``i_poll_match`` low (a timeout, a frame that failed its FCS or the
+  poll filter, a stopped or blocked window) the outcome is a cancel.
+
+A response at the head of the queue is armed only once the latch holds an
+outcome, and the other arm conditions of section Arm and the late rule hold.
+A triggered response is then timed as in section Frame timing and judged by
+the late rule like an at-time frame. A late response emits nothing and gets a
+LATE record with timestamp ``T_p + D``.
+
+A cancelled response is armed in the same way and takes its sequence number
+from ``SEQ_NEXT``, but it emits nothing and does not move the AFE enables. It
+releases its buffer reference and gets a ``NO_POLL`` record with timestamp 0,
+written as a LATE record would be: after its predecessor's record, or in the
+cycle after its decision when there is none. The record sets
+``IRQ_STATUS.DONE`` but not ``LATE``.
+
+Response block
+~~~~~~~~~~~~~~
+
+With ``D_RESPONSE.ENABLE`` set, 12 bytes of the PSDU starting at byte
+``OFFSET`` are replaced by the response block as the frame is built. The TX
+buffer is not changed. The FCS, the RS parity and everything after them are
+computed over the PSDU with the block in place.
+
+.. list-table::
+   :header-rows: 1
+
+   * - PSDU bytes
+     - Content
+   * - ``OFFSET`` to ``OFFSET + 4``
+     - ``T_p``, least significant byte first
+   * - ``OFFSET + 5`` to ``OFFSET + 9``
+     - ``T_r = T_p + D`` (modulo 2^40), least significant byte first
+   * - ``OFFSET + 10`` to ``OFFSET + 11``
+     - ``i_poll_cfo`` sign-extended to 16 bits, least significant byte first
+
+PSDU byte ``k`` is the automatic header byte ``k`` for ``k < 3`` when
+``AUTOHDR`` is set, and TX buffer byte ``k - H`` otherwise (section PHR and
+PSDU), so the block always replaces buffer bytes ``OFFSET - H`` to
+``OFFSET - H + 11``.
+
+Least reply delay
+~~~~~~~~~~~~~~~~~
+
+A response is on time when its ``T_first`` meets the late rule in its
+decision cycle, so the exact boundary depends on when the receiver reports
+the poll. The receiver's record latency varies from frame to frame, so a
+reply delay is given here as a sufficient bound. With the transmitter idle
+and the response at the head of the queue when the outcome arrives, a
+triggered response is on time when
+
+``D >= A' + W_ANTD + PULSE_PEAK_UNITS + 80 * (RX_RECORD_LATENCY_MAX + RX_END_LATENCY + POLL_ARM_LATENCY + DECIDE_LATENCY + LEAD_FIXED + N) + (R + 8) * 32512 + T_antd``
+
+and ``D`` is below 2^39. The terms are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Meaning
+   * - ``A'``
+     - the poll's airtime from its RMARKER to its last chip, ``A = 64 * (78 L_PHR + (6 S + 6) L)``
+       for the poll's own rate and length (section Frame format), stretched by the largest clock offset:
+       ``A' = A + ceil(A / 25000)`` (40 ppm)
+   * - ``W_ANTD``
+     - the receiver's antenna delay, by which ``T_p`` is back-dated from the ADC to the antenna
+   * - ``PULSE_PEAK_UNITS``
+     - 240 units, from tap 0 of the poll's last chip to its pulse peak, which lies in the ADC word
+       from which the receiver counts its record latency
+   * - ``RX_RECORD_LATENCY_MAX``
+     - 2,000 cycles, the receiver's bound from that ADC word to the cycle ``c_e`` that ends its window
+   * - ``RX_END_LATENCY``
+     - 2 cycles, covering the outcome on ``i_poll_valid`` in cycle ``c_e + 1``
+   * - ``POLL_ARM_LATENCY``, ``DECIDE_LATENCY``
+     - 1 and 4 cycles, from the outcome to the arm and from the arm to the decision
+   * - ``LEAD_FIXED + N``
+     - the lead of the late rule, ``N`` the response's lead need (its largest AFE lead when every
+       enable is low)
+   * - ``(R + 8) * 32512``
+     - the response's preamble and SFD, ``R`` its preamble symbols
+   * - ``T_antd``
+     - the response's ``D_ANTD``, the transmit path
+
+The receiver's constants are those of the beacon receiver's interface
+specification. For a 20-byte poll at 128 chips in the 62.4 MHz mode
+(``A`` = 4,325,376 units), a response with ``R`` = 64, ``N`` = 0 and both
+antenna delays 0, the bound is 6,837,454 units (214.0 us). A response
+that waits behind other descriptors is armed later, and the bound does not
+cover it.
 
 Test modes
 ----------
@@ -1036,5 +1246,5 @@ transfer is then performed from its start on the reset state. A held read of a
 TX buffer starts its RAM read only when reset ends, so it waits one cycle
 after reset. A transfer whose address phase is in the first cycle after reset
 is taken normally. Reset clears the queue, the records, the buffer references
-and every armed frame without writing records, turns the slot timer off and
-leaves any test mode. TX buffer contents are not cleared.
+and every armed frame without writing records, clears the trigger latch and
+the response state, turns the slot timer off and leaves any test mode. TX buffer contents are not cleared.

@@ -17,6 +17,7 @@ package al_pkg;
   localparam int LEAD_FIXED = 128;
   localparam int ARM_LATENCY = 1;
   localparam int DECIDE_LATENCY = 4;
+  localparam int POLL_ARM_LATENCY = 1;
   localparam int RECORD_LATENCY = 4;
   localparam int GEARBOX_LATENCY = 1;
   localparam int SHAPER_LATENCY = 5;
@@ -109,6 +110,16 @@ package al_pkg;
   localparam int REPEAT_PUSH_WAIT = 4;
   localparam int REPEAT_INTERVAL_W = 32;
 
+  // Poll response
+  localparam int POLL_CFO_W = 12;
+  localparam int RESPONSE_CFO_W = 16;
+  localparam int RESPONSE_TIME_BYTES = 5;
+  localparam int RESPONSE_BLOCK_BYTES = 2 * RESPONSE_TIME_BYTES + RESPONSE_CFO_W / 8;
+
+  // ERROR and STATUS bits of the poll response
+  localparam int ERROR_RESPONSE_BUSY = 9;
+  localparam int STATUS_RESPONSE = 15;
+
   // Ternary chip, two's complement of -1, 0 and +1
   typedef logic [1:0] chip_t;
   localparam chip_t CHIP_ZERO = 2'b00;
@@ -128,7 +139,8 @@ package al_pkg;
   typedef enum logic [1:0] {
     TIMING_IMMEDIATE = 2'd0,
     TIMING_AT_TIME   = 2'd1,
-    TIMING_AT_SLOT   = 2'd2
+    TIMING_AT_SLOT   = 2'd2,
+    TIMING_RESPONSE  = 2'd3
   } timing_mode_e;
 
   typedef enum logic [1:0] {
@@ -198,6 +210,8 @@ package al_pkg;
     logic [ANTD_W-1:0]          antd;
     logic [SCR_W-1:0]           scr_seed;
     afe_timing_t [AFE_N-1:0]    afe;
+    logic                       resp_enable;
+    logic [PSDU_LEN_W-1:0]      resp_offset;
   } desc_t;
 
   // Completion record
@@ -206,7 +220,8 @@ package al_pkg;
     REC_LATE     = 3'd1,
     REC_ABORTED  = 3'd2,
     REC_FLUSHED  = 3'd3,
-    REC_UNDERRUN = 3'd4
+    REC_UNDERRUN = 3'd4,
+    REC_NO_POLL  = 3'd5
   } rec_status_e;
 
   // keep is set on a repetition's record, which does not release its buffer

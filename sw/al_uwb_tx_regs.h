@@ -46,6 +46,7 @@
 #define AL_D_TX_EN_OFFSET            0x150u
 #define AL_D_PA_EN_OFFSET            0x154u
 #define AL_D_LO_EN_OFFSET            0x158u
+#define AL_D_RESPONSE_OFFSET         0x15Cu
 #define AL_DESC_PUSH_OFFSET          0x160u
 #define AL_QUEUE_STATUS_OFFSET       0x164u
 #define AL_REC_STATUS_OFFSET         0x180u
@@ -79,6 +80,7 @@
 #define AL_STATUS_BUF_OWNED(n)       (1u << (11 + (n)))
 #define AL_STATUS_SLOT_ON            (1u << 13)
 #define AL_STATUS_TEST_ACTIVE        (1u << 14)
+#define AL_STATUS_RESPONSE           (1u << 15)
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define AL_IRQ_DONE                  (1u << 0)
@@ -95,6 +97,7 @@
 #define AL_ERROR_UNDERRUN            (1u << 6)
 #define AL_ERROR_SLOT_REFUSED        (1u << 7)
 #define AL_ERROR_MODE_REFUSED        (1u << 8)
+#define AL_ERROR_RESPONSE_BUSY       (1u << 9)
 
 /* System time and its load, 40 bits in units of 1/16 sample */
 #define AL_SYSTIME_HI_MASK           0x000000FFu
@@ -143,7 +146,17 @@
 #define AL_TIMING_IMMEDIATE          0u
 #define AL_TIMING_AT_TIME            1u
 #define AL_TIMING_AT_SLOT            2u
+#define AL_TIMING_RESPONSE           3u /* D_TIME holds the reply delay */
 #define AL_D_TIME_HI_MASK            0x000000FFu
+
+/* D_RESPONSE; the 12-byte block is T_p, T_r (5 bytes each) and the carrier estimate (2 bytes), LSB first */
+#define AL_D_RESPONSE_ENABLE         (1u << 0)
+#define AL_D_RESPONSE_OFFSET_MASK    0x03FF0000u
+#define AL_D_RESPONSE_OFFSET_SHIFT   16
+#define AL_RESPONSE_BLOCK_BYTES      12u
+#define AL_RESPONSE_TP_BYTE          0u
+#define AL_RESPONSE_TR_BYTE          5u
+#define AL_RESPONSE_CFO_BYTE         10u
 
 /* D_FRAME */
 #define AL_D_FRAME_PSDU_LEN_MASK     0x000003FFu
@@ -215,5 +228,6 @@
 #define AL_REC_ABORTED               2u
 #define AL_REC_FLUSHED               3u
 #define AL_REC_UNDERRUN              4u
+#define AL_REC_NO_POLL               5u
 
 #endif /* AL_UWB_TX_REGS_H */
