@@ -69,8 +69,26 @@ port runs on the same clock.
      - out
      - 1
      - enable of the receive AFE and ADC
+   * - ``o_poll_valid``
+     - out
+     - 1
+     - a window's outcome, high for one cycle as its record is written
+   * - ``o_poll_match``
+     - out
+     - 1
+     - the window matched the poll filter (the record's ``POLL`` bit)
+   * - ``o_poll_time``
+     - out
+     - 40
+     - the record's timestamp
+   * - ``o_poll_cfo``
+     - out
+     - 12
+     - the record's carrier-offset estimate, signed
 
-Every output other than the AHB-Lite read path comes from a flop.
+The four ``o_poll_`` outputs are the event port (section Poll filter and
+event port), which is joined to the transmitter's ``i_poll_`` inputs on the
+same clock. Every output other than the AHB-Lite read path comes from a flop. other than the AHB-Lite read path comes from a flop.
 
 Constants
 ---------
@@ -238,12 +256,27 @@ registers are ignored.
      - RW
      - 0
      - 11:0 ``o_rx_en`` lead ``L`` in cycles
+   * - 0x124
+     - ``W_POLL``
+     - RW
+     - 0
+     - 0 ``ENABLE``, 25:16 ``OFFSET`` (PSDU byte offset, 0 to 1023)
+   * - 0x128
+     - ``W_POLL_VALUE``
+     - RW
+     - 0
+     - 31:0 value of the four filter bytes
+   * - 0x12C
+     - ``W_POLL_MASK``
+     - RW
+     - 0
+     - 31:0 mask of the compared bits
    * - 0x180
      - ``REC_STATUS``
      - RO
      - 0
      - head record: 0 ``VALID``, 3:1 status, 4 buffer, 5 ``HELD``,
-       25:16 PSDU length
+       6 ``POLL``, 25:16 PSDU length
    * - 0x184
      - ``REC_TS_LO``
      - RO
@@ -313,10 +346,12 @@ all of them together, so a write during a window reaches only the next one.
        that a first path must also reach
    * - ``W_LEAD``, ``W_OPEN``, ``W_TIMEOUT``
      - the window's timing (section Windows)
+   * - ``W_POLL``, ``W_POLL_VALUE``, ``W_POLL_MASK``
+     - the poll filter (section Poll filter and event port)
 
 A start is refused with ``CONFIG_INVALID`` when ``CODE`` is above 17,
 ``SYMLEN`` is 2 or 3, ``SFD`` is 0, ``W_SCRAMBLER`` is 0, or ``N``, ``N_v``
-or ``E`` is 0. How the acquisition, channel-estimate and first-path fields
+or ``E`` is 0. The poll filter's fields never make a start invalid. How the acquisition, channel-estimate and first-path fields
 are used is given in the receiver's microarchitecture document.
 
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
@@ -502,6 +537,9 @@ Records
    * - ``HELD``
      - 1
      - set for OK and CRC_ERROR, whose buffer is held until the record is popped
+   * - ``POLL``
+     - 1
+     - set when the window matched the poll filter, which needs an OK record
    * - PSDU length
      - 10
      - from the PHR once a good PHR is decoded, else 0 (a PHR that decodes but
@@ -538,6 +576,73 @@ even when the FIFO was full, because the pop frees its place. A record that
 finds the FIFO full otherwise is dropped, sets
 ``ERROR.RECORD_OVF`` and releases its buffer, and ``IRQ_STATUS.DONE`` is not
 set for it.
+
+Poll filter and event port
+--------------------------
+
+The poll filter tells you which windows received a poll for this tag, and the
+event port hands every window's outcome to the transmitter, which can answer a
+poll with a response timed from the poll's timestamp (transmitter's interface
+specification, section Poll response). The filter compares four PSDU bytes
+with a value under a mask, for example a frame-type byte and the tag's 16-bit
+ID.
+
+A window matches when all of these hold:
+
+* ``W_POLL.ENABLE`` is set in the configuration the window took at its start,
+* the window's record is OK,
+* the four bytes ``OFFSET`` to ``OFFSET + 3`` lie in the PSDU before its FCS,
+  that is ``OFFSET + 4 <= P - 2`` for a PSDU of ``P`` bytes with its FCS,
+* ``((B XOR W_POLL_VALUE) AND W_POLL_MASK) = 0``, where ``B`` holds byte
+  ``OFFSET`` in bits 7:0, byte ``OFFSET + 1`` in bits 15:8, byte
+  ``OFFSET + 2`` in bits 23:16 and byte ``OFFSET + 3`` in bits 31:24.
+
+``B`` reads as the RX buffer holds the bytes, so with ``OFFSET`` a multiple
+of 4 it is the buffer word ``OFFSET / 4``. Any ``OFFSET`` is allowed, and the
+four bytes may then span two buffer words. The bytes are the decoded ones
+that the buffer receives, after RS correction. A mask of 0 matches every OK
+frame whose PSDU holds the four bytes. The record's ``POLL`` bit is set when
+the window matched and is 0 in every other record, so it is never set with a
+status other than OK.
+
+Event port
+~~~~~~~~~~
+
+``o_poll_valid`` is high for exactly one cycle per taken start, the cycle
+``c_e + 1`` in which the window's record is written. This holds for every
+status, and also when the record is dropped because the FIFO is full. In that
+cycle ``o_poll_match`` is the record's ``POLL`` bit, ``o_poll_time`` its
+timestamp and ``o_poll_cfo`` its carrier-offset estimate, the values that
+``REC_STATUS``, ``REC_TS_LO``, ``REC_TS_HI`` and ``REC_CFO`` give for that
+record. A timestamp or estimate that the window did not reach reads 0, as in
+the record. In every other cycle all four outputs are 0. The port has no
+handshake and the outcome is given once, so the receiving block must take it
+in that cycle. The record itself is readable one cycle later, from
+``c_e + RX_END_LATENCY``. A window ended by reset gives neither a record nor
+an event.
+
+For a response to a poll, the event is bounded against the poll's arrival.
+Let ``c_w`` be the cycle in which the ADC word that holds tap 0 of the frame's
+last chip on its earliest path is presented. A word presented in cycle ``c``
+holds the samples from ``S(c)`` to ``S(c) + 128``, so a chip whose tap 0
+reaches the ADC at time ``t`` lies in the word with
+``t - 160 < S(c_w) <= t``. The window ends within ``RX_RECORD_LATENCY_MAX``
+cycles of ``c_w``, so
+
+``S(c_e + 1) <= S(c_w) + 80 (RX_RECORD_LATENCY_MAX + 1)``
+
+in both payload symbol lengths and both burst modes. The timestamp ``T_p``
+is the time of tap 0 of the RMARKER chip at the ADC less ``W_ANTD``
+(section Timestamp), which is its time at the antenna when ``W_ANTD`` holds
+the delay from the antenna to the ADC. With ``A`` the time at the ADC from
+tap 0 of the RMARKER chip to tap 0 of the last chip (the poll's airtime as
+the tag's clock sees it, so stretched or shrunk by the clock offset), and
+``e`` the amount by which ``T_p`` is early against the true arrival (at most
+half an ADC sample in a clean channel), the event comes no later than
+
+``S(c_e + 1) <= T_p + W_ANTD + A + e + 80 (RX_RECORD_LATENCY_MAX + 1)``
+
+modulo 2^40, which is 160,080 units after ``T_p + W_ANTD + A + e``.
 
 RX buffers
 ----------
@@ -608,6 +713,21 @@ Where requests meet
      - Outcome
    * - ``W_`` register write while a window is pending or open
      - taken; affects only later windows
+   * - ``W_POLL``, ``W_POLL_VALUE`` or ``W_POLL_MASK`` write while a window
+       is pending or open
+     - taken; the window's ``POLL`` bit and event use the filter it took at
+       its start
+   * - record dropped on a full FIFO
+     - ``o_poll_valid`` in ``c_e + 1`` with the dropped record's values,
+       ``POLL`` bit included, and ``ERROR.RECORD_OVF`` set
+   * - ``REC_POP`` in the cycle ``c_e + 1`` of an event
+     - both take effect; the event's values are those of the new record,
+       whatever the pop removes
+   * - start whose data phase is the cycle ``c_e + 1`` of an event
+     - the event is the ended window's; the new window's event comes in the
+       cycle its own record is written
+   * - reset while a window is pending or open
+     - no record and no event; the event port is low through reset
    * - start whose data phase is the cycle ``c_e + 1`` of a window, when its
        record is written
      - the window counts as ended, but its buffer is still owned, so the start
@@ -670,7 +790,8 @@ in the same way, and its transfer is then performed from its start on the
 reset state. A held read of an RX buffer starts its RAM read only when reset
 ends, so it waits one cycle after reset. A transfer whose address phase is in
 the first cycle after reset is taken normally. Reset ends any window without a
-record, clears the records and frees both buffers. RX buffer contents are not
+record or an event, clears the records and the poll filter, and frees both
+buffers. RX buffer contents are not
 cleared.
 
 Signal processing

@@ -20,6 +20,9 @@
 #define AL_RX_W_ACQ_OFFSET           0x118u
 #define AL_RX_W_CIR_OFFSET           0x11Cu
 #define AL_RX_W_LEAD_OFFSET          0x120u
+#define AL_RX_W_POLL_OFFSET          0x124u
+#define AL_RX_W_POLL_VALUE_OFFSET    0x128u
+#define AL_RX_W_POLL_MASK_OFFSET     0x12Cu
 #define AL_RX_REC_STATUS_OFFSET      0x180u
 #define AL_RX_REC_TS_LO_OFFSET       0x184u
 #define AL_RX_REC_TS_HI_OFFSET       0x188u
@@ -110,6 +113,12 @@
 /* W_LEAD, in cycles */
 #define AL_RX_W_LEAD_MASK            0x00000FFFu
 
+/* W_POLL, the PSDU byte offset of the four compared bytes */
+#define AL_RX_W_POLL_ENABLE          (1u << 0)
+#define AL_RX_W_POLL_OFFSET_MASK     0x03FF0000u
+#define AL_RX_W_POLL_OFFSET_SHIFT    16
+#define AL_RX_POLL_BYTES             4u
+
 /* REC_STATUS */
 #define AL_RX_REC_VALID              (1u << 0)
 #define AL_RX_REC_STATUS_MASK        0x0000000Eu
@@ -117,6 +126,7 @@
 #define AL_RX_REC_BUFFER_MASK        0x00000010u
 #define AL_RX_REC_BUFFER_SHIFT       4
 #define AL_RX_REC_HELD               (1u << 5)
+#define AL_RX_REC_POLL               (1u << 6)
 #define AL_RX_REC_LEN_MASK           0x03FF0000u
 #define AL_RX_REC_LEN_SHIFT          16
 

@@ -61,6 +61,10 @@ package al_rx_pkg;
   localparam int RX_TIMEOUT_W = 32;
   localparam int RX_RECORD_LATENCY_MAX = 2000;
 
+  // Poll filter and event port
+  localparam int POLL_BYTES = 4;
+  localparam int POLL_W = 8 * POLL_BYTES;
+
   // Complex sample of the ADC bus
   typedef struct packed {
     logic signed [ADC_W-1:0] re;
@@ -132,7 +136,19 @@ package al_rx_pkg;
     logic [THRESHOLD_W-1:0]  fp_threshold;
     logic [NOISE_W-1:0]      noise_multiple;
     logic [RX_LEAD_W-1:0]    rx_lead;
+    logic                    poll_enable;
+    logic [PSDU_LEN_W-1:0]   poll_offset;
+    logic [POLL_W-1:0]       poll_value;
+    logic [POLL_W-1:0]       poll_mask;
   } rx_cfg_t;
+
+  // Window outcome on the event port, match being the record's POLL bit
+  typedef struct packed {
+    logic                              valid;
+    logic                              match;
+    logic [TIME_W-1:0]                 timestamp;
+    logic signed [CARRIER_PHASE_W-1:0] cfo;
+  } poll_event_t;
 
   // Code polynomial of a code index, bit i the coefficient of x^i
   function automatic logic [7:0] code_poly(logic [CODE_INDEX_W-1:0] code);
