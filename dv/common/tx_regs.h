@@ -2,6 +2,7 @@
 
 #pragma once
 
+#include <cstddef>
 #include <cstdint>
 
 #include "../../sw/al_uwb_tx_regs.h"
@@ -100,6 +101,89 @@ constexpr uint32_t kErrSlotRefused = AL_ERROR_SLOT_REFUSED;
 constexpr uint32_t kErrModeRefused = AL_ERROR_MODE_REFUSED;
 constexpr uint32_t kErrAll = kErrPushInvalid | kErrPushFull | kErrTimeLoadBusy | kErrBufOwned | kErrBadAccess |
                              kErrRecordOvf | kErrUnderrun | kErrSlotRefused | kErrModeRefused;
+
+// Access kinds, and the bits of each register that keep a written value
+enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
+
+struct Register {
+  uint32_t address;
+  const char* name;
+  Access access;
+  uint32_t mask;
+};
+
+constexpr uint32_t kEnMask = AL_D_EN_LEAD_MASK | AL_D_EN_LAG_MASK;
+
+// Register table
+inline constexpr Register kRegisters[] = {
+    {kId, "ID", Access::kReadOnly, 0},
+    {kVersion, "VERSION", Access::kReadOnly, 0},
+    {kCtrl, "CTRL", Access::kWriteOnly, 0},
+    {kStatus, "STATUS", Access::kReadOnly, 0},
+    {kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, kIrqAll},
+    {kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, kIrqAll},
+    {kError, "ERROR", Access::kClearOnWrite, kErrAll},
+    {kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
+    {kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
+    {kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, AL_TIME_LOAD_LO_MASK},
+    {kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, AL_TIME_LOAD_HI_MASK},
+    {kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
+    {kSeqNext, "SEQ_NEXT", Access::kReadWrite, AL_SEQ_NEXT_MASK},
+    {kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, AL_SLOT_CTRL_ENABLE | AL_SLOT_CTRL_JITTER | AL_SLOT_CTRL_WIDTH_MASK},
+    {kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFFu},
+    {kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, AL_SLOT_START_HI_MASK},
+    {kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFFu},
+    {kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFFu},
+    {kSlotJitterSeed, "SLOT_JITTER_SEED", Access::kReadWrite, AL_SLOT_JITTER_SEED_MASK},
+    {kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
+    {kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
+    {kTestCtrl, "TEST_CTRL", Access::kReadWrite, AL_TEST_CTRL_MODE_MASK},
+    {kTestCw, "TEST_CW", Access::kReadWrite, AL_TEST_CW_MASK},
+    {kTestPn, "TEST_PN", Access::kReadWrite, AL_TEST_PN_SEED_MASK | AL_TEST_PN_SHAPE | AL_TEST_PN_GAIN_MASK},
+    {kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDTiming, "D_TIMING", Access::kReadWrite, AL_D_TIMING_MODE_MASK},
+    {kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDTimeHi, "D_TIME_HI", Access::kReadWrite, AL_D_TIME_HI_MASK},
+    {kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDFrame, "D_FRAME", Access::kReadWrite, AL_D_FRAME_PSDU_LEN_MASK | AL_D_FRAME_BUFFER_MASK | AL_D_FRAME_AUTOHDR},
+    {kDPhy, "D_PHY", Access::kReadWrite, AL_D_PHY_SYMLEN_MASK | AL_D_PHY_BURST | AL_D_PHY_CODE_MASK | AL_D_PHY_SFD_MASK},
+    {kDPreamble, "D_PREAMBLE", Access::kReadWrite, AL_D_PREAMBLE_MASK},
+    {kDSts, "D_STS", Access::kReadWrite, AL_D_STS_MODE_MASK | AL_D_STS_SEGMENTS_MASK},
+    {kDStsKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFFu},
+    {kDStsKey0 + 4, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFFu},
+    {kDStsKey0 + 8, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFFu},
+    {kDStsKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFFu},
+    {kDStsIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDStsIv0 + 4, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDStsIv2, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFFu},
+    {kDShape, "D_SHAPE", Access::kReadWrite, AL_D_SHAPE_SHAPE | AL_D_SHAPE_GAIN_MASK},
+    {kDAntd, "D_ANTD", Access::kReadWrite, AL_D_ANTD_MASK},
+    {kDTag, "D_TAG", Access::kReadWrite, AL_D_TAG_MASK},
+    {kDScrambler, "D_SCRAMBLER", Access::kReadWrite, AL_D_SCRAMBLER_MASK},
+    {kDTxEn, "D_TX_EN", Access::kReadWrite, kEnMask},
+    {kDPaEn, "D_PA_EN", Access::kReadWrite, kEnMask},
+    {kDLoEn, "D_LO_EN", Access::kReadWrite, kEnMask},
+    {kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
+    {kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
+    {kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
+    {kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
+    {kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
+    {kRecPop, "REC_POP", Access::kWriteOnly, 0},
+};
+constexpr size_t kRegisterCount = sizeof(kRegisters) / sizeof(kRegisters[0]);
+
+constexpr const Register* find_register(uint32_t address) {
+  for (const Register& r : kRegisters)
+    if (r.address == address) return &r;
+  return nullptr;
+}
+
+// Staging registers, the first to the last word that DESC_PUSH latches
+constexpr uint32_t kStagingFirst = kDTiming;
+constexpr uint32_t kStagingLast = kDLoEn;
+constexpr size_t kStagingCount = (kStagingLast - kStagingFirst) / 4 + 1;
+
+constexpr bool is_staging(uint32_t address) { return address >= kStagingFirst && address <= kStagingLast; }
 
 // Record status codes and FIFO depths
 constexpr int kRecLate = AL_REC_LATE;

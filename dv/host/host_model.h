@@ -22,78 +22,26 @@ constexpr uint32_t kPeriodMin = 65536;
 
 // Bits a write stores, for registers that are plain storage
 inline uint32_t store_mask(uint32_t off) {
-  switch (off) {
-    case txreg::kIrqEnable: return 0x7;
-    case txreg::kTimeLoadLo: return 0xFFFFFFF0u;
-    case txreg::kTimeLoadHi: return 0xFF;
-    case txreg::kSeqNext: return 0xFF;
-    case txreg::kSlotStartLo: return 0xFFFFFFFFu;
-    case txreg::kSlotStartHi: return 0xFF;
-    case txreg::kSlotPeriod: return 0xFFFFFFFFu;
-    case txreg::kSlotCorr: return 0xFFFFFFFFu;
-    case txreg::kSlotJitterSeed: return 0xFFFF;
-    case txreg::kTestCw: return 0xFF;
-    case txreg::kTestPn: return 0x3F017FFF;
-    case txreg::kTestRepeat: return 0xFFFFFFFFu;
-    case txreg::kDTiming: return 0x3;
-    case txreg::kDTimeLo: return 0xFFFFFFFFu;
-    case txreg::kDTimeHi: return 0xFF;
-    case txreg::kDSlotOffset: return 0xFFFFFFFFu;
-    case txreg::kDFrame: return 0x113FF;
-    case txreg::kDPhy: return 0xFF1F13;
-    case txreg::kDPreamble: return 0x7FF;
-    case txreg::kDSts: return 0x33;
-    case txreg::kDShape: return 0x3F01;
-    case txreg::kDAntd: return 0xFFFF;
-    case txreg::kDTag: return 0xFFFF;
-    case txreg::kDScrambler: return 0x7FFF;
-    case txreg::kDTxEn:
-    case txreg::kDPaEn:
-    case txreg::kDLoEn: return 0x0FFF0FFF;
-    default:
-      if (off >= txreg::kDStsKey0 && off <= 0x138) return 0xFFFFFFFFu;
-      return 0;
-  }
+  if (off == txreg::kSlotCtrl || off == txreg::kTestCtrl) return 0;
+  const txreg::Register* r = txreg::find_register(off);
+  if (!r || r->access == txreg::Access::kReadOnly || r->access == txreg::Access::kClearOnWrite) return 0;
+  return r->mask;
 }
 
 // Bits that read back what was written; the STS key is write-only
 inline uint32_t rw_mask(uint32_t off) {
-  if (off >= txreg::kDStsKey0 && off <= txreg::kDStsKey3) return 0;
-  return store_mask(off);
+  const txreg::Register* r = txreg::find_register(off);
+  return r && r->access == txreg::Access::kReadWrite ? store_mask(off) : 0;
 }
 
-inline bool is_staging(uint32_t off) { return off >= txreg::kDTiming && off <= txreg::kDLoEn && store_mask(off) != 0; }
+inline bool is_staging(uint32_t off) { return txreg::is_staging(off) && store_mask(off) != 0; }
 inline bool is_slot_reg(uint32_t off) { return off >= txreg::kSlotStartLo && off <= txreg::kSlotJitterSeed; }
 
-inline bool mapped(uint32_t off) {
-  switch (off) {
-    case txreg::kId:
-    case txreg::kVersion:
-    case txreg::kCtrl:
-    case txreg::kStatus:
-    case txreg::kIrqStatus:
-    case txreg::kIrqEnable:
-    case txreg::kError:
-    case txreg::kSystimeLo:
-    case txreg::kSystimeHi:
-    case txreg::kTimeLoad:
-    case txreg::kDescPush:
-    case txreg::kQueueStatus:
-    case txreg::kRecStatus:
-    case txreg::kRecTsLo:
-    case txreg::kRecTsHi:
-    case txreg::kRecPop:
-    case txreg::kSlotCtrl:
-    case txreg::kSlotNextLo:
-    case txreg::kSlotNextHi:
-    case txreg::kTestCtrl: return true;
-    default: return store_mask(off) != 0;
-  }
-}
+inline bool mapped(uint32_t off) { return txreg::find_register(off) != nullptr; }
 
 // A descriptor as the staging words hold it
 struct Staging {
-  std::array<uint32_t, 0x60 / 4> word{};  // 0x100 to 0x15C
+  std::array<uint32_t, txreg::kStagingCount> word{};
   uint32_t& at(uint32_t off) { return word[(off - txreg::kDTiming) / 4]; }
   uint32_t get(uint32_t off) const { return word[(off - txreg::kDTiming) / 4]; }
   int buffer() const { return (get(txreg::kDFrame) >> 12) & 1; }

@@ -25,78 +25,13 @@ constexpr uint64_t kSymbolUnits = 32512;
 constexpr uint64_t kPnFallMin = 8;   // cycles from c_s to tap 31 of the first word's last chip
 constexpr uint64_t kPnFallMax = 10;  // cycles from the last word's tap 0 to the enables' fall
 
-enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
-
-struct Register {
-  uint32_t address;
-  const char* name;
-  Access access;
-  uint32_t mask;  // bits that keep a written value
-};
-
-// The register table
-const Register kRegisters[] = {
-    {reg::kId, "ID", Access::kReadOnly, 0},
-    {reg::kVersion, "VERSION", Access::kReadOnly, 0},
-    {reg::kCtrl, "CTRL", Access::kWriteOnly, 0},
-    {reg::kStatus, "STATUS", Access::kReadOnly, 0},
-    {reg::kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, 0x7},
-    {reg::kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, 0x7},
-    {reg::kError, "ERROR", Access::kClearOnWrite, 0x1FF},
-    {reg::kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
-    {reg::kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
-    {reg::kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, 0xFFFFFFF0},
-    {reg::kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, 0xFF},
-    {reg::kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
-    {reg::kSeqNext, "SEQ_NEXT", Access::kReadWrite, 0xFF},
-    {reg::kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, 0x1F03},
-    {reg::kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, 0xFF},
-    {reg::kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotJitterSeed, "SLOT_JITTER_SEED", Access::kReadWrite, 0xFFFF},
-    {reg::kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
-    {reg::kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
-    {reg::kTestCtrl, "TEST_CTRL", Access::kReadWrite, 0x3},
-    {reg::kTestCw, "TEST_CW", Access::kReadWrite, 0xFF},
-    {reg::kTestPn, "TEST_PN", Access::kReadWrite, 0x3F017FFF},
-    {reg::kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDTiming, "D_TIMING", Access::kReadWrite, 0x3},
-    {reg::kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDTimeHi, "D_TIME_HI", Access::kReadWrite, 0xFF},
-    {reg::kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDFrame, "D_FRAME", Access::kReadWrite, 0x000113FF},
-    {reg::kDPhy, "D_PHY", Access::kReadWrite, 0x00FF1F13},
-    {reg::kDPreamble, "D_PREAMBLE", Access::kReadWrite, 0x7FF},
-    {reg::kDSts, "D_STS", Access::kReadWrite, 0x33},
-    {reg::kDStsKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey0 + 4, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey0 + 8, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDStsIv0 + 4, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDStsIv2, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDShape, "D_SHAPE", Access::kReadWrite, 0x3F01},
-    {reg::kDAntd, "D_ANTD", Access::kReadWrite, 0xFFFF},
-    {reg::kDTag, "D_TAG", Access::kReadWrite, 0xFFFF},
-    {reg::kDScrambler, "D_SCRAMBLER", Access::kReadWrite, 0x7FFF},
-    {reg::kDTxEn, "D_TX_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDPaEn, "D_PA_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDLoEn, "D_LO_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
-    {reg::kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
-    {reg::kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
-    {reg::kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
-    {reg::kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
-    {reg::kRecPop, "REC_POP", Access::kWriteOnly, 0},
-};
-constexpr size_t kRegisterCount = sizeof(kRegisters) / sizeof(kRegisters[0]);
-
-const Register* find_register(uint32_t address) {
-  for (const Register& r : kRegisters)
-    if (r.address == address) return &r;
-  return nullptr;
-}
+using reg::Access;
+using reg::find_register;
+using reg::is_staging;
+using reg::kRegisterCount;
+using reg::kRegisters;
+using reg::kStagingCount;
+using reg::Register;
 
 const char* register_name(uint32_t address) {
   if (address >= reg::kTxBuf1) return "TX buffer 1";
@@ -105,11 +40,9 @@ const char* register_name(uint32_t address) {
   return r ? r->name : "unmapped";
 }
 
-// Staging registers D_TIMING to D_LO_EN
-constexpr size_t kStagingCount = (reg::kDLoEn - reg::kDTiming) / 4 + 1;
+// Staging registers as DESC_PUSH latches them
 using Staging = std::array<uint32_t, kStagingCount>;
 
-bool is_staging(uint32_t address) { return address >= reg::kDTiming && address <= reg::kDLoEn; }
 uint32_t& field(Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
 uint32_t field(const Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
 
@@ -818,7 +751,7 @@ bool Model::write_register(const Register& r, uint32_t value, uint64_t cycle) {
       s.irq_enable = value & reg::kIrqAll;
       return false;
     case reg::kError:
-      s.error &= ~(value & 0x1FF);
+      s.error &= ~(value & reg::kErrAll);
       return false;
     case reg::kTimeLoadLo:
       s.time_load_lo = value & r.mask;
@@ -1666,7 +1599,7 @@ void Traffic::op_control() {
   bool full = s.records.size() == 8;
   if (full && chance(70)) {
     write(reg::kIrqStatus, reg::kIrqAll);
-    if (chance(50)) write(reg::kError, 0x1FF);
+    if (chance(50)) write(reg::kError, reg::kErrAll);
   }
   static const uint32_t values[] = {1, 2, 3, 3, 3, 0};
   uint32_t value = chance(80) ? values[below(6)] : random32();
@@ -1956,7 +1889,7 @@ void Traffic::reset() {
       write(reg::kIrqEnable, 7);
       break;
     case 6:
-      write(reg::kError, 0x1FF);
+      write(reg::kError, reg::kErrAll);
       break;
     case 7:
       write(reg::kDPhy, random32());
