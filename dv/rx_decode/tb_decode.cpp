@@ -79,6 +79,7 @@ struct DoneEvent {
   bool block_fail = false;
   int corrections = 0;
   int bytes = 0;
+  bool poll = false;
 };
 
 struct Write {
@@ -106,6 +107,16 @@ struct Bench : pair_bench::Core<Val_rx_decode> {
   bool verbose = false;
   std::vector<uint8_t> txbuf = std::vector<uint8_t>(1024);
 
+  // Poll filter of the current frame, held from its start until the next frame
+  bool poll_enable = false;
+  uint32_t poll_offset = 0;
+  uint32_t poll_value = 0;
+  uint32_t poll_mask = 0;
+  int poll_matches = 0;
+  int poll_misses = 0;
+  int poll_last_fit = 0;
+  int poll_past_fit = 0;
+
   // The bench's own draws take +decode_seed=N, fixed unless given, and +decode_verbose lists every frame
   Bench(int argc, char** argv) : Core(argc, argv, kWatchdogCycles, kMaxReports) {
     const char* seed = ctx->commandArgsPlusMatch("decode_seed=");
@@ -124,6 +135,47 @@ struct Bench : pair_bench::Core<Val_rx_decode> {
     dut->i_buffer = rng() & 1;
     dut->i_pair_valid = 0;
     dut->i_pair = rng() & 0x1FF;
+    dut->i_poll_enable = poll_enable;
+    dut->i_poll_offset = poll_offset;
+    dut->i_poll_value = poll_value;
+    dut->i_poll_mask = poll_mask;
+  }
+
+  // Draw a filter for the bytes about to be sent: inside the PSDU, at the FCS, or anywhere, mostly matching
+  void choose_filter(const std::vector<uint8_t>& psdu) {
+    int p = static_cast<int>(psdu.size());
+    int kind = static_cast<int>(rng() % 4);
+    int offset = static_cast<int>(rng() % 1024);
+    if (kind <= 1 && p >= 6) {
+      offset = static_cast<int>(rng() % static_cast<unsigned>(p - 5));
+    } else if (kind == 2 && p >= 4) {
+      offset = p - 6 + static_cast<int>(rng() % 3);
+    }
+    offset = std::clamp(offset, 0, 1023);
+    uint32_t sent = rng();
+    for (int k = 0; k < 4; k++) {
+      if (offset + k < p) {
+        sent = (sent & ~(0xFFu << (8 * k))) | (static_cast<uint32_t>(psdu[static_cast<size_t>(offset + k)]) << (8 * k));
+      }
+    }
+    int shape = static_cast<int>(rng() % 8);
+    poll_mask = shape == 0 ? 0 : (shape <= 2 ? 0xFFFFFFFFu : static_cast<uint32_t>(rng()));
+    poll_value = sent ^ (static_cast<uint32_t>(rng()) & ~poll_mask);
+    if (rng() % 3 == 0 && poll_mask != 0) {
+      uint32_t bit = 0;
+      while ((poll_mask & (1u << bit)) == 0) bit = rng() % 32;
+      poll_value ^= 1u << bit;
+    }
+    poll_offset = static_cast<uint32_t>(offset);
+    poll_enable = rng() % 8 != 0;
+  }
+
+  // The filter on the bytes the reference decoders recovered, FCS excluded
+  bool expect_poll(const Expect& e) const {
+    if (!poll_enable || static_cast<int>(poll_offset) + 4 > e.psdu_len - 2) return false;
+    uint32_t bytes = 0;
+    for (int k = 0; k < 4; k++) bytes |= static_cast<uint32_t>(e.bytes[poll_offset + static_cast<size_t>(k)]) << (8 * k);
+    return ((bytes ^ poll_value) & poll_mask) == 0;
   }
 
   // Sample the outputs of the settled cycle
@@ -134,7 +186,8 @@ struct Bench : pair_bench::Core<Val_rx_decode> {
     }
     if (dut->o_done_valid) {
       o.done.push_back({cycle, dut->o_done_crc_ok != 0, dut->o_done_block_fail != 0,
-                        static_cast<int>(dut->o_done_corrections), static_cast<int>(dut->o_done_bytes)});
+                        static_cast<int>(dut->o_done_corrections), static_cast<int>(dut->o_done_bytes),
+                        dut->o_done_poll != 0});
     }
     if (dut->o_wr_en) {
       o.writes.push_back({cycle, static_cast<int>(dut->o_wr_buffer), static_cast<int>(dut->o_wr_addr),
@@ -343,6 +396,13 @@ struct Bench : pair_bench::Core<Val_rx_decode> {
       check(d.corrections == e.corrections, l + ": corrections " + std::to_string(d.corrections) + " expected " +
                                                 std::to_string(e.corrections));
       check(d.bytes == e.psdu_len, l + ": byte count " + std::to_string(d.bytes));
+      bool want_poll = expect_poll(e);
+      check(d.poll == want_poll, l + ": poll filter " + std::to_string(d.poll) + " expected " +
+                                     std::to_string(want_poll) + " at offset " + std::to_string(poll_offset));
+      want_poll ? poll_matches++ : poll_misses++;
+      if (poll_enable && static_cast<int>(poll_offset) + 6 == e.psdu_len) poll_last_fit++;
+      if (poll_enable && static_cast<int>(poll_offset) + 6 > e.psdu_len && static_cast<int>(poll_offset) + 4 <= e.psdu_len)
+        poll_past_fit++;
       check(!o.phr.empty() && o.phr.front().cycle < d.cycle, l + ": payload event after the PHR event");
       if (e.psdu_len > 0) {
         check(!o.writes.empty() && o.writes.back().cycle < d.cycle, l + ": payload event after the last write");
@@ -382,6 +442,7 @@ struct Bench : pair_bench::Core<Val_rx_decode> {
   Observed run_frame(Frame& f, const Traffic& t, Kill kill = Kill::kNone, int64_t kill_at = -1,
                      int reset_cycles = 1) {
     Observed o;
+    choose_filter(f.psdu);
     size_t count = prepare(f, t);
     check_scenario(f);
     std::vector<uint64_t> at = schedule(f, t, count);
@@ -865,6 +926,11 @@ int main(int argc, char** argv) {
   std::printf("decode: %d frames, %llu cycles, PHR decoded within %d cycles, payload event within %d cycles of the "
               "last pair\n",
               b.frames, static_cast<unsigned long long>(b.cycle), b.phr_latency_max, b.done_latency_max);
+  std::printf("decode: poll filter matched %d frames and missed %d, %d with the bytes just before the FCS, %d with "
+              "them reaching into it\n",
+              b.poll_matches, b.poll_misses, b.poll_last_fit, b.poll_past_fit);
+  b.check(b.poll_matches > 0 && b.poll_misses > 0 && b.poll_last_fit > 0 && b.poll_past_fit > 0,
+          "poll filter reached a match, a miss and both ends of the range");
   al_coverage_dump(b.ctx.get(), "rx-decode");
   b.finish();
   return 0;

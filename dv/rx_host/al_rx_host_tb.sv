@@ -53,6 +53,7 @@ module al_rx_host_tb
     input logic                              i_done,
     input logic                              i_done_crc_ok,
     input logic        [  CORRECTIONS_W-1:0] i_done_corrections,
+    input logic                              i_done_poll,
 
     // Deframer write port
     input logic                i_wr_en,
@@ -82,7 +83,17 @@ module al_rx_host_tb
     output logic [ ACQ_SYMBOLS_W-1:0]            o_cfg_cir_symbols,
     output logic [   THRESHOLD_W-1:0]            o_cfg_fp_threshold,
     output logic [       NOISE_W-1:0]            o_cfg_noise_multiple,
-    output logic [     RX_LEAD_W-1:0]            o_cfg_rx_lead
+    output logic [     RX_LEAD_W-1:0]            o_cfg_rx_lead,
+    output logic                                 o_cfg_poll_enable,
+    output logic [    PSDU_LEN_W-1:0]            o_cfg_poll_offset,
+    output logic [        POLL_W-1:0]            o_cfg_poll_value,
+    output logic [        POLL_W-1:0]            o_cfg_poll_mask,
+
+    // Event port
+    output logic                              o_poll_valid,
+    output logic                              o_poll_match,
+    output logic        [         TIME_W-1:0] o_poll_time,
+    output logic signed [CARRIER_PHASE_W-1:0] o_poll_cfo
 );
 
   logic                              window_busy;
@@ -99,6 +110,8 @@ module al_rx_host_tb
   logic        [       STATUS_W-1:0] rec_status;
   logic                              rec_buffer;
   logic                              rec_held;
+  logic                              rec_poll;
+  poll_event_t                       poll_event;
   logic        [     PSDU_LEN_W-1:0] rec_psdu_len;
   logic        [         TIME_W-1:0] rec_timestamp;
   logic        [     BANK_TAP_W-1:0] rec_fp_index;
@@ -136,6 +149,7 @@ module al_rx_host_tb
       .i_rec_status     (rec_status),
       .i_rec_buffer     (rec_buffer),
       .i_rec_held       (rec_held),
+      .i_rec_poll       (rec_poll),
       .i_rec_psdu_len   (rec_psdu_len),
       .i_rec_timestamp  (rec_timestamp),
       .i_rec_fp_index   (rec_fp_index),
@@ -185,16 +199,19 @@ module al_rx_host_tb
       .i_done              (i_done),
       .i_done_crc_ok       (i_done_crc_ok),
       .i_done_corrections  (i_done_corrections),
+      .i_done_poll         (i_done_poll),
       .o_rec_write         (rec_write),
       .o_rec_status        (rec_status),
       .o_rec_buffer        (rec_buffer),
       .o_rec_held          (rec_held),
+      .o_rec_poll          (rec_poll),
       .o_rec_psdu_len      (rec_psdu_len),
       .o_rec_timestamp     (rec_timestamp),
       .o_rec_fp_index      (rec_fp_index),
       .o_rec_peak          (rec_peak),
       .o_rec_cfo           (rec_cfo),
-      .o_rec_corrections   (rec_corrections)
+      .o_rec_corrections   (rec_corrections),
+      .o_poll              (poll_event)
   );
 
   al_rx_front u_front (
@@ -235,5 +252,14 @@ module al_rx_host_tb
   assign o_cfg_fp_threshold = cfg.fp_threshold;
   assign o_cfg_noise_multiple = cfg.noise_multiple;
   assign o_cfg_rx_lead = cfg.rx_lead;
+  assign o_cfg_poll_enable = cfg.poll_enable;
+  assign o_cfg_poll_offset = cfg.poll_offset;
+  assign o_cfg_poll_value = cfg.poll_value;
+  assign o_cfg_poll_mask = cfg.poll_mask;
+
+  assign o_poll_valid = poll_event.valid;
+  assign o_poll_match = poll_event.match;
+  assign o_poll_time = poll_event.timestamp;
+  assign o_poll_cfo = poll_event.cfo;
 
 endmodule

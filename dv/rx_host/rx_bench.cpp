@@ -40,7 +40,8 @@ int8_t lane_value(uint32_t lanes, int l) {
 }  // namespace
 
 bool Record::operator==(const Record& o) const {
-  return valid == o.valid && status == o.status && buffer == o.buffer && held == o.held && psdu_len == o.psdu_len &&
+  return valid == o.valid && status == o.status && buffer == o.buffer && held == o.held && poll == o.poll &&
+         psdu_len == o.psdu_len &&
          timestamp == o.timestamp && fp_index == o.fp_index && peak == o.peak && cfo == o.cfo &&
          corrections == o.corrections;
 }
@@ -48,8 +49,8 @@ bool Record::operator==(const Record& o) const {
 std::string Record::text() const {
   char buffer_text[200];
   std::snprintf(buffer_text, sizeof buffer_text,
-                "valid %d %s buffer %d held %d len %u ts 0x%010" PRIx64 " fp %u peak %u cfo %d corr %u", valid,
-                status_name(status), buffer, held, psdu_len, timestamp, fp_index, peak, cfo, corrections);
+                "valid %d %s buffer %d held %d poll %d len %u ts 0x%010" PRIx64 " fp %u peak %u cfo %d corr %u", valid,
+                status_name(status), buffer, held, poll, psdu_len, timestamp, fp_index, peak, cfo, corrections);
   return buffer_text;
 }
 
@@ -169,6 +170,7 @@ void Bench::present_inputs() {
   t.i_phr_end = 0;
   t.i_air_end = 0;
   t.i_done = 0;
+  t.i_done_poll = rand32() & 1;
   t.i_wr_en = 0;
   t.i_wr_data = rand32();
   auto range = actions_.equal_range(cycle_);
@@ -217,10 +219,26 @@ void Bench::monitor() {
     // Every output low from the second reset cycle, the bus outputs from the first
     if (t.o_hreadyout != 0 || t.o_hresp != 0 || t.o_hrdata != 0) fail("bus output not low in reset");
     if (in_reset_ && (t.o_rx_en != 0 || t.o_irq != 0)) fail("output not low in reset");
+    if (in_reset_ && (t.o_poll_valid != 0 || t.o_poll_match != 0 || t.o_poll_time != 0 || t.o_poll_cfo != 0))
+      fail("event port not low in reset");
     in_reset_ = true;
     return;
   }
   in_reset_ = false;
+
+  // Event port: one entry per valid cycle, every output 0 in the others
+  if (t.o_poll_valid) {
+    PollEvent e;
+    e.cycle = cycle_;
+    e.match = t.o_poll_match != 0;
+    e.time = t.o_poll_time;
+    e.cfo = static_cast<int32_t>((t.o_poll_cfo & kCfoMask) ^ 0x800) - 0x800;
+    events_.push_back(e);
+    events_seen_++;
+  } else if (t.o_poll_match != 0 || t.o_poll_time != 0 || t.o_poll_cfo != 0) {
+    fail("event port not 0 outside o_poll_valid: match %d time 0x%010" PRIx64 " cfo 0x%03x", t.o_poll_match,
+         static_cast<uint64_t>(t.o_poll_time), t.o_poll_cfo);
+  }
 
   if (t.o_word_valid) {
     OutWord w;
@@ -283,6 +301,9 @@ void Bench::configure(const Config& cfg) {
   ok &= write(AL_RX_W_ACQ_OFFSET, cfg.acq());
   ok &= write(AL_RX_W_CIR_OFFSET, cfg.cir());
   ok &= write(AL_RX_W_LEAD_OFFSET, cfg.lead);
+  ok &= write(AL_RX_W_POLL_OFFSET, cfg.poll());
+  ok &= write(AL_RX_W_POLL_VALUE_OFFSET, cfg.poll_value);
+  ok &= write(AL_RX_W_POLL_MASK_OFFSET, cfg.poll_mask);
   if (!ok) fail("configuration write got ERROR");
 }
 
@@ -434,6 +455,7 @@ Outcome Bench::predict(Window& w, const Plan& p) const {
   o.phases.push_back({o.c_end + 1, kIdle});
   r.status = o.status;
   r.held = o.status == kOk || o.status == kCrcError;
+  r.poll = o.status == kOk && p.poll;
   return o;
 }
 
@@ -471,10 +493,12 @@ void Bench::play(const Window& w, const Plan& p) {
   if (p.done >= 0) {
     bool ok = p.crc_ok;
     uint32_t corrections = p.corrections;
-    at(static_cast<uint64_t>(p.done), [ok, corrections](Val_rx_host_tb& t) {
+    bool poll = p.poll;
+    at(static_cast<uint64_t>(p.done), [ok, corrections, poll](Val_rx_host_tb& t) {
       t.i_done = 1;
       t.i_done_crc_ok = ok;
       t.i_done_corrections = corrections;
+      t.i_done_poll = poll;
     });
   }
   for (const auto& write_at : p.writes) {
@@ -537,6 +561,7 @@ Outcome Bench::finish(Window& w, const Plan& p, const char* what, bool check_fro
     }
   }
   if (check_front_words) check_front(w, o, what);
+  check_event(o, what);
   model_.write(o.record);
   tx_.clear();
   return o;
@@ -553,13 +578,14 @@ Record Bench::read_head() {
   r.status = static_cast<int>((status >> 1) & 7);
   r.buffer = static_cast<int>((status >> 4) & 1);
   r.held = ((status >> 5) & 1) != 0;
+  r.poll = (status & AL_RX_REC_POLL) != 0;
   r.psdu_len = (status >> 16) & 0x3FF;
   r.timestamp = (uint64_t{ts_hi} << 32) | ts_lo;
   r.fp_index = path & 0x7F;
   r.peak = path >> 16;
   r.cfo = static_cast<int32_t>((cfo & kCfoMask) ^ 0x800) - 0x800;
   r.corrections = (cfo >> 16) & 0xFF;
-  if ((status & ~0x03FF003Fu) != 0 || (ts_hi & ~0xFFu) != 0 || (path & 0x0000FF80u) != 0 ||
+  if ((status & ~0x03FF007Fu) != 0 || (ts_hi & ~0xFFu) != 0 || (path & 0x0000FF80u) != 0 ||
       (cfo & 0xFF00F000u) != 0) {
     fail("record registers have reserved bits set");
   }
@@ -702,7 +728,31 @@ void Bench::drop_outputs_before(uint64_t cycle) {
   while (!words_.empty() && words_.front().cycle + 8 < cycle) words_.pop_front();
 }
 
+// The window's event in the cycle its record is written, with that record's values, whatever the FIFO does
+void Bench::check_event(const Outcome& o, const char* what) {
+  uint64_t want_cycle = static_cast<uint64_t>(o.c_end + 1);
+  bool found = false;
+  while (!events_.empty() && events_.front().cycle <= want_cycle) {
+    const PollEvent& e = events_.front();
+    if (e.cycle != want_cycle) {
+      fail("%s: o_poll_valid in cycle %" PRIu64 ", the record is written in cycle %" PRIu64, what, e.cycle, want_cycle);
+    } else {
+      found = true;
+      const Record& r = o.record;
+      if (e.match != r.poll || e.time != r.timestamp || e.cfo != r.cfo)
+        fail("%s: event match %d time 0x%010" PRIx64 " cfo %d, record poll %d ts 0x%010" PRIx64 " cfo %d", what,
+             e.match, e.time, e.cfo, r.poll, r.timestamp, r.cfo);
+    }
+    events_.pop_front();
+  }
+  if (!found) fail("%s: no o_poll_valid in the record write cycle %" PRIu64, what, want_cycle);
+}
+
 bool Bench::outputs_left(const char* what) {
+  if (!events_.empty()) {
+    fail("%s: %zu events outside every window, first at cycle %" PRIu64, what, events_.size(), events_.front().cycle);
+    events_.clear();
+  }
   if (outputs_.empty()) return false;
   fail("%s: %zu front words outside every window, first at cycle %" PRIu64, what, outputs_.size(),
        outputs_.front().cycle);

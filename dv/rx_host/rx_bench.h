@@ -65,7 +65,12 @@ struct Config {
   uint32_t fp = 0x80;
   uint32_t noise = 0x30;
   uint32_t lead = 0;
+  bool poll_enable = false;
+  uint32_t poll_offset = 0;
+  uint32_t poll_value = 0;
+  uint32_t poll_mask = 0;
 
+  uint32_t poll() const { return (poll_enable ? AL_RX_W_POLL_ENABLE : 0) | (poll_offset << AL_RX_W_POLL_OFFSET_SHIFT); }
   uint32_t phy() const { return symlen | (burst ? 1u << 4 : 0) | (code << 8) | (sfd << 16); }
   uint32_t acq() const { return threshold | (acq_symbols << 8) | (verify_symbols << 16); }
   uint32_t cir() const { return cir_symbols | (fp << 8) | (noise << 16); }
@@ -89,6 +94,7 @@ struct Plan {
   int64_t done = -1;
   bool crc_ok = true;
   uint32_t corrections = 0;
+  bool poll = false;  // the deframer's filter result with the decoders' end
   int64_t stop = -1;  // cycle in which the stop is applied, the data phase plus one
   std::vector<std::pair<int64_t, int64_t>> tx;  // i_tx_en high in [first, second)
   std::vector<std::pair<int64_t, std::pair<int, uint32_t>>> writes;  // deframer word writes
@@ -99,6 +105,7 @@ struct Record {
   int status = 0;
   int buffer = 0;
   bool held = false;
+  bool poll = false;
   uint32_t psdu_len = 0;
   uint64_t timestamp = 0;
   uint32_t fp_index = 0;
@@ -131,6 +138,14 @@ struct Outcome {
   int64_t c_fall = -1;  // first cycle o_rx_en is low again
   std::vector<std::pair<int64_t, int>> phases;  // phase from each cycle on
   Record record;
+};
+
+// One cycle of the event port with o_poll_valid high
+struct PollEvent {
+  uint64_t cycle = 0;
+  bool match = false;
+  uint64_t time = 0;
+  int32_t cfo = 0;
 };
 
 struct OutWord {
@@ -192,6 +207,8 @@ class Bench : public ahb::Master<Bench, Val_rx_host_tb> {
   void check_front(Window& w, const Outcome& o, const char* what);
   void drop_outputs_before(uint64_t cycle);
   bool outputs_left(const char* what);
+  void check_event(const Outcome& o, const char* what);
+  size_t events_seen() const { return events_seen_; }
 
   // Checks over the history
   bool rx_en_at(int64_t cycle) const;
@@ -249,6 +266,8 @@ class Bench : public ahb::Master<Bench, Val_rx_host_tb> {
   std::vector<uint8_t> irq_hist_;
   std::vector<uint8_t> abort_hist_;
   std::deque<OutWord> outputs_;
+  std::deque<PollEvent> events_;
+  size_t events_seen_ = 0;
 
   RecordModel model_;
   std::array<std::array<uint32_t, 256>, 2> mirror_{};

@@ -24,6 +24,9 @@ static_assert(AL_RX_PHR_ERROR == kPhrError && AL_RX_CRC_ERROR == kCrcError && AL
 static_assert(AL_RX_ABORTED == kAborted && AL_RX_PHASE_DECODE == kDecode && AL_RX_PHASE_PENDING == kPending, "header");
 static_assert(AL_RX_STATUS_OWNED(1) == 0x20 && AL_RX_STATUS_HELD(0) == 0x40 && AL_RX_STATUS_RX_EN == 0x08, "header");
 static_assert(AL_RX_RECORD_DEPTH == kDepth && AL_RX_TIME_OFFSET_UNITS == 80, "header");
+static_assert(AL_RX_W_POLL_OFFSET == 0x124u && AL_RX_W_POLL_VALUE_OFFSET == 0x128u && AL_RX_W_POLL_MASK_OFFSET == 0x12Cu,
+              "header");
+static_assert(AL_RX_W_POLL_ENABLE == 1u && AL_RX_W_POLL_OFFSET_MASK == 0x03FF0000u && AL_RX_REC_POLL == 0x40u, "header");
 
 namespace {
 
@@ -51,6 +54,10 @@ Config random_config(Bench& b) {
   c.noise = b.rand32() & 0xFF;
   c.lead = static_cast<uint32_t>(b.rand_int(64));
   c.timeout = 2000000;
+  c.poll_enable = b.rand_int(2) != 0;
+  c.poll_offset = static_cast<uint32_t>(b.rand_int(1024));
+  c.poll_value = b.rand32();
+  c.poll_mask = b.rand32();
   return c;
 }
 
@@ -89,6 +96,7 @@ Plan frame_plan(Bench& b, const Window& w, int64_t from, bool crc_ok, int words)
   p.done = p.air_end + 30 + b.rand_int(100);
   p.crc_ok = crc_ok;
   p.corrections = b.rand32() & 0xFF;
+  p.poll = b.rand_int(2) != 0;
   return p;
 }
 
@@ -135,6 +143,9 @@ void test_registers(Bench& b) {
                           {AL_RX_W_ACQ_OFFSET, AL_RX_W_ACQ_RESET},
                           {AL_RX_W_CIR_OFFSET, AL_RX_W_CIR_RESET},
                           {AL_RX_W_LEAD_OFFSET, 0},
+                          {AL_RX_W_POLL_OFFSET, 0},
+                          {AL_RX_W_POLL_VALUE_OFFSET, 0},
+                          {AL_RX_W_POLL_MASK_OFFSET, 0},
                           {AL_RX_REC_STATUS_OFFSET, 0},
                           {AL_RX_REC_TS_LO_OFFSET, 0},
                           {AL_RX_REC_TS_HI_OFFSET, 0},
@@ -156,7 +167,9 @@ void test_registers(Bench& b) {
                           {AL_RX_W_TIMEOUT_OFFSET, 0xFFFFFFFF}, {AL_RX_W_PHY_OFFSET, 0x00FF1F13},
                           {AL_RX_W_SCRAMBLER_OFFSET, 0x7FFF},   {AL_RX_W_ANTD_OFFSET, 0xFFFF},
                           {AL_RX_W_ACQ_OFFSET, 0x003F3FFF},     {AL_RX_W_CIR_OFFSET, 0xFFFF3F},
-                          {AL_RX_W_LEAD_OFFSET, 0xFFF},         {AL_RX_IRQ_ENABLE_OFFSET, 0x3}};
+                          {AL_RX_W_LEAD_OFFSET, 0xFFF},         {AL_RX_IRQ_ENABLE_OFFSET, 0x3},
+                          {AL_RX_W_POLL_OFFSET, 0x03FF0001},    {AL_RX_W_POLL_VALUE_OFFSET, 0xFFFFFFFF},
+                          {AL_RX_W_POLL_MASK_OFFSET, 0xFFFFFFFF}};
   for (int round = 0; round < 6; round++) {
     for (const auto& f : fields) {
       uint32_t value = round == 0 ? 0xFFFFFFFF : (round == 1 ? 0 : b.rand32());
@@ -188,7 +201,7 @@ void test_registers(Bench& b) {
   const Bad bad[] = {{0x01C, false, 2},
                      {0x01C, true, 2},
                      {0x0FC, false, 2},
-                     {0x124, true, 2},
+                     {0x130, true, 2},
                      {0x19C, false, 2},
                      {0x7FC, true, 2},
                      {0x400, false, 2},
@@ -681,9 +694,10 @@ void test_sfd_limit(Bench& b) {
                         {"1,024-symbol preamble from the integration's first symbol", 2, 2},
                         {"1,024-symbol preamble from the integration's last symbol", 3, 3}};
   for (const auto& cs : cases) {
+    // The lock comes up to 136 symbols (55,300 cycles) into the window, so the timeout must not end it first
     Config c = random_config(b);
     c.lead = 10;
-    c.timeout = 80 * 40000;
+    c.timeout = 80 * 100000;
     Window w = open_window(b, c, false, 0);
     b.find_first_word(w, w.c_rise, w.c_rise + 100000);
 
@@ -938,6 +952,7 @@ void test_overflow(Bench& b) {
     Config f = random_config(b);
     Window w = open_window(b, f, false, 0);
     Plan p = frame_plan(b, w, w.c_open, true, 4);
+    p.poll = true;
     b.play(w, p);
     b.finish(w, p, "frame dropped");
     b.check_head("frame dropped");
@@ -1075,14 +1090,21 @@ void test_stop(Bench& b) {
 // Reset in mid-window with accesses around its end
 
 void test_reset(Bench& b) {
-  for (int k = 0; k < 3; k++) {
+  for (int k = 0; k < 4; k++) {
     Config c = random_config(b);
     c.timeout = 2000000;
     c.lead = 30;
+    c.poll_enable = true;
+    c.poll_value |= 1;
+    c.poll_mask |= 1;
     Window w = open_window(b, c, k == 0, 80 * 2000);
     Plan p = frame_plan(b, w, w.c_open + 30, true, 5);
+    p.poll = true;
     b.play(w, p);
-    int64_t when = k == 0 ? static_cast<int64_t>(w.c_d) + 50 : (k == 1 ? w.c_open + 10 : p.phr + 12);
+
+    // Reset while pending, sampling, in the data phase, and in the cycle the decoders end
+    const int64_t resets_at[] = {static_cast<int64_t>(w.c_d) + 50, w.c_open + 10, p.phr + 12, p.done};
+    int64_t when = resets_at[k];
     b.run_until(static_cast<uint64_t>(when));
 
     // The last reset cycle carries an address phase, the first cycle after it the next one
@@ -1090,7 +1112,10 @@ void test_reset(Bench& b) {
     around[0].addr = k == 1 ? AL_RX_STATUS_OFFSET : AL_RX_W_LEAD_OFFSET;
     around[0].write = k != 1;
     around[0].wdata = 0x123;
-    around[1].addr = AL_RX_W_ACQ_OFFSET;
+    const uint32_t first_reads[] = {AL_RX_W_ACQ_OFFSET, AL_RX_W_POLL_OFFSET, AL_RX_W_POLL_VALUE_OFFSET,
+                                    AL_RX_W_POLL_MASK_OFFSET};
+    const uint32_t first_values[] = {AL_RX_W_ACQ_RESET, 0, 0, 0};
+    around[1].addr = first_reads[k];
     around[2].addr = AL_RX_W_LEAD_OFFSET;
     int64_t reset_start = static_cast<int64_t>(b.cycle());
     b.reset_with_transfers(4, around);
@@ -1098,11 +1123,13 @@ void test_reset(Bench& b) {
     if (static_cast<int64_t>(around[0].addr_cycle) != reset_end - 1)
       b.fail("address phase in cycle %" PRIu64 ", the last reset cycle is %" PRId64, around[0].addr_cycle, reset_end - 1);
     if (static_cast<int64_t>(around[1].addr_cycle) != reset_end)
-      b.fail("W_ACQ read's address phase in cycle %" PRIu64 ", reset ended with cycle %" PRId64, around[1].addr_cycle,
+      b.fail("first read's address phase in cycle %" PRIu64 ", reset ended with cycle %" PRId64, around[1].addr_cycle,
              reset_end);
     if (around[0].error || around[1].error || around[2].error) b.fail("access around reset got ERROR");
     if (k == 1 && around[0].rdata != 0) b.fail("STATUS read presented in reset returned 0x%x", around[0].rdata);
-    if (around[1].rdata != AL_RX_W_ACQ_RESET) b.fail("W_ACQ not at its reset value in the first cycle after reset");
+    if (around[1].rdata != first_values[k])
+      b.fail("register 0x%03x reads 0x%x in the first cycle after reset, expected 0x%x", first_reads[k], around[1].rdata,
+             first_values[k]);
     uint32_t want_lead = k == 1 ? 0 : 0x123;
     if (around[2].rdata != want_lead) b.fail("W_LEAD reads 0x%x after reset, expected 0x%x", around[2].rdata, want_lead);
     b.expect_rx_en(reset_start + 1, static_cast<int64_t>(b.cycle()), false, "reset in a window");
@@ -1110,7 +1137,7 @@ void test_reset(Bench& b) {
     if (b.read(AL_RX_STATUS_OFFSET) != 0 || b.read(AL_RX_REC_COUNT_OFFSET) != 0 || b.read(AL_RX_ERROR_OFFSET) != 0)
       b.fail("state left after reset");
     b.drop_outputs_before(b.cycle());
-    if (k == 2) check_buffer(b, w.buffer, 5, "buffer contents across reset");
+    if (k >= 2) check_buffer(b, w.buffer, 5, "buffer contents across reset");
     b.write(AL_RX_W_LEAD_OFFSET, 0);
 
     // A whole window afterwards
@@ -1184,12 +1211,16 @@ void test_config_latch(Bench& b) {
                 t.o_cfg_acq_threshold == want.threshold && t.o_cfg_acq_symbols == want.acq_symbols &&
                 t.o_cfg_verify_symbols == want.verify_symbols && t.o_cfg_cir_symbols == want.cir_symbols &&
                 t.o_cfg_fp_threshold == want.fp && t.o_cfg_noise_multiple == want.noise &&
-                t.o_cfg_rx_lead == want.lead;
+                t.o_cfg_rx_lead == want.lead && t.o_cfg_poll_enable == want.poll_enable &&
+                t.o_cfg_poll_offset == want.poll_offset && t.o_cfg_poll_value == want.poll_value &&
+                t.o_cfg_poll_mask == want.poll_mask;
     if (!same) b.fail("configuration seen by the units differs from the one taken (%s)", when);
   };
   b.idle(3);
   check_cfg(c, "pending");
   Config other = random_config(b);
+  other.poll_enable = !c.poll_enable;
+  other.poll_value = ~c.poll_value;
   other.open = b.rand32();
   other.lead = 7;
   other.timeout = 99;
@@ -1265,6 +1296,100 @@ void test_event_meets(Bench& b) {
   b.outputs_left("event meets");
 }
 
+// POLL bit and event port for every status, on a full FIFO and beside a pop
+
+void test_poll_event(Bench& b) {
+  size_t events_before = b.events_seen();
+  int windows = 0;
+
+  // The deframer's match survives only in an OK record, and the event carries every record
+  const int kinds[] = {kOk, kCrcError, kTimeout, kSfdTimeout, kPhrError, kBlocked, kAborted};
+  for (int round = 0; round < 3; round++) {
+    for (int kind : kinds) {
+      Config c = random_config(b);
+      c.poll_enable = true;
+      c.timeout = kind == kTimeout ? static_cast<uint32_t>(b.rand_int(30000)) : 2000000;
+      Window w = open_window(b, c, b.rand_int(2) != 0, 80 * b.rand_int(400));
+      Plan p = frame_plan(b, w, w.c_open + b.rand_int(300), kind != kCrcError, 2);
+      p.poll = round != 1;
+      if (kind == kTimeout) {
+        p = Plan();
+      } else if (kind == kSfdTimeout) {
+        p.sfd = -1;
+        p.phr = -1;
+        p.air_end = -1;
+        p.done = -1;
+        p.lost = p.lock + 1 + b.rand_int(500);
+      } else if (kind == kPhrError) {
+        p.phr_ok = false;
+      } else if (kind == kBlocked) {
+        int64_t hit = p.phr + 1 + b.rand_int(20);
+        p.tx = {{hit, hit + 5}};
+      } else if (kind == kAborted) {
+        p.stop = round == 2 ? p.sfd : p.phr + 1 + b.rand_int(30);
+      }
+      b.play(w, p);
+      if (p.stop >= 0) b.stop_at(p.stop);
+      std::string what = std::string("event of ") + status_name(kind);
+      Outcome o = b.finish(w, p, what.c_str());
+      windows++;
+      if (o.status != kind) b.fail("bench meant %s, predicted %s", status_name(kind), status_name(o.status));
+      b.check_head(what.c_str());
+      b.pop(what.c_str());
+    }
+  }
+
+  // A matched frame dropped on a full FIFO still gives its event
+  Config t = random_config(b);
+  t.timeout = 0;
+  t.lead = 0;
+  for (int k = 0; k < kDepth; k++) {
+    Window w = open_window(b, t, false, 0);
+    Plan none;
+    b.finish(w, none, "filling the FIFO");
+    windows++;
+  }
+  b.clear_errors();
+  {
+    Config c = random_config(b);
+    c.poll_enable = true;
+    Window w = open_window(b, c, false, 0);
+    Plan p = frame_plan(b, w, w.c_open, true, 3);
+    p.poll = true;
+    b.play(w, p);
+    b.finish(w, p, "matched frame dropped");
+    windows++;
+    if (b.read(AL_RX_ERROR_OFFSET) != AL_RX_ERROR_RECORD_OVF) b.fail("dropped matched frame did not set RECORD_OVF");
+    b.check_head("matched frame dropped");
+    b.clear_errors();
+  }
+
+  // A pop in the record write cycle of a matched frame
+  {
+    Config c = random_config(b);
+    c.poll_enable = true;
+    Window w = open_window(b, c, false, 0);
+    Plan p = frame_plan(b, w, w.c_open, true, 3);
+    p.poll = true;
+    Outcome o = b.predict(w, p);
+    b.play(w, p);
+    b.run_until(static_cast<uint64_t>(o.c_end));
+    b.write(AL_RX_REC_POP_OFFSET, 0);
+    if (b.last_beat().data_cycle != static_cast<uint64_t>(o.c_end + 1)) b.fail("pop not in the record write cycle");
+    b.model().pop();
+    b.finish(w, p, "pop beside a matched frame's event");
+    windows++;
+    if (b.read(AL_RX_ERROR_OFFSET) != 0) b.fail("pop in the write cycle still overflowed");
+    b.check_head("pop beside a matched frame's event");
+  }
+  drain(b, "poll events");
+
+  size_t events = b.events_seen() - events_before;
+  if (events != static_cast<size_t>(windows)) b.fail("%zu events for %d windows", events, windows);
+  b.note("%zu events for %d windows", events, windows);
+  b.outputs_left("poll events");
+}
+
 struct Case {
   const char* name;
   void (*run)(Bench&);
@@ -1287,7 +1412,8 @@ int main(int argc, char** argv) {
                         {"events meeting in one cycle", test_event_meets},
                         {"reset in mid-window", test_reset},
                         {"RX_START in the record write cycle", test_start_meets_record},
-                        {"configuration taken at start", test_config_latch}};
+                        {"configuration taken at start", test_config_latch},
+                        {"POLL bit and event port", test_poll_event}};
 
   // An optional --only TEXT runs the cases whose names contain it
   std::string only;

@@ -56,18 +56,23 @@ module al_rx_ctrl
     input logic                              i_done,
     input logic                              i_done_crc_ok,
     input logic        [  CORRECTIONS_W-1:0] i_done_corrections,
+    input logic                              i_done_poll,
 
     // Record of the ended window
     output logic                              o_rec_write,
     output logic        [       STATUS_W-1:0] o_rec_status,
     output logic                              o_rec_buffer,
     output logic                              o_rec_held,
+    output logic                              o_rec_poll,
     output logic        [     PSDU_LEN_W-1:0] o_rec_psdu_len,
     output logic        [         TIME_W-1:0] o_rec_timestamp,
     output logic        [     BANK_TAP_W-1:0] o_rec_fp_index,
     output logic        [         PEAK_W-1:0] o_rec_peak,
     output logic signed [CARRIER_PHASE_W-1:0] o_rec_cfo,
-    output logic        [  CORRECTIONS_W-1:0] o_rec_corrections
+    output logic        [  CORRECTIONS_W-1:0] o_rec_corrections,
+
+    // Outcome of the ended window, in the cycle of its record
+    output poll_event_t o_poll
 );
 
   typedef enum logic [WINDOW_PHASE_W-1:0] {
@@ -150,9 +155,14 @@ module al_rx_ctrl
   logic                                buffer_r;
   logic          [     PSDU_LEN_W-1:0] psdu_len_r;
   logic          [         TIME_W-1:0] timestamp_r;
+  logic          [         TIME_W-1:0] timestamp_nxt;
   logic          [     BANK_TAP_W-1:0] fp_index_r;
   logic          [         PEAK_W-1:0] peak_r;
   logic signed   [CARRIER_PHASE_W-1:0] cfo_r;
+  logic signed   [CARRIER_PHASE_W-1:0] cfo_nxt;
+  logic                                poll_r;
+  logic                                poll_nxt;
+  poll_event_t                         poll_event_r;
   logic          [  CORRECTIONS_W-1:0] corrections_r;
   logic                                take_lock;
   logic                                take_sfd;
@@ -404,6 +414,21 @@ module al_rx_ctrl
   assign take_phr  = phase_r == PHASE_DATA && i_phr && i_phr_ok;
   assign take_done = (phase_r == PHASE_DATA || phase_r == PHASE_DECODE) && i_done;
 
+  always_comb begin
+    timestamp_nxt = timestamp_r;
+    cfo_nxt = cfo_r;
+    poll_nxt = poll_r;
+    if (take_sfd) begin
+      timestamp_nxt = i_sfd_arrival - TIME_W'(i_antd);
+      cfo_nxt = i_sfd_cfo;
+    end
+
+    // A poll matches only in an OK record, and the decoders' end is the only way to one
+    if (take_done) begin
+      poll_nxt = i_done_poll && end_nxt && status_nxt == RX_OK;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       buffer_r <= 1'b0;
@@ -413,6 +438,7 @@ module al_rx_ctrl
       peak_r <= '0;
       cfo_r <= '0;
       corrections_r <= '0;
+      poll_r <= 1'b0;
     end else if (phase_r == PHASE_IDLE && i_start) begin
       buffer_r <= i_buffer;
       psdu_len_r <= '0;
@@ -421,12 +447,14 @@ module al_rx_ctrl
       peak_r <= '0;
       cfo_r <= '0;
       corrections_r <= '0;
+      poll_r <= 1'b0;
     end else begin
+      timestamp_r <= timestamp_nxt;
+      cfo_r <= cfo_nxt;
+      poll_r <= poll_nxt;
       if (take_sfd) begin
-        timestamp_r <= i_sfd_arrival - TIME_W'(i_antd);
         fp_index_r <= i_sfd_fp_index;
         peak_r <= i_sfd_peak;
-        cfo_r <= i_sfd_cfo;
       end
       if (take_phr) begin
         psdu_len_r <= i_phr_psdu_len;
@@ -434,6 +462,15 @@ module al_rx_ctrl
       if (take_done) begin
         corrections_r <= i_done_corrections;
       end
+    end
+  end
+
+  // Event port, loaded with the record's values in the cycle before the record is written
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !end_nxt) begin
+      poll_event_r <= '0;
+    end else begin
+      poll_event_r <= '{valid: 1'b1, match: poll_nxt, timestamp: timestamp_nxt, cfo: cfo_nxt};
     end
   end
 
@@ -447,12 +484,14 @@ module al_rx_ctrl
   assign o_rec_status = status_r;
   assign o_rec_buffer = buffer_r;
   assign o_rec_held = status_r == RX_OK || status_r == RX_CRC_ERROR;
+  assign o_rec_poll = poll_r;
   assign o_rec_psdu_len = psdu_len_r;
   assign o_rec_timestamp = timestamp_r;
   assign o_rec_fp_index = fp_index_r;
   assign o_rec_peak = peak_r;
   assign o_rec_cfo = cfo_r;
   assign o_rec_corrections = corrections_r;
+  assign o_poll = poll_event_r;
 
 `ifndef SYNTHESIS
   // A start meets an idle window
@@ -511,6 +550,24 @@ module al_rx_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ready || phase_r == PHASE_LEAD
                    |-> open_hit_r == reached($past(time_r), TIME_W'(open_time_r - HIT_LOOKAHEAD_UNITS)));
+
+  // One event with every record, carrying its values, and nothing between records
+  a_poll_with_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) poll_event_r.valid == end_r);
+  a_poll_values :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   poll_event_r.valid |-> poll_event_r.match == poll_r
+                   && poll_event_r.timestamp == timestamp_r && poll_event_r.cfo == cfo_r);
+  a_poll_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !poll_event_r.valid |-> poll_event_r == '0);
+  a_poll_quiet_reset :
+  assert property (@(posedge i_clk) !i_rst_n |=> poll_event_r == '0);
+
+  // A match comes only with an OK record
+  a_poll_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   poll_event_r.match |-> status_r == RX_OK);
 
   // The limit is counted only while the SFD is searched
   a_limit_phase :

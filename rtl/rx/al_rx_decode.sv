@@ -20,6 +20,12 @@ module al_rx_decode
     input  logic        i_buffer,
     output logic        o_idle,
 
+    // Poll filter of the window
+    input logic                  i_poll_enable,
+    input logic [PSDU_LEN_W-1:0] i_poll_offset,
+    input logic [    POLL_W-1:0] i_poll_value,
+    input logic [    POLL_W-1:0] i_poll_mask,
+
     // Soft pairs from the demodulator, no backpressure
     input logic       i_pair_valid,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -40,6 +46,7 @@ module al_rx_decode
     output logic                     o_done_block_fail,
     output logic [CORRECTIONS_W-1:0] o_done_corrections,
     output logic [   PSDU_LEN_W-1:0] o_done_bytes,
+    output logic                     o_done_poll,
 
     // RX buffer write port
     output logic                o_wr_en,
@@ -249,6 +256,10 @@ module al_rx_decode
       .i_burst_mode      (i_burst_mode),
       .i_buffer          (i_buffer),
       .o_idle            (deframe_idle),
+      .i_poll_enable     (i_poll_enable),
+      .i_poll_offset     (i_poll_offset),
+      .i_poll_value      (i_poll_value),
+      .i_poll_mask       (i_poll_mask),
       .o_vit_start       (vit_start),
       .o_vit_bits        (vit_bits),
       .i_vit_idle        (vit_idle),
@@ -275,6 +286,7 @@ module al_rx_decode
       .o_done_block_fail (o_done_block_fail),
       .o_done_corrections(o_done_corrections),
       .o_done_bytes      (o_done_bytes),
+      .o_done_poll       (o_done_poll),
       .o_wr_en           (o_wr_en),
       .o_wr_buffer       (o_wr_buffer),
       .o_wr_addr         (o_wr_addr),

@@ -21,6 +21,12 @@ module al_rx_deframe
     input  logic        i_buffer,
     output logic        o_idle,
 
+    // Poll filter of the window, held from its start to its end
+    input logic                  i_poll_enable,
+    input logic [PSDU_LEN_W-1:0] i_poll_offset,
+    input logic [    POLL_W-1:0] i_poll_value,
+    input logic [    POLL_W-1:0] i_poll_mask,
+
     // Viterbi sections
     output logic                         o_vit_start,
     output logic [RX_SECTION_BITS_W-1:0] o_vit_bits,
@@ -58,6 +64,7 @@ module al_rx_deframe
     output logic                     o_done_block_fail,
     output logic [CORRECTIONS_W-1:0] o_done_corrections,
     output logic [   PSDU_LEN_W-1:0] o_done_bytes,
+    output logic                     o_done_poll,
 
     // RX buffer write port
     output logic                o_wr_en,
@@ -75,6 +82,8 @@ module al_rx_deframe
   localparam int CHECK_STEP_W = $clog2(CHECK_STEPS);
   localparam int CRC_W = 16;
   localparam logic [CRC_W-1:0] CRC_POLY_REFLECTED = 16'h8408;
+  localparam int POLL_LANE_W = $clog2(POLL_BYTES);
+  localparam int POLL_SPAN_W = PSDU_LEN_W + 1;
 
   // Reciprocals for ceil(8P/6) = floor((4P+2)/3) and ceil(D/55), exact over every PSDU length
   localparam int RECIP_3 = 43691;
@@ -214,6 +223,15 @@ module al_rx_deframe
   logic done_valid_nxt;
   logic done_crc_ok_r;
   logic done_crc_ok_nxt;
+
+  // Poll filter, each step registered ahead of the frame's end
+  logic [POLL_SPAN_W-1:0] poll_need_r;
+  logic poll_fits_r;
+  logic [PSDU_LEN_W-1:0] poll_distance;
+  logic poll_take;
+  logic [POLL_W-1:0] poll_bytes_r;
+  logic poll_equal_r;
+  logic poll_match_r;
 
   logic live;
   logic start_take;
@@ -537,6 +555,33 @@ module al_rx_deframe
     done_crc_ok_r <= done_crc_ok_nxt;
   end
 
+  // Capture the filter's four bytes as they pass
+  // Distances wrap past 1023, but such an offset never fits before the FCS, so a stray capture
+  // is never compared.
+  assign poll_distance = byte_count_r - i_poll_offset;
+  assign poll_take = byte_valid_r && poll_distance[PSDU_LEN_W-1:POLL_LANE_W] == '0;
+
+  always_ff @(posedge i_clk) begin
+    if (poll_take) begin
+      poll_bytes_r[BYTE_W*poll_distance[POLL_LANE_W-1:0]+:BYTE_W] <= byte_r;
+    end
+  end
+
+  // Place the bytes before the FCS, compare, and qualify
+  always_ff @(posedge i_clk) begin
+    poll_need_r  <= POLL_SPAN_W'(i_poll_offset) + POLL_SPAN_W'(POLL_BYTES + FCS_BYTES);
+    poll_fits_r  <= poll_need_r <= POLL_SPAN_W'(phr_word_r[PHR_LEN_LSB+:PSDU_LEN_W]);
+    poll_equal_r <= ((poll_bytes_r ^ i_poll_value) & i_poll_mask) == '0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      poll_match_r <= 1'b0;
+    end else begin
+      poll_match_r <= i_poll_enable && poll_fits_r && poll_equal_r;
+    end
+  end
+
   assign o_idle = (state_r == STATE_IDLE);
   assign o_vit_start = vit_start;
   assign o_vit_bits = section_bits_r;
@@ -553,6 +598,7 @@ module al_rx_deframe
   assign o_done_block_fail = block_fail_r;
   assign o_done_corrections = corrections_r;
   assign o_done_bytes = byte_count_r;
+  assign o_done_poll = poll_match_r;
 
   assign o_wr_en = wr_en_r && live;
   assign o_wr_buffer = buffer_r;
@@ -615,6 +661,27 @@ module al_rx_deframe
   assert property (@(posedge i_clk) disable iff (!i_rst_n) acc_count_r < acc_count_t'(BYTE_W));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) vit_start |-> i_vit_idle && vit_pending_r);
+  // Lanes of the filter taken in this frame, and captures of the last three cycles
+  logic [POLL_BYTES-1:0] poll_lanes_r;
+  logic [2:0] poll_recent_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || start_take) begin
+      poll_lanes_r <= '0;
+    end else if (poll_take) begin
+      poll_lanes_r[poll_distance[POLL_LANE_W-1:0]] <= 1'b1;
+    end
+    poll_recent_r <= {poll_recent_r[1:0], poll_take && i_rst_n};
+  end
+
+  // A match reports four bytes of this frame, compared before its end
+  a_poll_bytes_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_valid_r && poll_match_r |-> poll_lanes_r == '1 && poll_fits_r);
+  a_poll_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    done_valid_r && poll_fits_r |-> poll_recent_r == '0 && !poll_take);
+
   a_abort_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_abort |=> o_idle && !o_rs_cmd_valid && !wr_en_r && !phr_valid_r && !done_valid_r);

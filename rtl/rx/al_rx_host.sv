@@ -44,6 +44,7 @@ module al_rx_host
     input logic        [       STATUS_W-1:0] i_rec_status,
     input logic                              i_rec_buffer,
     input logic                              i_rec_held,
+    input logic                              i_rec_poll,
     input logic        [     PSDU_LEN_W-1:0] i_rec_psdu_len,
     input logic        [         TIME_W-1:0] i_rec_timestamp,
     input logic        [     BANK_TAP_W-1:0] i_rec_fp_index,
@@ -91,6 +92,7 @@ module al_rx_host
   logic        [       STATUS_W-1:0] head_status;
   logic                              head_buffer;
   logic                              head_held;
+  logic                              head_poll;
   logic        [     PSDU_LEN_W-1:0] head_psdu_len;
   logic        [         TIME_W-1:0] head_timestamp;
   logic        [     BANK_TAP_W-1:0] head_fp_index;
@@ -171,6 +173,7 @@ module al_rx_host
       .i_rec_head_status     (head_status),
       .i_rec_head_buffer     (head_buffer),
       .i_rec_head_held       (head_held),
+      .i_rec_head_poll       (head_poll),
       .i_rec_head_psdu_len   (head_psdu_len),
       .i_rec_head_timestamp  (head_timestamp),
       .i_rec_head_fp_index   (head_fp_index),
@@ -192,6 +195,7 @@ module al_rx_host
       .i_status          (i_rec_status),
       .i_buffer          (i_rec_buffer),
       .i_held            (i_rec_held),
+      .i_poll            (i_rec_poll),
       .i_psdu_len        (i_rec_psdu_len),
       .i_timestamp       (i_rec_timestamp),
       .i_fp_index        (i_rec_fp_index),
@@ -203,6 +207,7 @@ module al_rx_host
       .o_head_status     (head_status),
       .o_head_buffer     (head_buffer),
       .o_head_held       (head_held),
+      .o_head_poll       (head_poll),
       .o_head_psdu_len   (head_psdu_len),
       .o_head_timestamp  (head_timestamp),
       .o_head_fp_index   (head_fp_index),

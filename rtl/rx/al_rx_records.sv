@@ -22,6 +22,7 @@ module al_rx_records
     input logic        [       STATUS_W-1:0] i_status,
     input logic                              i_buffer,
     input logic                              i_held,
+    input logic                              i_poll,
     input logic        [     PSDU_LEN_W-1:0] i_psdu_len,
     input logic        [         TIME_W-1:0] i_timestamp,
     input logic        [     BANK_TAP_W-1:0] i_fp_index,
@@ -36,6 +37,7 @@ module al_rx_records
     output logic        [       STATUS_W-1:0] o_head_status,
     output logic                              o_head_buffer,
     output logic                              o_head_held,
+    output logic                              o_head_poll,
     output logic        [     PSDU_LEN_W-1:0] o_head_psdu_len,
     output logic        [         TIME_W-1:0] o_head_timestamp,
     output logic        [     BANK_TAP_W-1:0] o_head_fp_index,
@@ -55,6 +57,7 @@ module al_rx_records
     logic [STATUS_W-1:0]               status;
     logic                              buffer;
     logic                              held;
+    logic                              poll;
     logic [PSDU_LEN_W-1:0]             psdu_len;
     logic [TIME_W-1:0]                 timestamp;
     logic [BANK_TAP_W-1:0]             fp_index;
@@ -81,6 +84,7 @@ module al_rx_records
           status: i_status,
           buffer: i_buffer,
           held: i_held,
+          poll: i_poll,
           psdu_len: i_psdu_len,
           timestamp: i_timestamp,
           fp_index: i_fp_index,
@@ -147,6 +151,7 @@ module al_rx_records
   assign o_head_status = head.status;
   assign o_head_buffer = head.buffer;
   assign o_head_held = head.held;
+  assign o_head_poll = head.poll;
   assign o_head_psdu_len = head.psdu_len;
   assign o_head_timestamp = head.timestamp;
   assign o_head_fp_index = head.fp_index;
@@ -198,6 +203,11 @@ module al_rx_records
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (owned_r & held_r) == '0);
   a_holds_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r == holds_in_fifo());
+
+  // A matched poll is always an OK record, which holds its buffer
+  a_poll_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_write && i_poll |-> i_status == STATUS_W'(RX_OK) && i_held);
 `endif
 
 endmodule

@@ -56,6 +56,7 @@ module al_rx_regfile
     input  logic        [       STATUS_W-1:0] i_rec_head_status,
     input  logic                              i_rec_head_buffer,
     input  logic                              i_rec_head_held,
+    input  logic                              i_rec_head_poll,
     input  logic        [     PSDU_LEN_W-1:0] i_rec_head_psdu_len,
     input  logic        [         TIME_W-1:0] i_rec_head_timestamp,
     input  logic        [     BANK_TAP_W-1:0] i_rec_head_fp_index,
@@ -86,6 +87,9 @@ module al_rx_regfile
   localparam logic [REG_ADDR_W-1:0] ADDR_W_ACQ = 11'h118;
   localparam logic [REG_ADDR_W-1:0] ADDR_W_CIR = 11'h11C;
   localparam logic [REG_ADDR_W-1:0] ADDR_W_LEAD = 11'h120;
+  localparam logic [REG_ADDR_W-1:0] ADDR_W_POLL = 11'h124;
+  localparam logic [REG_ADDR_W-1:0] ADDR_W_POLL_VALUE = 11'h128;
+  localparam logic [REG_ADDR_W-1:0] ADDR_W_POLL_MASK = 11'h12C;
   localparam logic [REG_ADDR_W-1:0] ADDR_REC_STATUS = 11'h180;
   localparam logic [REG_ADDR_W-1:0] ADDR_REC_TS_LO = 11'h184;
   localparam logic [REG_ADDR_W-1:0] ADDR_REC_TS_HI = 11'h188;
@@ -131,6 +135,8 @@ module al_rx_regfile
   localparam int CIR_SYMBOLS_LSB = 0;
   localparam int CIR_FP_LSB = 8;
   localparam int CIR_NOISE_LSB = 16;
+  localparam int POLL_ENABLE_BIT = 0;
+  localparam int POLL_OFFSET_LSB = 16;
   localparam logic [THRESHOLD_W-1:0] ACQ_THRESHOLD_RESET = 8'h18;
   localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h80;
   localparam logic [NOISE_W-1:0] NOISE_MULTIPLE_RESET = 8'h30;
@@ -151,6 +157,7 @@ module al_rx_regfile
   localparam int REC_STATUS_LSB = 1;
   localparam int REC_BUFFER_BIT = 4;
   localparam int REC_HELD_BIT = 5;
+  localparam int REC_POLL_BIT = 6;
   localparam int REC_LEN_LSB = 16;
   localparam int REC_PEAK_LSB = 16;
   localparam int REC_CORRECTIONS_LSB = 16;
@@ -166,8 +173,9 @@ module al_rx_regfile
     })
       ADDR_ID, ADDR_VERSION, ADDR_CTRL, ADDR_STATUS, ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_ERROR,
           ADDR_W_OPEN_LO, ADDR_W_OPEN_HI, ADDR_W_TIMEOUT, ADDR_W_PHY, ADDR_W_SCRAMBLER,
-          ADDR_W_ANTD, ADDR_W_ACQ, ADDR_W_CIR, ADDR_W_LEAD, ADDR_REC_STATUS, ADDR_REC_TS_LO,
-          ADDR_REC_TS_HI, ADDR_REC_PATH, ADDR_REC_CFO, ADDR_REC_POP, ADDR_REC_COUNT:
+          ADDR_W_ANTD, ADDR_W_ACQ, ADDR_W_CIR, ADDR_W_LEAD, ADDR_W_POLL, ADDR_W_POLL_VALUE,
+          ADDR_W_POLL_MASK, ADDR_REC_STATUS, ADDR_REC_TS_LO, ADDR_REC_TS_HI, ADDR_REC_PATH,
+          ADDR_REC_CFO, ADDR_REC_POP, ADDR_REC_COUNT:
       o_decode_mapped = 1'b1;
       default: o_decode_mapped = 1'b0;
     endcase
@@ -270,6 +278,12 @@ module al_rx_regfile
           cfg_nxt.noise_multiple = i_wdata[CIR_NOISE_LSB+:NOISE_W];
         end
         ADDR_W_LEAD: cfg_nxt.rx_lead = i_wdata[RX_LEAD_W-1:0];
+        ADDR_W_POLL: begin
+          cfg_nxt.poll_enable = i_wdata[POLL_ENABLE_BIT];
+          cfg_nxt.poll_offset = i_wdata[POLL_OFFSET_LSB+:PSDU_LEN_W];
+        end
+        ADDR_W_POLL_VALUE: cfg_nxt.poll_value = i_wdata;
+        ADDR_W_POLL_MASK: cfg_nxt.poll_mask = i_wdata;
         default: ;
       endcase
     end
@@ -349,12 +363,19 @@ module al_rx_regfile
         o_rdata[CIR_NOISE_LSB+:NOISE_W] = cfg_r.noise_multiple;
       end
       ADDR_W_LEAD: o_rdata[RX_LEAD_W-1:0] = cfg_r.rx_lead;
+      ADDR_W_POLL: begin
+        o_rdata[POLL_ENABLE_BIT] = cfg_r.poll_enable;
+        o_rdata[POLL_OFFSET_LSB+:PSDU_LEN_W] = cfg_r.poll_offset;
+      end
+      ADDR_W_POLL_VALUE: o_rdata = cfg_r.poll_value;
+      ADDR_W_POLL_MASK: o_rdata = cfg_r.poll_mask;
       ADDR_REC_STATUS: begin
         if (i_rec_head_valid) begin
           o_rdata[0] = 1'b1;
           o_rdata[REC_STATUS_LSB+:STATUS_W] = i_rec_head_status;
           o_rdata[REC_BUFFER_BIT] = i_rec_head_buffer;
           o_rdata[REC_HELD_BIT] = i_rec_head_held;
+          o_rdata[REC_POLL_BIT] = i_rec_head_poll;
           o_rdata[REC_LEN_LSB+:PSDU_LEN_W] = i_rec_head_psdu_len;
         end
       end

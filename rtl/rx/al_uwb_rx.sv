@@ -34,7 +34,13 @@ module al_uwb_rx
     input logic [ADC_LANES-1:0][ADC_W-1:0] i_adc_q,
 
     // Receive AFE enable
-    output logic o_rx_en
+    output logic o_rx_en,
+
+    // Window outcome for the transmitter's poll response
+    output logic                              o_poll_valid,
+    output logic                              o_poll_match,
+    output logic        [         TIME_W-1:0] o_poll_time,
+    output logic signed [CARRIER_PHASE_W-1:0] o_poll_cfo
 );
 
   localparam int WINDOW_PHASE_W = 3;
@@ -71,6 +77,8 @@ module al_uwb_rx
   logic         [            STATUS_W-1:0]               rec_status;
   logic                                                  rec_buffer;
   logic                                                  rec_held;
+  logic                                                  rec_poll;
+  poll_event_t                                           poll_event;
   logic         [          PSDU_LEN_W-1:0]               rec_psdu_len;
   logic         [              TIME_W-1:0]               rec_timestamp;
   logic         [          BANK_TAP_W-1:0]               rec_fp_index;
@@ -153,6 +161,7 @@ module al_uwb_rx
   logic         [   RX_SECTION_BITS_W-1:0]               phr_payload_bits;
   logic                                                  done_valid;
   logic                                                  done_crc_ok;
+  logic                                                  done_poll;
   logic                                                  done_block_fail;
   logic         [ FRAME_CORRECTIONS_W-1:0]               done_corrections;
   logic                                                  wr_en;
@@ -218,6 +227,7 @@ module al_uwb_rx
       .i_rec_status     (rec_status),
       .i_rec_buffer     (rec_buffer),
       .i_rec_held       (rec_held),
+      .i_rec_poll       (rec_poll),
       .i_rec_psdu_len   (rec_psdu_len),
       .i_rec_timestamp  (rec_timestamp),
       .i_rec_fp_index   (rec_fp_index),
@@ -268,17 +278,25 @@ module al_uwb_rx
       .i_done              (done_valid),
       .i_done_crc_ok       (done_crc_ok),
       .i_done_corrections  (RECORD_CORRECTIONS_W'(done_corrections)),
+      .i_done_poll         (done_poll),
       .o_rec_write         (rec_write),
       .o_rec_status        (rec_status),
       .o_rec_buffer        (rec_buffer),
       .o_rec_held          (rec_held),
+      .o_rec_poll          (rec_poll),
       .o_rec_psdu_len      (rec_psdu_len),
       .o_rec_timestamp     (rec_timestamp),
       .o_rec_fp_index      (rec_fp_index),
       .o_rec_peak          (rec_peak),
       .o_rec_cfo           (rec_cfo),
-      .o_rec_corrections   (rec_corrections)
+      .o_rec_corrections   (rec_corrections),
+      .o_poll              (poll_event)
   );
+
+  assign o_poll_valid = poll_event.valid;
+  assign o_poll_match = poll_event.match;
+  assign o_poll_time  = poll_event.timestamp;
+  assign o_poll_cfo   = poll_event.cfo;
 
   // ADC words on the window grid
   al_rx_front u_front (
@@ -504,6 +522,10 @@ module al_uwb_rx
       .i_burst_mode      (cfg.burst_mode),
       .i_buffer          (buffer),
       .o_idle            (decode_idle),
+      .i_poll_enable     (cfg.poll_enable),
+      .i_poll_offset     (cfg.poll_offset),
+      .i_poll_value      (cfg.poll_value),
+      .i_poll_mask       (cfg.poll_mask),
       .i_pair_valid      (pair_valid),
       .i_pair            (pair),
       .o_phr_valid       (phr_valid),
@@ -516,6 +538,7 @@ module al_uwb_rx
       .o_done_block_fail (done_block_fail),
       .o_done_corrections(done_corrections),
       .o_done_bytes      (done_bytes),
+      .o_done_poll       (done_poll),
       .o_wr_en           (wr_en),
       .o_wr_buffer       (wr_buffer),
       .o_wr_addr         (wr_addr),
@@ -538,7 +561,7 @@ module al_uwb_rx
 
   // Outputs low through reset
   a_outputs_reset :
-  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_en && !o_irq);
+  assert property (@(posedge i_clk) !i_rst_n |=> !o_rx_en && !o_irq && !o_poll_valid);
 
   // One record per window
   a_start_closed :
@@ -547,6 +570,16 @@ module al_uwb_rx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rec_write |-> window_open_r);
   a_rx_en_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rx_en |-> window_open_r);
+
+  // One event per window, with its record, and a match only in an OK record
+  a_poll_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_poll_valid == rec_write);
+  a_poll_match_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_poll_match |-> o_poll_valid && rec_poll && rec_status == STATUS_W'(RX_OK));
+  a_poll_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !o_poll_valid |-> !o_poll_match && o_poll_time == '0 && o_poll_cfo == '0);
 
   // Every unit is idle after the window's stop
   a_units_stopped :

@@ -22,6 +22,7 @@ bind al_rx_host al_rx_host_check #(
     .i_rec_status     (i_rec_status),
     .i_rec_buffer     (i_rec_buffer),
     .i_rec_held       (i_rec_held),
+    .i_rec_poll       (i_rec_poll),
     .i_rec_psdu_len   (i_rec_psdu_len),
     .i_rec_timestamp  (i_rec_timestamp),
     .i_rec_fp_index   (i_rec_fp_index),

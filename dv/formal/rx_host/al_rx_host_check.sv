@@ -34,6 +34,7 @@ module al_rx_host_check
     input logic        [       STATUS_W-1:0] i_rec_status,
     input logic                              i_rec_buffer,
     input logic                              i_rec_held,
+    input logic                              i_rec_poll,
     input logic        [     PSDU_LEN_W-1:0] i_rec_psdu_len,
     input logic        [         TIME_W-1:0] i_rec_timestamp,
     input logic        [     BANK_TAP_W-1:0] i_rec_fp_index,
@@ -84,6 +85,7 @@ module al_rx_host_check
   localparam int STATUS_HELD_LSB = 6;
   localparam int REC_BUFFER_BIT = 4;
   localparam int REC_HELD_BIT = 5;
+  localparam int REC_POLL_BIT = 6;
   localparam int REC_LEN_LSB = 16;
   localparam int REC_PEAK_LSB = 16;
   localparam int REC_CORRECTIONS_LSB = 16;
@@ -132,6 +134,7 @@ module al_rx_host_check
   logic        [       STATUS_W-1:0]            tag_status_r;
   logic                                         tag_buffer_r;
   logic                                         tag_held_r;
+  logic                                         tag_poll_r;
   logic        [     PSDU_LEN_W-1:0]            tag_psdu_len_r;
   logic        [         TIME_W-1:0]            tag_timestamp_r;
   logic        [     BANK_TAP_W-1:0]            tag_fp_index_r;
@@ -350,6 +353,7 @@ module al_rx_host_check
       tag_status_r      <= i_rec_status;
       tag_buffer_r      <= i_rec_buffer;
       tag_held_r        <= i_rec_held;
+      tag_poll_r        <= i_rec_poll;
       tag_psdu_len_r    <= i_rec_psdu_len;
       tag_timestamp_r   <= i_rec_timestamp;
       tag_fp_index_r    <= i_rec_fp_index;
@@ -367,6 +371,7 @@ module al_rx_host_check
       tag_word[STATUS_W:1] = tag_status_r;
       tag_word[REC_BUFFER_BIT] = tag_buffer_r;
       tag_word[REC_HELD_BIT] = tag_held_r;
+      tag_word[REC_POLL_BIT] = tag_poll_r;
       tag_word[REC_LEN_LSB+:PSDU_LEN_W] = tag_psdu_len_r;
     end else if (at_reg(dp_word, ADDR_REC_TS_LO)) begin
       tag_word = tag_timestamp_r[TIME_LO_W-1:0];
@@ -434,6 +439,9 @@ module al_rx_host_check
   a_end_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_rec_write || i_rec_held == (i_rec_status == STATUS_OK || i_rec_status == STATUS_CRC_ERROR));
+  a_end_poll :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !i_rec_write || !i_rec_poll || i_rec_status == STATUS_OK);
   a_end_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     open_r == (i_start || i_window_busy || i_rec_write));

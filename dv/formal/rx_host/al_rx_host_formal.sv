@@ -49,6 +49,7 @@ module al_rx_host_formal
     input logic                              i_done,
     input logic                              i_done_crc_ok,
     input logic        [  CORRECTIONS_W-1:0] i_done_corrections,
+    input logic                              i_done_poll,
 
     // Deframer writes
     input logic                i_wr_en,
@@ -94,6 +95,8 @@ module al_rx_host_formal
   logic        [       STATUS_W-1:0] rec_status;
   logic                              rec_buffer;
   logic                              rec_held;
+  logic                              rec_poll;
+  poll_event_t                       poll_event;
   logic        [     PSDU_LEN_W-1:0] rec_psdu_len;
   logic        [         TIME_W-1:0] rec_timestamp;
   logic        [     BANK_TAP_W-1:0] rec_fp_index;
@@ -150,6 +153,7 @@ module al_rx_host_formal
       .i_rec_status     (rec_status),
       .i_rec_buffer     (rec_buffer),
       .i_rec_held       (rec_held),
+      .i_rec_poll       (rec_poll),
       .i_rec_psdu_len   (rec_psdu_len),
       .i_rec_timestamp  (rec_timestamp),
       .i_rec_fp_index   (rec_fp_index),
@@ -199,16 +203,19 @@ module al_rx_host_formal
       .i_done              (i_done),
       .i_done_crc_ok       (i_done_crc_ok),
       .i_done_corrections  (i_done_corrections),
+      .i_done_poll         (i_done_poll),
       .o_rec_write         (rec_write),
       .o_rec_status        (rec_status),
       .o_rec_buffer        (rec_buffer),
       .o_rec_held          (rec_held),
+      .o_rec_poll          (rec_poll),
       .o_rec_psdu_len      (rec_psdu_len),
       .o_rec_timestamp     (rec_timestamp),
       .o_rec_fp_index      (rec_fp_index),
       .o_rec_peak          (rec_peak),
       .o_rec_cfo           (rec_cfo),
-      .o_rec_corrections   (rec_corrections)
+      .o_rec_corrections   (rec_corrections),
+      .o_poll              (poll_event)
   );
 
   // Checks on the host's ports and its buffer state, the same module the benches bind
@@ -232,6 +239,7 @@ module al_rx_host_formal
       .i_rec_status     (rec_status),
       .i_rec_buffer     (rec_buffer),
       .i_rec_held       (rec_held),
+      .i_rec_poll       (rec_poll),
       .i_rec_psdu_len   (rec_psdu_len),
       .i_rec_timestamp  (rec_timestamp),
       .i_rec_fp_index   (rec_fp_index),
@@ -248,5 +256,18 @@ module al_rx_host_formal
       .i_ram_rd_sel     (u_host.buf_rd_sel),
       .i_pick           (i_pick)
   );
+
+  // Event port: one event with each record, carrying its values, and 0 between records
+  a_event_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) poll_event.valid == rec_write);
+  a_event_values :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !poll_event.valid || (poll_event.match == rec_poll && poll_event.timestamp == rec_timestamp
+    && poll_event.cfo == rec_cfo));
+  a_event_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) poll_event.valid || poll_event == '0);
+  a_event_match_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !poll_event.match || rec_status == STATUS_W'(RX_OK));
 
 endmodule

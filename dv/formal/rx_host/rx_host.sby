@@ -31,11 +31,11 @@ order_time: read_slang -D SYNTHESIS -G RECORD_READS=2 --top al_rx_host_formal al
 order_path: read_slang -D SYNTHESIS -G RECORD_READS=12 --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
 cover: read_slang -D SYNTHESIS --top al_rx_host_formal al_pkg.sv al_rx_pkg.sv al_ram_sp.sv fakeram7_256x32.sv al_ahb_slave.sv al_irq_bank.sv al_rx_regfile.sv al_rx_records.sv al_rx_buf.sv al_rx_host.sv al_rx_ctrl.sv al_rx_host_check.sv al_rx_host_formal.sv
 prep -top al_rx_host_formal
-buffers: chformal -assert -remove c:u_check.a_end_* c:u_check.a_order_*
+buffers: chformal -assert -remove c:u_check.a_end_* c:u_check.a_order_* c:a_event_*
 records: chformal -assert -remove c:u_check.a_own_* c:u_check.a_order_*
-order_status: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_*
-order_time: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_*
-order_path: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_*
+order_status: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_* c:a_event_*
+order_time: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_* c:a_event_*
+order_path: chformal -assert -remove c:u_check.a_own_* c:u_check.a_end_* c:a_event_*
 
 [files]
 ../../../rtl/al_pkg.sv
