@@ -214,6 +214,11 @@ reads for the whole window.
      - ``rx_lead``
      - window control
      - ``L``, the ``o_rx_en`` lead in cycles
+   * - ``W_POLL.ENABLE``, ``W_POLL.OFFSET``, ``W_POLL_VALUE``,
+       ``W_POLL_MASK``
+     - ``poll_enable``, ``poll_offset``, ``poll_value``, ``poll_mask``
+     - deframer
+     - the poll filter
 
 The first-path fraction must lie above the pulse's sidelobes and below the
 weakest first path you want found. Pulse shape 0 as the ADC samples it has
@@ -256,6 +261,10 @@ reach ``NOISE`` times the sum's noise floor (section Window sum and weights).
    * - RS corrections
      - ``o_done_corrections`` of the decode path
      - zero-extended from 7 bits
+   * - ``POLL``
+     - ``o_done_poll`` of the decode path
+     - set by the window control only when the decoders' end gives an OK
+       record
 
 Front (``al_rx_front``)
 -----------------------
@@ -2086,11 +2095,40 @@ written in every case, as the RS decoder delivered them.
 frame, the PHR block included, at most 104 (4 for the PHR and 4 for each of 25
 blocks), and it does not saturate. A failed block adds 0.
 
+Poll filter
+~~~~~~~~~~~
+
+The deframer evaluates the window's poll filter on the bytes as they pass to
+the buffer, so the filter needs no buffer read. Byte ``k`` is taken into lane
+``(k - OFFSET) mod 1024`` of a 32-bit register when that distance is 0 to 3,
+which puts byte ``OFFSET`` in bits 7:0 as the specification orders them. The
+rest is registered in steps that are computed every cycle from inputs held
+for the frame:
+
+#. ``OFFSET + 6``, the bytes and the FCS,
+#. that sum at most ``P`` (the four bytes fit before the FCS), and
+   ``((B XOR VALUE) AND MASK) = 0`` on the captured lanes,
+#. ``o_done_poll``, the enable and both results.
+
+A fitting filter's last byte is at most byte ``P - 3``. The two FCS bytes
+follow it in later cycles, and the frame event comes two cycles after the
+last byte, so ``o_done_poll`` has settled at least one cycle before
+``o_done_valid``. ``o_done_poll`` reflects the decoded bytes whatever the FCS
+says, and the window control adds the OK condition. An ``OFFSET`` of 1021 to
+1023 wraps the distance and can capture a byte from the start of the PSDU,
+but such an offset never fits. The filter inputs are the taken
+configuration, which does not change before the window's record, so the
+deframer does not copy them at the start.
+
+Assertions check that a match is reported only with all four lanes taken in
+the current frame and the fit true, and that no lane is taken in the three
+cycles before the frame event of a fitting filter.
+
 Events and latency
 ~~~~~~~~~~~~~~~~~~
 
 ``o_phr_valid`` comes once per frame, also for a refused PHR. After an accepted
-PHR, ``o_done_valid`` comes once, in the cycle after the last buffer write when
+PHR, ``o_done_valid`` comes once, with ``o_done_poll``, in the cycle after the last buffer write when
 a payload follows and in the cycle after the PHR event when ``P = 0``. The
 event fields are valid in the cycle of their event. ``o_idle`` rises in the
 cycle after the frame's last event, and a start in the cycle of an event is
@@ -2164,11 +2202,15 @@ state register with the phases of ``STATUS.PHASE``.
      - the PHR's last chip has been taken
    * - ``i_air_end``
      - the frame's last chip has been taken, ``o_rx_en`` may fall
-   * - ``i_done``, ``i_done_crc_ok``, ``i_done_corrections[7:0]``
+   * - ``i_done``, ``i_done_crc_ok``, ``i_done_corrections[7:0]``,
+       ``i_done_poll``
      - the decoders and the deframer have finished, with every RS block
-       decoded and the FCS right, and the count of corrected symbols
+       decoded and the FCS right, the count of corrected symbols and the
+       poll filter's result
    * - ``o_rec_write`` and the record fields
      - the record, one cycle, in the cycle after the window ends
+   * - ``o_poll`` (``poll_event_t``)
+     - the event port, valid in the cycle of the record write
 
 Every event is a one-cycle pulse with its fields valid in that cycle. An event
 counts only in its phase: ``i_lock`` in ``SEARCH``, ``i_sfd`` and ``i_lost`` in
@@ -2217,6 +2259,26 @@ after ``i_start`` (``c_d + 4``) on. The rise is decided in ``c_r - 1``, which
 is where ``i_tx_en`` blocks a pending window. The timestamp
 ``i_sfd_arrival - W_ANTD`` is registered in the cycle of ``i_sfd``.
 
+Poll outcome and event port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record's ``POLL`` bit is captured with ``i_done`` as ``i_done_poll`` AND
+an ending decision of status OK in the same cycle, so a PHR error or any
+other outcome can never carry it. The event port has flops of its own
+(``poll_event_t``: valid, match, 40-bit timestamp, 12-bit estimate). In the
+ending cycle ``c_e`` they load the same next-state values that the record's
+timestamp, estimate and ``POLL`` registers take, and in every other cycle they
+clear, so ``o_poll`` shows the record's values in ``c_e + 1`` and 0 otherwise.
+The event does not look at the record FIFO, which is why a dropped record
+still gives one. The timestamp subtraction feeds the record register and the
+event flops in parallel, and the ending decision only selects between that
+value and 0, so the event adds one AND level after the decision to the
+window control's paths.
+
+Assertions check that the event is valid exactly with the record write and
+carries the record's timestamp, estimate and ``POLL`` bit, that every field is
+0 outside it and after reset, and that a match comes only with an OK record.
+
 SFD limit
 ~~~~~~~~~
 
@@ -2258,6 +2320,13 @@ write in one cycle both take effect, as in the transmitter's record FIFO.
 The interrupt and error registers are the transmitter's ``al_irq_bank`` with
 two interrupt bits and six error bits.
 
+The poll filter's registers ``W_POLL``, ``W_POLL_VALUE`` and ``W_POLL_MASK``
+are staged in ``rx_cfg_t`` and taken at the start with the rest of the
+configuration. Each record entry stores the ``POLL`` bit (``i_rec_poll``)
+beside ``HELD``, and ``REC_STATUS`` shows it in bit 6. An assertion checks
+that a record written with ``POLL`` set is an OK record that holds its
+buffer.
+
 .. list-table::
    :header-rows: 1
 
@@ -2279,7 +2348,9 @@ Top (``al_uwb_rx``)
 
 The top joins the host port, the window control, the front and the signal
 path with the ports of the receiver's interface specification, and holds no
-datapath of its own. The file list ``rtl/al_uwb_rx.f`` gives the sources in
+datapath of its own. The event port ``o_poll_valid``, ``o_poll_match``,
+``o_poll_time`` and ``o_poll_cfo`` is driven straight from the window
+control's event flops. The file list ``rtl/al_uwb_rx.f`` gives the sources in
 compile order, packages first.
 
 .. list-table::
@@ -2332,8 +2403,11 @@ compile order, packages first.
      - soft pairs
    * - ``al_rx_decode``
      - ``al_rx_demod``, ``al_rx_ctrl``, ``al_rx_host``
-     - PHR event with the payload's encoder bits, frame event and buffer
-       writes
+     - PHR event with the payload's encoder bits, frame event with the poll
+       filter's result, and buffer writes
+   * - ``al_rx_ctrl``
+     - ``al_rx_host``, event port
+     - the record with its ``POLL`` bit, and the event
 
 The register file's start pulse also restarts the search and acquisition,
 which take the code index, ``N``, ``N_v`` and the threshold in that cycle, and
@@ -2390,7 +2464,11 @@ open window, that the demodulator and the decode path are idle after the
 window's abort and the decode path is idle at a start, that buffer writes go
 to the window's buffer, that an SFD comes with a window origin, that a failed
 RS block never gives a right FCS, and that neither the bank nor the
-demodulator raises its error flag.
+demodulator raises its error flag. For the event port it asserts that
+``o_poll_valid`` is high exactly in the cycles of a record write, which with
+the checks above gives one event per taken start, that ``o_poll_match`` comes
+only with an OK record whose ``POLL`` bit is set, and that every event output
+is 0 outside ``o_poll_valid``.
 
 Memories
 --------
