@@ -728,6 +728,9 @@ Where requests meet
        cycle its own record is written
    * - reset while a window is pending or open
      - no record and no event; the event port is low through reset
+   * - reset whose first cycle is the cycle ``c_e + 1`` of an event
+     - the event is given in ``c_e + 1``, and the record is lost with the
+       FIFO
    * - start whose data phase is the cycle ``c_e + 1`` of a window, when its
        record is written
      - the window counts as ended, but its buffer is still owned, so the start

@@ -215,6 +215,22 @@ void Bench::monitor() {
   irq_hist_.push_back(t.o_irq);
   abort_hist_.push_back(t.o_unit_abort);
 
+  // Event port: one entry per valid cycle, also in the first cycle of a reset after traffic, every output 0 in the
+  // others. Cycle 0 shows the power-up state.
+  bool watch_events = !in_reset_ && cycle_ > 0;
+  if (t.o_poll_valid && watch_events) {
+    PollEvent e;
+    e.cycle = cycle_;
+    e.match = t.o_poll_match != 0;
+    e.time = t.o_poll_time;
+    e.cfo = static_cast<int32_t>((t.o_poll_cfo & kCfoMask) ^ 0x800) - 0x800;
+    events_.push_back(e);
+    events_seen_++;
+  } else if (watch_events && (t.o_poll_match != 0 || t.o_poll_time != 0 || t.o_poll_cfo != 0)) {
+    fail("event port not 0 outside o_poll_valid: match %d time 0x%010" PRIx64 " cfo 0x%03x", t.o_poll_match,
+         static_cast<uint64_t>(t.o_poll_time), t.o_poll_cfo);
+  }
+
   if (t.i_rst_n == 0) {
     // Every output low from the second reset cycle, the bus outputs from the first
     if (t.o_hreadyout != 0 || t.o_hresp != 0 || t.o_hrdata != 0) fail("bus output not low in reset");
@@ -225,20 +241,6 @@ void Bench::monitor() {
     return;
   }
   in_reset_ = false;
-
-  // Event port: one entry per valid cycle, every output 0 in the others
-  if (t.o_poll_valid) {
-    PollEvent e;
-    e.cycle = cycle_;
-    e.match = t.o_poll_match != 0;
-    e.time = t.o_poll_time;
-    e.cfo = static_cast<int32_t>((t.o_poll_cfo & kCfoMask) ^ 0x800) - 0x800;
-    events_.push_back(e);
-    events_seen_++;
-  } else if (t.o_poll_match != 0 || t.o_poll_time != 0 || t.o_poll_cfo != 0) {
-    fail("event port not 0 outside o_poll_valid: match %d time 0x%010" PRIx64 " cfo 0x%03x", t.o_poll_match,
-         static_cast<uint64_t>(t.o_poll_time), t.o_poll_cfo);
-  }
 
   if (t.o_word_valid) {
     OutWord w;

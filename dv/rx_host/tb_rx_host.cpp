@@ -1090,7 +1090,7 @@ void test_stop(Bench& b) {
 // Reset in mid-window with accesses around its end
 
 void test_reset(Bench& b) {
-  for (int k = 0; k < 4; k++) {
+  for (int k = 0; k < 5; k++) {
     Config c = random_config(b);
     c.timeout = 2000000;
     c.lead = 30;
@@ -1102,9 +1102,11 @@ void test_reset(Bench& b) {
     p.poll = true;
     b.play(w, p);
 
-    // Reset while pending, sampling, in the data phase, and in the cycle the decoders end
-    const int64_t resets_at[] = {static_cast<int64_t>(w.c_d) + 50, w.c_open + 10, p.phr + 12, p.done};
+    // Reset while pending, sampling, in the data phase, in the cycle the decoders end, and in the record write,
+    // which shows its event and loses the record
+    const int64_t resets_at[] = {static_cast<int64_t>(w.c_d) + 50, w.c_open + 10, p.phr + 12, p.done, p.done + 1};
     int64_t when = resets_at[k];
+    Outcome ending = b.predict(w, p);
     b.run_until(static_cast<uint64_t>(when));
 
     // The last reset cycle carries an address phase, the first cycle after it the next one
@@ -1113,8 +1115,8 @@ void test_reset(Bench& b) {
     around[0].write = k != 1;
     around[0].wdata = 0x123;
     const uint32_t first_reads[] = {AL_RX_W_ACQ_OFFSET, AL_RX_W_POLL_OFFSET, AL_RX_W_POLL_VALUE_OFFSET,
-                                    AL_RX_W_POLL_MASK_OFFSET};
-    const uint32_t first_values[] = {AL_RX_W_ACQ_RESET, 0, 0, 0};
+                                    AL_RX_W_POLL_MASK_OFFSET, AL_RX_W_POLL_OFFSET};
+    const uint32_t first_values[] = {AL_RX_W_ACQ_RESET, 0, 0, 0, 0};
     around[1].addr = first_reads[k];
     around[2].addr = AL_RX_W_LEAD_OFFSET;
     int64_t reset_start = static_cast<int64_t>(b.cycle());
@@ -1138,6 +1140,10 @@ void test_reset(Bench& b) {
       b.fail("state left after reset");
     b.drop_outputs_before(b.cycle());
     if (k >= 2) check_buffer(b, w.buffer, 5, "buffer contents across reset");
+    if (k == 4) {
+      if (ending.c_end + 1 != when) b.fail("bench placed the reset in cycle %" PRId64 ", not c_e + 1", when);
+      b.check_event(ending, "reset in the record write");
+    }
     b.write(AL_RX_W_LEAD_OFFSET, 0);
 
     // A whole window afterwards
