@@ -574,6 +574,8 @@ module al_uwb_rx
   // One event per window, with its record, and a match only in an OK record
   a_poll_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_poll_valid == rec_write);
+  a_poll_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_poll_valid |-> window_open_r);
   a_poll_match_ok :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_poll_match |-> o_poll_valid && rec_poll && rec_status == STATUS_W'(RX_OK));
