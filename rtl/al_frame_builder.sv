@@ -3,15 +3,21 @@
 module al_frame_builder
   import al_pkg::*;
 (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_start,
-    input  logic                     i_abort,
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_start,
+    input logic              i_abort,
     /* verilator lint_off UNUSEDSIGNAL */
     // The builder reads only the PHR, PSDU and header fields of the context
-    input  desc_t                    i_ctx,
+    input desc_t             i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic      [   SEQ_W-1:0] i_seq,
+    input logic  [SEQ_W-1:0] i_seq,
+
+    // Response block values, held while the response is built
+    input logic        [    TIME_W-1:0] i_poll_time,
+    input logic        [    TIME_W-1:0] i_t_r,
+    input logic signed [POLL_CFO_W-1:0] i_poll_cfo,
+
     output logic                     o_buf_rd_en,
     output logic                     o_buf_rd_sel,
     output logic      [TXBUF_AW-1:0] o_buf_rd_addr,
@@ -44,6 +50,9 @@ module al_frame_builder
   localparam logic [PHR_CNT_W-1:0] PHR_LAST = PHR_CNT_W'(unsigned'(PHR_SYMBOLS - 1));
   localparam logic [WORD_Q_CNT_W:0] WORD_Q_FULL = (WORD_Q_CNT_W + 1)'(unsigned'(WORD_Q_DEPTH));
   localparam logic [TXBUF_AW:0] WORDS_MAX = (TXBUF_AW + 1)'(unsigned'(TXBUF_WORDS));
+  localparam int BLOCK_W = RESPONSE_BLOCK_BYTES * 8;
+  localparam int BLOCK_CNT_BYTES_W = $clog2(RESPONSE_BLOCK_BYTES + 1);
+  localparam logic [BLOCK_CNT_BYTES_W-1:0] BLOCK_BYTES = BLOCK_CNT_BYTES_W'(unsigned'(RESPONSE_BLOCK_BYTES));
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -103,6 +112,16 @@ module al_frame_builder
   acc_cnt_t acc_cnt_r;
   acc_cnt_t acc_cnt_nxt;
 
+  // Response block, shifted out a byte at a time once its offset is reached
+  logic [BLOCK_W-1:0] block_r;
+  logic [BLOCK_W-1:0] block_nxt;
+  logic [PSDU_LEN_W-1:0] block_wait_r;
+  logic [PSDU_LEN_W-1:0] block_wait_nxt;
+  logic [BLOCK_CNT_BYTES_W-1:0] block_left_r;
+  logic [BLOCK_CNT_BYTES_W-1:0] block_left_nxt;
+  logic block_on;
+  logic signed [RESPONSE_CFO_W-1:0] block_cfo;
+
   sym_beat_t out_r;
   sym_beat_t out_nxt;
   logic out_valid_r;
@@ -123,6 +142,10 @@ module al_frame_builder
   logic word_pop;
 
   assign out_load = !out_valid_r || i_ready;
+
+  // Substitute the block for buffer bytes from its offset on
+  assign block_on = (block_wait_r == '0) && (block_left_r != '0);
+  assign block_cfo = RESPONSE_CFO_W'(i_poll_cfo);
 
   // Pack the PHR fields
   assign phr_syms = phr_syms_t'({
@@ -148,7 +171,7 @@ module al_frame_builder
       BYTE_HDR_TAG_HI: cur_byte = i_ctx.tag_id[15:8];
       BYTE_HDR_SEQ: cur_byte = i_seq;
       BYTE_DATA: begin
-        cur_byte  = word_q_r[0][{byte_lane_r, 3'b000}+:8];
+        cur_byte  = block_on ? block_r[7:0] : word_q_r[0][{byte_lane_r, 3'b000}+:8];
         cur_valid = (word_q_cnt_r != '0);
       end
       BYTE_FCS_LO: cur_byte = crc_r[7:0];
@@ -191,6 +214,9 @@ module al_frame_builder
     acc_cnt_nxt = kept_cnt;
     out_nxt = out_r;
     out_valid_nxt = out_valid_r && !i_ready;
+    block_nxt = block_r;
+    block_wait_nxt = block_wait_r;
+    block_left_nxt = block_left_r;
 
     // Send the four PHR symbols as one block
     if (state_r == ST_PHR && out_load) begin
@@ -236,6 +262,14 @@ module al_frame_builder
         data_left_nxt = data_left_r - 1'b1;
         byte_lane_nxt = byte_lane_r + 2'd1;
       end
+
+      // Count PSDU bytes to the block, then step through it
+      if (block_wait_r != '0) begin
+        block_wait_nxt = block_wait_r - 1'b1;
+      end else if (block_left_r != '0) begin
+        block_left_nxt = block_left_r - 1'b1;
+        block_nxt = block_r >> 8;
+      end
     end
 
     // Read each buffer word once
@@ -267,6 +301,9 @@ module al_frame_builder
       rd_addr_nxt = '0;
       acc_nxt = '0;
       data_left_nxt = start_data_bytes;
+      block_nxt = {block_cfo, i_t_r, i_poll_time};
+      block_wait_nxt = i_ctx.resp_offset;
+      block_left_nxt = i_ctx.resp_enable ? BLOCK_BYTES : '0;
       words_left_nxt = (TXBUF_AW + 1)'((start_data_bytes + LEN_WORD_ROUND) >> 2);
       if (i_ctx.psdu_len == '0) begin
         words_left_nxt = '0;
@@ -283,6 +320,7 @@ module al_frame_builder
       word_q_cnt_nxt = '0;
       acc_cnt_nxt = '0;
       out_valid_nxt = 1'b0;
+      block_left_nxt = '0;
     end
   end
 
@@ -300,6 +338,8 @@ module al_frame_builder
       word_q_cnt_r <= '0;
       acc_cnt_r <= '0;
       out_valid_r <= 1'b0;
+      block_wait_r <= '0;
+      block_left_r <= '0;
     end else begin
       state_r <= state_nxt;
       phr_cnt_r <= phr_cnt_nxt;
@@ -313,6 +353,8 @@ module al_frame_builder
       word_q_cnt_r <= word_q_cnt_nxt;
       acc_cnt_r <= acc_cnt_nxt;
       out_valid_r <= out_valid_nxt;
+      block_wait_r <= block_wait_nxt;
+      block_left_r <= block_left_nxt;
     end
   end
 
@@ -321,6 +363,7 @@ module al_frame_builder
     word_q_r <= word_q_nxt;
     acc_r <= acc_nxt;
     out_r <= out_nxt;
+    block_r <= block_nxt;
   end
 
   assign o_sym   = out_r;
@@ -347,6 +390,18 @@ module al_frame_builder
     i_start && i_ctx.psdu_len != '0 |-> i_ctx.psdu_len >= (i_ctx.auto_hdr ? LEN_HDR_FCS : LEN_FCS));
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == ST_IDLE);
+  // The block replaces buffer bytes only, and ends before the FCS
+  a_block_in_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_byte && block_on |-> byte_sel_r == BYTE_DATA);
+  a_block_before_fcs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    take_byte && byte_sel_r == BYTE_FCS_LO |-> block_left_r == '0);
+  a_block_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_start && i_ctx.resp_enable |-> i_ctx.timing == TIMING_RESPONSE
+    && 32'(i_ctx.resp_offset) + 32'(RESPONSE_BLOCK_BYTES + FCS_BYTES) <= 32'(i_ctx.psdu_len));
+
   a_reads_in_buffer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_issue |-> words_left_r <= WORDS_MAX);
 `endif

@@ -18,14 +18,17 @@ module al_frame_ctrl
     // Scheduler
     output logic               o_arm,
     output desc_t              o_arm_desc,
+    output logic  [TIME_W-1:0] o_arm_poll_time,
+    output logic               o_arm_cancel,
     input  logic               i_decide,
     input  logic               i_late,
     input  logic  [TIME_W-1:0] i_t_r,
 
     // Frame context
-    output desc_t             o_ctx,
-    output logic  [SEQ_W-1:0] o_ctx_seq,
-    output logic              o_src_start,
+    output desc_t              o_ctx,
+    output logic  [ SEQ_W-1:0] o_ctx_seq,
+    output logic  [TIME_W-1:0] o_ctx_t_r,
+    output logic               o_src_start,
 
     // Preamble and SFD words
     input  chip_t [3:0] i_pre_chips,
@@ -57,6 +60,13 @@ module al_frame_ctrl
     output logic                         o_release,
     output logic                         o_release_buffer,
     output logic                         o_seq_take,
+
+    // Poll response
+    input  logic              i_poll_ready,
+    input  logic              i_poll_cancel,
+    input  logic [TIME_W-1:0] i_poll_time,
+    output logic              o_response_arm,
+    output logic              o_response_done,
 
     // Chip FIFO head
     output chip_word_t o_cw,
@@ -112,6 +122,8 @@ module al_frame_ctrl
   logic [HOLD_W-1:0] hold_nxt;
   logic slot_pending_r;
   logic slot_pending_nxt;
+  logic ctx_response_r;
+  logic ctx_cancel_r;
 
   // Repeat context
   logic rep_active_r;
@@ -161,6 +173,8 @@ module al_frame_ctrl
 
   logic arm_open;
   logic slot_wait;
+  logic head_response;
+  logic poll_wait;
   logic head_late;
   logic late_behind;
   logic queue_arm;
@@ -212,6 +226,8 @@ module al_frame_ctrl
     head_late = (tag_count_r != '0) && head.late;
     late_behind = late_count_r > TAG_CNT_W'(head_late);
     slot_wait = (i_desc.timing == TIMING_AT_SLOT) && !i_slot_ready;
+    head_response = (i_desc.timing == TIMING_RESPONSE);
+    poll_wait = head_response && !i_poll_ready;
     arm_open = (front_r == FRONT_IDLE) && (hold_r == '0) && (tag_count_r != TAG_FULL) && !i_test_hold;
   end
 
@@ -221,7 +237,7 @@ module al_frame_ctrl
   // tries that can queue up behind a frame on the air. The check is a cycle old, which is safe
   // because it rises only with a decision and no repetition is armed in the cycle after one.
   always_comb begin
-    queue_arm = arm_open && i_desc_valid && !rep_active_r && !slot_wait;
+    queue_arm = arm_open && i_desc_valid && !rep_active_r && !slot_wait && !poll_wait;
     rep_arm = arm_open && rep_active_r && !stop && !late_behind_r && !rep_sum_r;
     arm = queue_arm || rep_arm;
     claim = queue_arm && i_repeat_mode;
@@ -229,6 +245,9 @@ module al_frame_ctrl
     o_desc_pop = queue_arm;
     o_seq_take = arm;
     o_arm = arm && !i_abort;
+    o_response_arm = queue_arm && head_response;
+    o_arm_poll_time = i_poll_time;
+    o_arm_cancel = i_poll_cancel;
   end
 
   // Armed descriptor and the timestamp of a frame aborted before its decision. Both select on the
@@ -244,6 +263,8 @@ module al_frame_ctrl
       arm_t_r = rep_next_r;
     end else if (i_desc.timing == TIMING_AT_TIME) begin
       arm_t_r = i_desc.sched_time + TIME_W'(i_desc.antd);
+    end else if (head_response && !i_poll_cancel) begin
+      arm_t_r = i_desc.sched_time + i_poll_time;
     end else begin
       arm_t_r = '0;
     end
@@ -363,15 +384,19 @@ module al_frame_ctrl
     tag_in.late = decide && i_late;
     tag_in.parity = !parity_r;
     if (arm) begin
+      tag_in.response = o_response_arm;
+      tag_in.no_poll = o_response_arm && i_poll_cancel;
       tag_in.repetition = claim;
       tag_in.buffer = i_desc.buffer;
       tag_in.seq = i_seq;
       tag_in.t_r = arm_t_r;
     end else begin
+      tag_in.response = ctx_response_r;
+      tag_in.no_poll = ctx_cancel_r;
       tag_in.repetition = front_rep_r;
       tag_in.buffer = ctx_r.buffer;
       tag_in.seq = ctx_seq_r;
-      tag_in.t_r = decide ? i_t_r : pend_t_r_r;
+      tag_in.t_r = (decide && !ctx_cancel_r) ? i_t_r : pend_t_r_r;
     end
   end
 
@@ -396,7 +421,7 @@ module al_frame_ctrl
     o_rec.seq = head.seq;
     o_rec.timestamp = head.t_r;
     if (head.late) begin
-      o_rec.status = REC_LATE;
+      o_rec.status = head.no_poll ? REC_NO_POLL : REC_LATE;
     end else if (cmpl_valid_r) begin
       o_rec.status = cmpl_underrun_r ? REC_UNDERRUN : REC_SENT;
     end else begin
@@ -405,6 +430,7 @@ module al_frame_ctrl
 
     tag_pop = o_rec_valid && i_rec_ready;
     cmpl_consume = tag_pop && !head.late && cmpl_valid_r;
+    o_response_done = tag_pop && head.response;
   end
 
   // Tag FIFO and frame-end state
@@ -456,6 +482,7 @@ module al_frame_ctrl
   always_comb begin
     o_ctx = ctx_r;
     o_ctx_seq = ctx_seq_r;
+    o_ctx_t_r = pend_t_r_r;
     o_tx_busy = (front_r != FRONT_IDLE) || (tag_count_r != '0) || (hold_r != '0);
     o_slot_pending = slot_pending_r;
     o_repeat_active = rep_active_r || rep_released_r;
@@ -471,6 +498,8 @@ module al_frame_ctrl
       section_first_r <= 1'b0;
       hold_r <= '0;
       slot_pending_r <= 1'b0;
+      ctx_response_r <= 1'b0;
+      ctx_cancel_r <= 1'b0;
       rep_active_r <= 1'b0;
       rep_released_r <= 1'b0;
       rep_stop_r <= 1'b0;
@@ -498,6 +527,10 @@ module al_frame_ctrl
       section_first_r <= section_first_nxt;
       hold_r <= hold_nxt;
       slot_pending_r <= slot_pending_nxt;
+      if (arm) begin
+        ctx_response_r <= o_response_arm;
+        ctx_cancel_r   <= o_response_arm && i_poll_cancel;
+      end
       rep_active_r <= rep_active_nxt;
       rep_released_r <= release_done;
       rep_stop_r <= rep_stop_nxt;
@@ -695,6 +728,18 @@ module al_frame_ctrl
   ));
 
   // Repeat: queue held, nothing armed after the stop, one release that ends the context
+  // A response is armed only with an outcome, and its record is NO_POLL exactly when cancelled
+  a_response_outcome :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_response_arm |-> i_poll_ready);
+  a_response_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_desc_valid && poll_wait |-> !o_desc_pop);
+  a_no_poll_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tag_pop && o_rec.status == REC_NO_POLL |-> head.response && o_rec.timestamp == '0);
+  a_no_poll_silent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start |-> !ctx_cancel_r);
+
   a_repeat_no_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rep_active_r |-> !o_desc_pop);
   a_repeat_stop :

@@ -64,7 +64,12 @@ module al_host_port
     input  logic                               i_repeat_active,
     input  logic                               i_release,
     input  logic                               i_release_buffer,
-    input  logic                               i_seq_take
+    input  logic                               i_seq_take,
+
+    // Poll response state
+    output logic o_push_response,
+    output logic o_flush,
+    input  logic i_response_active
 );
 
   localparam int REG_INDEX_W = 9;
@@ -165,6 +170,7 @@ module al_host_port
       .i_queue_count    (queue_count),
       .i_owned          (owned),
       .i_slot_queued    (slot_queued),
+      .i_response_active(i_response_active),
       .o_abort          (o_abort),
       .o_flush          (flush),
       .o_rec_pop        (rec_pop),
@@ -198,6 +204,10 @@ module al_host_port
       .i_test_active    (i_test_active),
       .i_repeat_active  (i_repeat_active)
   );
+
+  // Tell the trigger latch about a taken response push and an applied flush
+  assign o_push_response = push && stage.timing == TIMING_RESPONSE;
+  assign o_flush = flush;
 
   al_desc_queue u_desc_queue (
       .i_clk           (i_clk),

@@ -234,7 +234,10 @@ package al_pkg;
   } record_t;
 
   // In-flight tag
+  // A response's tag is marked, and a cancelled one records NO_POLL in place of LATE
   typedef struct packed {
+    logic              response;
+    logic              no_poll;
     logic              repetition;
     logic              late;
     logic              parity;

@@ -34,6 +34,7 @@ module al_regfile
     input  logic  [QUEUE_COUNT_W-1:0] i_queue_count,
     input  logic  [              1:0] i_owned,
     input  logic                      i_slot_queued,
+    input  logic                      i_response_active,
     output logic                      o_abort,
     output logic                      o_flush,
 
@@ -124,6 +125,7 @@ module al_regfile
   localparam logic [REG_ADDR_W-1:0] ADDR_D_TX_EN = 11'h150;
   localparam logic [REG_ADDR_W-1:0] ADDR_D_PA_EN = 11'h154;
   localparam logic [REG_ADDR_W-1:0] ADDR_D_LO_EN = 11'h158;
+  localparam logic [REG_ADDR_W-1:0] ADDR_D_RESPONSE = 11'h15C;
   localparam logic [REG_ADDR_W-1:0] ADDR_DESC_PUSH = 11'h160;
   localparam logic [REG_ADDR_W-1:0] ADDR_QUEUE_STATUS = 11'h164;
   localparam logic [REG_ADDR_W-1:0] ADDR_REC_STATUS = 11'h180;
@@ -139,7 +141,7 @@ module al_regfile
   localparam int IRQ_DONE = 0;
   localparam int IRQ_LATE = 1;
   localparam int IRQ_ERROR = 2;
-  localparam int ERR_W = 9;
+  localparam int ERR_W = 10;
   localparam int ERR_PUSH_INVALID = 0;
   localparam int ERR_PUSH_FULL = 1;
   localparam int ERR_TIME_LOAD_BUSY = 2;
@@ -149,6 +151,7 @@ module al_regfile
   localparam int ERR_UNDERRUN = 6;
   localparam int ERR_SLOT_REFUSED = 7;
   localparam int ERR_MODE_REFUSED = 8;
+  localparam int ERR_RESPONSE_BUSY = ERROR_RESPONSE_BUSY;
 
   localparam logic [QUEUE_COUNT_W-1:0] QUEUE_FULL = QUEUE_COUNT_W'(unsigned'(DESC_DEPTH));
   localparam logic [PSDU_LEN_W-1:0] PSDU_LEN_ONE = PSDU_LEN_W'(1'b1);
@@ -156,6 +159,13 @@ module al_regfile
   localparam logic [CODE_INDEX_W-1:0] CODE_LIMIT = CODE_INDEX_W'(unsigned'(CODE_COUNT));
   localparam logic [PREAMBLE_W-1:0] PREAMBLE_LOW = PREAMBLE_W'(unsigned'(PREAMBLE_MIN));
   localparam logic [PREAMBLE_W-1:0] PREAMBLE_HIGH = PREAMBLE_W'(unsigned'(PREAMBLE_MAX));
+
+  // Response block limits, with one extra bit so that the sums do not wrap
+  localparam int BLOCK_SUM_W = PSDU_LEN_W + 1;
+  localparam logic [BLOCK_SUM_W-1:0] BLOCK_FCS_BYTES = BLOCK_SUM_W'(unsigned'(RESPONSE_BLOCK_BYTES + FCS_BYTES));
+  localparam logic [PSDU_LEN_W-1:0] BLOCK_HDR_LOW = PSDU_LEN_W'(unsigned'(AUTO_HDR_BYTES));
+  localparam int RESPONSE_ENABLE_BIT = 0;
+  localparam int RESPONSE_OFFSET_LSB = 16;
 
   localparam int CTRL_ABORT = 0;
   localparam int CTRL_FLUSH = 1;
@@ -226,7 +236,7 @@ module al_regfile
           ADDR_D_PREAMBLE, ADDR_D_STS, ADDR_D_STS_KEY0, ADDR_D_STS_KEY1, ADDR_D_STS_KEY2,
           ADDR_D_STS_KEY3, ADDR_D_STS_IV0, ADDR_D_STS_IV1, ADDR_D_STS_IV2, ADDR_D_SHAPE,
           ADDR_D_ANTD, ADDR_D_TAG, ADDR_D_SCRAMBLER, ADDR_D_TX_EN, ADDR_D_PA_EN, ADDR_D_LO_EN,
-          ADDR_DESC_PUSH, ADDR_QUEUE_STATUS, ADDR_REC_STATUS, ADDR_REC_TS_LO, ADDR_REC_TS_HI,
+          ADDR_D_RESPONSE, ADDR_DESC_PUSH, ADDR_QUEUE_STATUS, ADDR_REC_STATUS, ADDR_REC_TS_LO, ADDR_REC_TS_HI,
           ADDR_REC_POP:
       o_decode_mapped = 1'b1;
       default: o_decode_mapped = 1'b0;
@@ -239,6 +249,8 @@ module al_regfile
   logic                                busy;
   logic                                queue_full;
   logic                                stage_invalid;
+  logic                                response_push;
+  logic                                response_busy;
   logic                                push_request;
   logic                                push_write;
   logic                                time_load_write;
@@ -337,7 +349,20 @@ module al_regfile
   // Check the staged descriptor
   always_comb begin
     stage_invalid = 1'b0;
-    if (stage_r.timing == timing_mode_e'(2'd3) || (stage_r.timing == TIMING_AT_SLOT && !slot_on_r)) begin
+    if (stage_r.timing == TIMING_AT_SLOT && !slot_on_r) begin
+      stage_invalid = 1'b1;
+    end
+    if (stage_r.timing == TIMING_RESPONSE && mode_r == TEST_REPEAT) begin
+      stage_invalid = 1'b1;
+    end
+    if (stage_r.resp_enable && stage_r.timing != TIMING_RESPONSE) begin
+      stage_invalid = 1'b1;
+    end
+    if (stage_r.resp_enable
+        && BLOCK_SUM_W'(stage_r.resp_offset) + BLOCK_FCS_BYTES > BLOCK_SUM_W'(stage_r.psdu_len)) begin
+      stage_invalid = 1'b1;
+    end
+    if (stage_r.resp_enable && stage_r.auto_hdr && stage_r.resp_offset < BLOCK_HDR_LOW) begin
       stage_invalid = 1'b1;
     end
     if (stage_r.psdu_len == PSDU_LEN_ONE) begin
@@ -371,14 +396,17 @@ module al_regfile
 
   // Commands
   assign push_write = wr && word_is(i_req_index, ADDR_DESC_PUSH);
-  assign o_push = push_write && !queue_full && !stage_invalid;
+  assign response_push = stage_r.timing == TIMING_RESPONSE;
+  assign response_busy = response_push && i_response_active;
+  assign o_push = push_write && !queue_full && !stage_invalid && !response_busy;
   assign time_load_write = wr && word_is(i_req_index, ADDR_TIME_LOAD);
   assign time_load_blocked = busy || slot_on_r;
   assign o_time_load = time_load_write && !time_load_blocked;
   assign o_time_load_value = {time_load_r[TIME_W-1:TIME_LOAD_LOW_BITS], TIME_LOAD_LOW_BITS'(0)};
   assign o_rec_pop = wr && word_is(i_req_index, ADDR_REC_POP);
   assign abort_write = wr && word_is(i_req_index, ADDR_CTRL) && i_wdata[CTRL_ABORT];
-  assign o_req_error = (push_write && (queue_full || stage_invalid)) || slot_refused || mode_refused;
+  assign o_req_error = (push_write && (queue_full || stage_invalid || response_busy)) || slot_refused
+      || mode_refused;
 
   // Track the next cycle's time plus the enable lead, so the enable check needs compares only
   always_comb begin
@@ -574,6 +602,10 @@ module al_regfile
         ADDR_D_TX_EN: stage_nxt.afe[AFE_TX] = {i_wdata[0+:AFE_CNT_W], i_wdata[16+:AFE_CNT_W]};
         ADDR_D_PA_EN: stage_nxt.afe[AFE_PA] = {i_wdata[0+:AFE_CNT_W], i_wdata[16+:AFE_CNT_W]};
         ADDR_D_LO_EN: stage_nxt.afe[AFE_LO] = {i_wdata[0+:AFE_CNT_W], i_wdata[16+:AFE_CNT_W]};
+        ADDR_D_RESPONSE: begin
+          stage_nxt.resp_enable = i_wdata[RESPONSE_ENABLE_BIT];
+          stage_nxt.resp_offset = i_wdata[RESPONSE_OFFSET_LSB+:PSDU_LEN_W];
+        end
         default: ;
       endcase
     end
@@ -591,6 +623,7 @@ module al_regfile
     error_set[ERR_UNDERRUN] = i_underrun;
     error_set[ERR_SLOT_REFUSED] = slot_refused;
     error_set[ERR_MODE_REFUSED] = mode_refused;
+    error_set[ERR_RESPONSE_BUSY] = push_write && !queue_full && !stage_invalid && response_busy;
 
     irq_set = '0;
     irq_set[IRQ_DONE] = i_rec_stored;
@@ -658,6 +691,7 @@ module al_regfile
         o_rdata[11+:2] = i_owned;
         o_rdata[STATUS_SLOT_ON] = slot_on_r;
         o_rdata[STATUS_TEST_ACTIVE] = active;
+        o_rdata[STATUS_RESPONSE] = i_response_active;
       end
       ADDR_IRQ_STATUS: o_rdata[IRQ_W-1:0] = irq_status;
       ADDR_IRQ_ENABLE: o_rdata[IRQ_W-1:0] = irq_enable;
@@ -737,6 +771,10 @@ module al_regfile
       ADDR_D_LO_EN: begin
         o_rdata[0+:AFE_CNT_W]  = stage_r.afe[AFE_LO].lead;
         o_rdata[16+:AFE_CNT_W] = stage_r.afe[AFE_LO].lag;
+      end
+      ADDR_D_RESPONSE: begin
+        o_rdata[RESPONSE_ENABLE_BIT] = stage_r.resp_enable;
+        o_rdata[RESPONSE_OFFSET_LSB+:PSDU_LEN_W] = stage_r.resp_offset;
       end
       ADDR_QUEUE_STATUS: o_rdata[QUEUE_COUNT_W-1:0] = i_queue_count;
       ADDR_REC_STATUS: begin
@@ -888,6 +926,17 @@ module al_regfile
   a_slot_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_push && stage_r.timing == TIMING_AT_SLOT |-> slot_on_r);
+
+  // A response is pushed only while none is queued or armed, never in repeated-frame mode, and its
+  // block lies between the header and the FCS
+  a_response_push_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_push && response_push |-> !i_response_active && mode_r != TEST_REPEAT);
+  a_response_block_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_push && stage_r.resp_enable |-> response_push
+                   && 32'(stage_r.resp_offset) + 32'(RESPONSE_BLOCK_BYTES + FCS_BYTES) <= 32'(stage_r.psdu_len)
+                   && (!stage_r.auto_hdr || 32'(stage_r.resp_offset) >= 32'(AUTO_HDR_BYTES)));
 `endif
 
 endmodule

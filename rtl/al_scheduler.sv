@@ -13,6 +13,8 @@ module al_scheduler #(
     /* verilator lint_off UNUSEDSIGNAL */
     input  al_pkg::desc_t                                        i_arm_desc,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               [         TIME_W-1:0]             i_arm_poll_time,
+    input  logic                                                 i_arm_cancel,
     input  al_pkg::slot_cand_t [                1:0]             i_slot_cand,
     input  logic               [  al_pkg::AFE_N-1:0]             i_afe_high,
     input  logic               [  al_pkg::AFE_N-1:0][NEED_W-1:0] i_afe_high_cycles,
@@ -37,6 +39,7 @@ module al_scheduler #(
   localparam int SPAN_SHIFT_HI = 15;
   localparam int SPAN_SHIFT_LO = 8;
   localparam int ADDEND_W = SLOT_OFFSET_W + 2;
+  localparam int HALF_W = TIME_W / 2;
 
   // Slot candidates, the first one also carrying an at-time frame
   localparam int CANDIDATES = 2;
@@ -66,6 +69,17 @@ module al_scheduler #(
     cycles_to_units = (cycles << 6) + (cycles << 4);
   endfunction
 
+  // Add in two halves with a carry select, because a full-width ripple add misses the clock
+  function automatic logic [TIME_W-1:0] add_split(logic [TIME_W-1:0] a, logic [TIME_W-1:0] b);
+    logic [HALF_W:0] low;
+    logic [TIME_W-HALF_W-1:0] high;
+    logic [TIME_W-HALF_W-1:0] high_carry;
+    low = {1'b0, a[HALF_W-1:0]} + {1'b0, b[HALF_W-1:0]};
+    high = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W];
+    high_carry = a[TIME_W-1:HALF_W] + b[TIME_W-1:HALF_W] + 1'b1;
+    add_split = {low[HALF_W] ? high_carry : high, low[HALF_W-1:0]};
+  endfunction
+
   // Compare a long distance against a short threshold
   function automatic logic below(logic [TIME_W-1:0] distance, logic [THR_W-1:0] threshold);
     below = (distance[TIME_W-1:THR_W] == '0) && (distance[THR_W-1:0] < threshold);
@@ -80,6 +94,8 @@ module al_scheduler #(
   // Descriptor fields held from arm
   logic                                    immediate_r;
   logic                                    slot_r;
+  logic                                    response_r;
+  logic                                    cancel_r;
   logic [    CANDIDATES-1:0][  TIME_W-1:0] start_nxt;
   logic [    CANDIDATES-1:0][  TIME_W-1:0] start_r;
   logic [    CANDIDATES-1:0][JITTER_W-1:0] jitter_nxt;
@@ -92,6 +108,11 @@ module al_scheduler #(
 
   // Stage 1 results
   logic [    CANDIDATES-1:0][ADDEND_W-1:0] addend_r;
+  logic [        TIME_W-1:0]               poll_time_r;
+  logic [        TIME_W-1:0]               path_rel_r;
+  logic [        TIME_W-1:0]               resp_t_r_r;
+  logic [       PHASE_W-1:0]               resp_phase_r;
+  logic [        TIME_W-1:0]               resp_diff_r;
   logic [    CANDIDATES-1:0][  TIME_W-1:0] start_rel_r;
   logic [        SPAN_W-1:0]               span_r;
   logic [        TIME_W-1:0]               imm_first_r;
@@ -187,6 +208,9 @@ module al_scheduler #(
     if (i_arm) begin
       immediate_r <= (i_arm_desc.timing == TIMING_IMMEDIATE);
       slot_r      <= (i_arm_desc.timing == TIMING_AT_SLOT);
+      response_r  <= (i_arm_desc.timing == TIMING_RESPONSE);
+      cancel_r    <= (i_arm_desc.timing == TIMING_RESPONSE) && i_arm_cancel;
+      poll_time_r <= i_arm_poll_time;
       start_r     <= start_nxt;
       jitter_r    <= jitter_nxt;
       offset_r    <= (i_arm_desc.timing == TIMING_AT_SLOT) ? i_arm_desc.slot_offset : '0;
@@ -215,6 +239,19 @@ module al_scheduler #(
         rise_hi_r[e] <= cycles_to_units(THR_W'(lead_r[e]) + TWO_CYCLES);
         rise_need_r[e] <= (NEED_W + 1)'(lead_r[e]) - RISE_NEED_OFFSET;
       end
+    end
+  end
+
+  // Response: antenna time T_p + D and T_p less the transmit path in stage 1, then the phase and
+  // distance of the lane-bus RMARKER time in stage 2, on registers of their own
+  always_ff @(posedge i_clk) begin
+    if (stage_r[0]) begin
+      resp_t_r_r <= add_split(start_r[CAND_A], poll_time_r);
+      path_rel_r <= poll_time_r - TIME_W'(antd_r);
+    end
+    if (stage_r[1]) begin
+      resp_phase_r <= start_r[CAND_A][PHASE_W-1:0] + path_rel_r[PHASE_W-1:0];
+      resp_diff_r  <= add_split(start_rel_r[CAND_A], path_rel_r);
     end
   end
 
@@ -261,7 +298,7 @@ module al_scheduler #(
   always_ff @(posedge i_clk) begin
     if (stage_r[2]) begin
       for (int x = 0; x < CANDIDATES; x++) begin
-        d_dec_r[x] <= diff_r[x] - TIME_W'(span_r);
+        d_dec_r[x] <= (response_r ? resp_diff_r : diff_r[x]) - TIME_W'(span_r);
       end
       imm_hi_inc_r     <= imm_base_r[TIME_W-1:LOW_W] + 1'b1;
       need_high_r      <= need_high_nxt;
@@ -323,7 +360,7 @@ module al_scheduler #(
 
   // Take the second slot candidate when the first is late
   assign pick = slot_r && late_cand[CAND_A];
-  assign late = !immediate_r && late_cand[CAND_A] && (!slot_r || late_cand[CAND_B]);
+  assign late = cancel_r || (!immediate_r && late_cand[CAND_A] && (!slot_r || late_cand[CAND_B]));
 
   always_comb begin
     for (int e = 0; e < AFE_N; e++) begin
@@ -338,8 +375,8 @@ module al_scheduler #(
   // Decision outputs
   assign o_decide    = dec_valid;
   assign o_late      = late;
-  assign o_t_r       = immediate_r ? imm_t_r : t_r_r[pick];
-  assign o_phase     = immediate_r ? '0 : t_r_r[pick][PHASE_W-1:0];
+  assign o_t_r       = response_r ? resp_t_r_r : immediate_r ? imm_t_r : t_r_r[pick];
+  assign o_phase     = response_r ? resp_phase_r : immediate_r ? '0 : t_r_r[pick][PHASE_W-1:0];
 
   // Countdown from the cycle after the decision
   assign start_count = dec_valid && !late;
@@ -421,13 +458,21 @@ module al_scheduler #(
     end
   end
 
-  // Candidate RMARKER times in plain arithmetic
+  // Candidate RMARKER times on the lane bus in plain arithmetic, and a response's antenna time
   logic [CANDIDATES-1:0][TIME_W-1:0] shadow_t_r_r;
+  logic [    TIME_W-1:0]             shadow_report_r;
+  logic                              shadow_response_r;
+  logic                              shadow_cancel_r;
 
   always_ff @(posedge i_clk) begin
     if (i_arm) begin
+      shadow_response_r <= i_arm_desc.timing == TIMING_RESPONSE;
+      shadow_cancel_r   <= i_arm_desc.timing == TIMING_RESPONSE && i_arm_cancel;
+      shadow_report_r   <= i_arm_desc.sched_time[TIME_W-1:0] + i_arm_poll_time;
       for (int x = 0; x < CANDIDATES; x++) begin
-        if (i_arm_desc.timing == TIMING_AT_SLOT) begin
+        if (i_arm_desc.timing == TIMING_RESPONSE) begin
+          shadow_t_r_r[x] <= i_arm_desc.sched_time[TIME_W-1:0] + i_arm_poll_time - TIME_W'(i_arm_desc.antd);
+        end else if (i_arm_desc.timing == TIMING_AT_SLOT) begin
           shadow_t_r_r[x] <= i_slot_cand[x].start[TIME_W-1:0] + TIME_W'(i_arm_desc.slot_offset) +
               TIME_W'(i_slot_cand[x].jitter) + TIME_W'(i_arm_desc.antd);
         end else begin
@@ -495,14 +540,14 @@ module al_scheduler #(
       shadow_cand_late[x] = shadow_ahead[x][TIME_W-1] || shadow_ahead[x] < shadow_min;
     end
     shadow_second = shadow_slot_r && shadow_cand_late[CAND_A];
-    shadow_late = !shadow_immediate_r && shadow_cand_late[CAND_A] &&
-        (!shadow_slot_r || shadow_cand_late[CAND_B]);
+    shadow_late = shadow_cancel_r || (!shadow_immediate_r && shadow_cand_late[CAND_A] &&
+        (!shadow_slot_r || shadow_cand_late[CAND_B]));
     if (shadow_immediate_r) begin
       shadow_taken_first = i_time + shadow_min;
       shadow_taken_t_r   = shadow_taken_first + shadow_span_r;
     end else begin
       shadow_taken_first = shadow_first[shadow_second];
-      shadow_taken_t_r   = shadow_t_r_r[shadow_second];
+      shadow_taken_t_r   = shadow_response_r ? shadow_report_r : shadow_t_r_r[shadow_second];
     end
   end
 
@@ -575,7 +620,16 @@ module al_scheduler #(
   // Timestamp of the candidate taken, the second one for a late slot frame
   a_t_r_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_decide && !immediate_r && !pick |-> o_t_r == shadow_t_r_r[CAND_A]);
+      o_decide && !immediate_r && !pick && !response_r |-> o_t_r == shadow_t_r_r[CAND_A]);
+
+  // A response reports its antenna time, and a cancelled one is always late
+  a_t_r_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_decide && response_r |-> o_t_r == shadow_report_r
+      && o_phase == PHASE_W'(shadow_report_r - TIME_W'(antd_r)));
+
+  a_cancel_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_decide && cancel_r |-> o_late);
 
   a_t_r_second :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,6 +7,7 @@ rtl/al_desc_queue.sv
 rtl/al_txbuf.sv
 rtl/al_status_fifo.sv
 rtl/al_host_port.sv
+rtl/al_poll_latch.sv
 rtl/al_timebase.sv
 rtl/al_slot_seq.sv
 rtl/al_slot_timer.sv

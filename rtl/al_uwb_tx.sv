@@ -32,7 +32,13 @@ module al_uwb_tx
     output logic o_lo_en,
 
     // System time for the receiver
-    output logic [TIME_W-1:0] o_time
+    output logic [TIME_W-1:0] o_time,
+
+    // Window outcomes from the receiver
+    input logic                         i_poll_valid,
+    input logic                         i_poll_match,
+    input logic        [    TIME_W-1:0] i_poll_time,
+    input logic signed [POLL_CFO_W-1:0] i_poll_cfo
 );
 
   // Time and control
@@ -73,9 +79,23 @@ module al_uwb_tx
   logic [AFE_N-1:0] afe_high;
   logic [AFE_N-1:0][AFE_CNT_W-1:0] afe_high_cycles;
 
+  // Poll response
+  logic push_response;
+  logic flush;
+  logic response_active;
+  logic response_arm;
+  logic response_done;
+  logic poll_ready;
+  logic poll_cancel;
+  logic [TIME_W-1:0] poll_time;
+  logic signed [POLL_CFO_W-1:0] poll_cfo;
+  logic [TIME_W-1:0] arm_poll_time;
+  logic arm_cancel;
+
   // Frame context
   desc_t ctx;
   logic [SEQ_W-1:0] ctx_seq;
+  logic [TIME_W-1:0] ctx_t_r;
   logic src_start;
 
   // TX buffer read port
@@ -234,7 +254,28 @@ module al_uwb_tx
       .i_repeat_active  (repeat_active),
       .i_release        (release_ref),
       .i_release_buffer (release_buffer),
-      .i_seq_take       (seq_take)
+      .i_seq_take       (seq_take),
+      .o_push_response  (push_response),
+      .o_flush          (flush),
+      .i_response_active(response_active)
+  );
+
+  al_poll_latch u_poll_latch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_poll_valid(i_poll_valid),
+      .i_poll_match(i_poll_match),
+      .i_poll_time (i_poll_time),
+      .i_poll_cfo  (i_poll_cfo),
+      .i_push      (push_response),
+      .i_flush     (flush),
+      .i_arm       (response_arm),
+      .i_done      (response_done),
+      .o_ready     (poll_ready),
+      .o_cancel    (poll_cancel),
+      .o_poll_time (poll_time),
+      .o_poll_cfo  (poll_cfo),
+      .o_active    (response_active)
   );
 
   al_timebase u_timebase (
@@ -263,6 +304,8 @@ module al_uwb_tx
       .i_time           (time_now),
       .i_arm            (arm),
       .i_arm_desc       (arm_desc),
+      .i_arm_poll_time  (arm_poll_time),
+      .i_arm_cancel     (arm_cancel),
       .i_slot_cand      (slot_cand),
       .i_afe_high       (afe_high),
       .i_afe_high_cycles(afe_high_cycles),
@@ -303,11 +346,14 @@ module al_uwb_tx
       .o_tx_busy          (frame_busy),
       .o_arm              (arm),
       .o_arm_desc         (arm_desc),
+      .o_arm_poll_time    (arm_poll_time),
+      .o_arm_cancel       (arm_cancel),
       .i_decide           (decide),
       .i_late             (late),
       .i_t_r              (t_r),
       .o_ctx              (ctx),
       .o_ctx_seq          (ctx_seq),
+      .o_ctx_t_r          (ctx_t_r),
       .o_src_start        (src_start),
       .i_pre_chips        (pre_chips),
       .i_pre_valid        (pre_valid),
@@ -330,6 +376,11 @@ module al_uwb_tx
       .o_release          (release_ref),
       .o_release_buffer   (release_buffer),
       .o_seq_take         (seq_take),
+      .i_poll_ready       (poll_ready),
+      .i_poll_cancel      (poll_cancel),
+      .i_poll_time        (poll_time),
+      .o_response_arm     (response_arm),
+      .o_response_done    (response_done),
       .o_cw               (fc_cw),
       .o_cw_valid         (fc_cw_valid),
       .i_cw_ready         (fc_cw_ready),
@@ -364,6 +415,9 @@ module al_uwb_tx
       .i_abort      (abort),
       .i_ctx        (ctx),
       .i_seq        (ctx_seq),
+      .i_poll_time  (poll_time),
+      .i_t_r        (ctx_t_r),
+      .i_poll_cfo   (poll_cfo),
       .o_buf_rd_en  (buf_rd_en),
       .o_buf_rd_sel (buf_rd_sel),
       .o_buf_rd_addr(buf_rd_addr),

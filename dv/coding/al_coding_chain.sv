@@ -17,6 +17,11 @@ module al_coding_chain
     input  logic        [           1:0] i_sts_segments,
     input  logic        [     SCR_W-1:0] i_scr_seed,
     input  logic        [     SEQ_W-1:0] i_seq,
+    input  logic                         i_resp_enable,
+    input  logic        [PSDU_LEN_W-1:0] i_resp_offset,
+    input  logic        [    TIME_W-1:0] i_poll_time,
+    input  logic        [    TIME_W-1:0] i_t_r,
+    input  logic        [POLL_CFO_W-1:0] i_poll_cfo,
     output logic                         o_buf_rd_en,
     output logic                         o_buf_rd_sel,
     output logic        [  TXBUF_AW-1:0] o_buf_rd_addr,
@@ -50,6 +55,9 @@ module al_coding_chain
     ctx.sts_mode = sts_mode_e'(i_sts_mode);
     ctx.sts_segments = i_sts_segments;
     ctx.scr_seed = i_scr_seed;
+    ctx.timing = i_resp_enable ? TIMING_RESPONSE : TIMING_AT_TIME;
+    ctx.resp_enable = i_resp_enable;
+    ctx.resp_offset = i_resp_offset;
   end
 
   al_frame_builder u_frame_builder (
@@ -59,6 +67,9 @@ module al_coding_chain
       .i_abort      (i_abort),
       .i_ctx        (ctx),
       .i_seq        (i_seq),
+      .i_poll_time  (i_poll_time),
+      .i_t_r        (i_t_r),
+      .i_poll_cfo   (i_poll_cfo),
       .o_buf_rd_en  (o_buf_rd_en),
       .o_buf_rd_sel (o_buf_rd_sel),
       .o_buf_rd_addr(o_buf_rd_addr),

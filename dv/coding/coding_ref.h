@@ -123,7 +123,27 @@ struct Frame {
   int sts_segments = 0;
   uint16_t scr_seed = 1;
   uint8_t seq = 0;
+  // Response block: T_p, T_r and the carrier estimate replace 12 PSDU bytes from resp_offset
+  bool resp_enable = false;
+  int resp_offset = 0;
+  uint64_t poll_time = 0;
+  uint64_t t_r = 0;
+  int16_t cfo = 0;
 };
+
+// Put the response block into a copy of the TX buffer, at PSDU byte resp_offset less the header
+inline void insert_response_block(const Frame& f, std::vector<uint8_t>& bytes) {
+  if (!f.resp_enable) return;
+  uint8_t block[12];
+  for (int i = 0; i < 5; i++) {
+    block[i] = static_cast<uint8_t>(f.poll_time >> (8 * i));
+    block[5 + i] = static_cast<uint8_t>(f.t_r >> (8 * i));
+  }
+  block[10] = static_cast<uint8_t>(static_cast<uint16_t>(f.cfo));
+  block[11] = static_cast<uint8_t>(static_cast<uint16_t>(f.cfo) >> 8);
+  const int first = f.resp_offset - (f.auto_hdr ? 3 : 0);
+  for (int i = 0; i < 12; i++) bytes[static_cast<size_t>(first + i)] = block[i];
+}
 
 inline int payload_len_chips(int sym_len) { return sym_len == 0 ? 512 : sym_len == 1 ? 128 : 32; }
 inline int phr_len_chips(int sym_len) {

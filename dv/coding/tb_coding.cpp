@@ -70,8 +70,9 @@ struct Bench : pair_bench::Core<Val_coding_chain> {
 
   std::string describe(const Frame& f) const {
     char text[160];
-    std::snprintf(text, sizeof text, "P=%d hdr=%d L=%d burst=%d buf=%d seed=%04x seq=%d", f.psdu_len, f.auto_hdr,
-                  coding_ref::payload_len_chips(f.sym_len), f.burst, f.buffer, f.scr_seed, f.seq);
+    std::snprintf(text, sizeof text, "P=%d hdr=%d L=%d burst=%d buf=%d seed=%04x seq=%d block=%d@%d", f.psdu_len,
+                  f.auto_hdr, coding_ref::payload_len_chips(f.sym_len), f.burst, f.buffer, f.scr_seed, f.seq,
+                  f.resp_enable, f.resp_offset);
     return text;
   }
 
@@ -87,6 +88,7 @@ struct Bench : pair_bench::Core<Val_coding_chain> {
     frame = f;
     std::vector<uint8_t> bytes;
     buffer_bytes(f.buffer, bytes);
+    coding_ref::insert_response_block(f, bytes);
     want_build = coding_ref::builder_symbols(f, bytes.data());
     want_rs = coding_ref::rs_stream(want_build);
     want_conv = coding_ref::conv_stream(want_rs);
@@ -234,6 +236,11 @@ struct Bench : pair_bench::Core<Val_coding_chain> {
     dut->i_sts_segments = static_cast<uint8_t>(f.sts_segments);
     dut->i_scr_seed = f.scr_seed;
     dut->i_seq = f.seq;
+    dut->i_resp_enable = f.resp_enable;
+    dut->i_resp_offset = static_cast<uint16_t>(f.resp_offset);
+    dut->i_poll_time = f.poll_time;
+    dut->i_t_r = f.t_r;
+    dut->i_poll_cfo = static_cast<uint16_t>(f.cfo) & 0xFFF;
   }
 
   // Start a frame and run it to its last word, then check that the chain is quiet
@@ -328,6 +335,19 @@ struct Bench : pair_bench::Core<Val_coding_chain> {
     f.sts_segments = static_cast<int>(rng() % 3);
     return f;
   }
+
+  // A frame carrying the response block, placed anywhere between the header and the FCS
+  Frame response_frame(int max_len) {
+    Frame f = random_frame(max_len);
+    const int head = f.auto_hdr ? 3 : 0;
+    if (f.psdu_len < head + 14) f.psdu_len = head + 14 + static_cast<int>(rng() % 20);
+    f.resp_enable = true;
+    f.resp_offset = head + static_cast<int>(rng() % static_cast<unsigned>(f.psdu_len - 14 - head + 1));
+    f.poll_time = (static_cast<uint64_t>(rng()) << 8 ^ rng()) & 0xFFFFFFFFFFull;
+    f.t_r = (static_cast<uint64_t>(rng()) << 8 ^ rng()) & 0xFFFFFFFFFFull;
+    f.cfo = static_cast<int16_t>(static_cast<int>(rng() % 4096) - 2048);
+    return f;
+  }
 };
 
 }  // namespace
@@ -367,6 +387,16 @@ int main(int argc, char** argv) {
         n++;
       }
     }
+  }
+
+  // Response block at both ends of its range and in between, with and without the header
+  std::printf("coding: response block\n");
+  for (int i = 0; i < 24; i++) {
+    Frame f = b.response_frame(i < 12 ? 40 : 300);
+    const int head = f.auto_hdr ? 3 : 0;
+    if (i % 4 == 0) f.resp_offset = head;
+    if (i % 4 == 1) f.resp_offset = f.psdu_len - 14;
+    b.run_frame(f, 0.5 + 0.1 * (i % 5));
   }
 
   std::printf("coding: random short frames\n");

@@ -37,8 +37,8 @@ constexpr int kStarveCycles = 150;
 constexpr long kWatchdog = 400000;
 constexpr int kMaxMessages = 12;
 
-enum Status : int { kPending = -1, kSent = 0, kLate = 1, kAborted = 2, kUnderrun = 4 };
-enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2 };
+enum Status : int { kPending = -1, kSent = 0, kLate = 1, kAborted = 2, kUnderrun = 4, kNoPoll = 5 };
+enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2, kResponse = 3 };
 enum StsMode : int { kStsOff = 0, kStsBefore = 1, kStsAfter = 2 };
 enum Stage { kStageNone, kStageDecide, kStagePreamble, kStageStsBefore, kStageMapper, kStageStsAfter };
 enum GearMode { kGearIdle, kGearActive, kGearDiscard };
@@ -50,6 +50,7 @@ const char* status_name(int s) {
     case kLate: return "LATE";
     case kAborted: return "ABORTED";
     case kUnderrun: return "UNDERRUN";
+    case kNoPoll: return "NO_POLL";
     default: return "?";
   }
 }
@@ -69,6 +70,8 @@ struct Spec {
   int sts_mode = kStsOff;
   int starve_at = -1;
   int pre_stall = 0;
+  bool cancel = false;
+  uint64_t poll_time = 0;
 };
 
 // Model state of one armed frame
@@ -148,6 +151,12 @@ class Bench {
   bool test_hold = false;
   bool repeat_mode = false;
   uint32_t repeat_interval = 0;
+  bool poll_ready = false;
+  bool poll_cancel = false;
+  uint64_t poll_time = 0;
+  int poll_blocked_cycles = 0;
+  int response_dones = 0;
+  int no_poll_records = 0;
   std::function<bool(int)> rep_late;
   std::function<bool(Bench&, bool)> abort_trigger;
   std::function<bool(Bench&)> reset_trigger;
@@ -251,6 +260,12 @@ class Bench {
     test_hold = false;
     repeat_mode = false;
     repeat_interval = 0;
+    poll_ready = false;
+    poll_cancel = false;
+    poll_time = 0;
+    poll_blocked_cycles = 0;
+    response_dones = 0;
+    no_poll_records = 0;
     queue.clear();
     reset(3);
   }
@@ -331,7 +346,8 @@ class Bench {
 
     // Arms from the queue or from the repeat context
     const bool arm_open = !front_busy_ && t >= last_abort_ + kAbortHold && tag_count() < kTagDepth && !test_hold;
-    const bool head_waits = !queue.empty() && queue.front().timing == kAtSlot && !slot_ready;
+    const bool head_waits = !queue.empty() && ((queue.front().timing == kAtSlot && !slot_ready) ||
+                                               (queue.front().timing == kResponse && !poll_ready));
     const bool queue_arm = arm_open && !queue.empty() && !rep_active_ && !head_waits;
     const bool late_now = late_behind();
     const bool late_wait = late_seen_;
@@ -344,7 +360,10 @@ class Bench {
     const int reps_open = rep_outstanding_;
     const bool release_due = stop_now && reps_open == 0;
     if (!front_busy_ && test_hold && (!queue.empty() || rep_active_)) ++hold_blocked_cycles;
-    if (!front_busy_ && head_waits && !rep_active_) ++slot_blocked_cycles;
+    if (!front_busy_ && head_waits && !rep_active_) {
+      if (queue.front().timing == kResponse) ++poll_blocked_cycles;
+      else ++slot_blocked_cycles;
+    }
     if (arm_open && rep_active_ && !stop_now && late_wait) ++late_blocked_cycles;
 
     // Scheduler decision
@@ -451,6 +470,9 @@ class Bench {
     top_->i_slot_ready = slot_ready;
     top_->i_repeat_mode = repeat_mode;
     top_->i_repeat_interval = repeat_interval;
+    top_->i_poll_ready = poll_ready;
+    top_->i_poll_cancel = poll_cancel;
+    top_->i_poll_time = poll_time;
     top_->i_cw_ready = need;
     top_->i_frame_done = done.frame >= 0;
     top_->i_frame_done_parity = done.parity;
@@ -484,6 +506,12 @@ class Bench {
           top_->o_arm_antd != h.antd || top_->o_arm_buffer != h.buffer)
         fail("o_arm_desc is not the queue head");
     }
+    const bool response_arm = queue_arm && queue.front().timing == kResponse;
+    if (top_->o_response_arm != response_arm) fail("o_response_arm %d, expected %d", top_->o_response_arm, response_arm);
+    if (response_arm && (top_->o_arm_poll_time != poll_time || top_->o_arm_cancel != poll_cancel))
+      fail("response armed with poll time %010llx cancel %d, expected %010llx %d",
+           static_cast<unsigned long long>(top_->o_arm_poll_time), top_->o_arm_cancel,
+           static_cast<unsigned long long>(poll_time), poll_cancel);
     if (rep_arm) {
       if (top_->o_arm_tag != rep_ctx_.tag || top_->o_arm_buffer != rep_ctx_.buffer || top_->o_arm_timing != kAtTime ||
           top_->o_arm_time != rep_next_ || top_->o_arm_antd != 0)
@@ -497,6 +525,12 @@ class Bench {
       if (queue_arm) {
         f.spec = queue.front();
         queue.pop_front();
+        if (f.spec.timing == kResponse) {
+          // The scheduler decides a cancelled response late
+          f.spec.cancel = poll_cancel;
+          f.spec.poll_time = poll_time;
+          f.spec.late = f.spec.late || poll_cancel;
+        }
       } else {
         f.spec = rep_ctx_;
         f.spec.timing = kAtTime;
@@ -537,6 +571,9 @@ class Bench {
       const Frame& c = frames[ctx_frame_];
       if (top_->o_ctx_tag != c.spec.tag || top_->o_ctx_seq != c.seq || top_->o_ctx_buffer != c.spec.buffer)
         fail("frame context does not hold the armed descriptor");
+      if (c.spec.timing == kResponse && !c.spec.cancel &&
+          top_->o_ctx_t_r != ((c.spec.time + c.spec.poll_time) & kTimeMask))
+        fail("o_ctx_t_r %010llx is not T_p + D", static_cast<unsigned long long>(top_->o_ctx_t_r));
     }
 
     // Decision, which toggles the parity for a frame that starts
@@ -544,14 +581,14 @@ class Bench {
       Frame& f = frames[decide_frame];
       f.decide = t;
       f.tag_cycle = t;
-      f.ts = f.spec.t_r;
+      f.ts = f.spec.cancel ? 0 : f.spec.t_r;
       slot_pending_next = false;
       if (f.repetition) {
         rep_next_ = (f.spec.t_r + repeat_interval) & kTimeMask;
         rep_decided_ = t;
       }
       if (f.spec.late) {
-        f.status = kLate;
+        f.status = f.spec.cancel ? kNoPoll : kLate;
         f.ready = t + 1;
         front_busy_ = false;
         front_stage_ = kStageNone;
@@ -715,6 +752,7 @@ class Bench {
   }
 
   void drive_idle() {
+    top_->i_poll_ready = 0;
     top_->i_desc_valid = 0;
     top_->i_abort = 0;
     top_->i_decide = 0;
@@ -775,7 +813,7 @@ class Bench {
     bool head = true;
     for (const Frame& f : frames) {
       if (f.tag_cycle < 0 || f.tag_cycle >= t || f.recorded >= 0) continue;
-      if (!head && f.status == kLate) return true;
+      if (!head && (f.status == kLate || f.status == kNoPoll)) return true;
       head = false;
     }
     return false;
@@ -862,6 +900,7 @@ class Bench {
       if (f.decide < 0) {
         f.tag_cycle = t;
         f.ts = f.spec.timing == kAtTime ? (f.spec.time + f.spec.antd) & kTimeMask : 0;
+        if (f.spec.timing == kResponse && !f.spec.cancel) f.ts = (f.spec.time + f.spec.poll_time) & kTimeMask;
       }
     }
     fifo.clear();
@@ -887,6 +926,10 @@ class Bench {
     long due = -1;
     if (head && head->status != kPending) due = std::max(head->ready, last_record_ + 1);
 
+    const bool done_due = top_->o_rec_valid && rec_ready && head && head->spec.timing == kResponse;
+    if (top_->o_response_done != done_due) fail("o_response_done %d, expected %d", top_->o_response_done, done_due);
+    if (done_due) ++response_dones;
+
     if (top_->o_rec_valid) {
       bool keep = false;
       if (head && head->repetition) keep = rec_stalled_ ? stalled_keep_ : !(stop_now && reps_open == 1);
@@ -901,6 +944,7 @@ class Bench {
              head->seq, head->spec.buffer, static_cast<unsigned long long>(head->ts), keep);
       }
       if (rec_ready && head) {
+        if (head->status == kNoPoll) ++no_poll_records;
         head->recorded = t;
         head->keep = top_->o_rec_keep;
         last_record_ = t;
@@ -1550,6 +1594,65 @@ void test_repeat_reset(Bench& b, Result& r) {
   report(r, "repeat_reset", b, ok, "reset drops the repeat without a release");
 }
 
+// A response waits at the head for its outcome and holds the frames behind it
+void test_response_wait(Bench& b, Result& r) {
+  for (int cancel = 0; cancel < 2; ++cancel) {
+    b.begin(1700 + cancel);
+    Spec resp = b.random_spec(0.0);
+    resp.timing = kResponse;
+    resp.late = false;
+    Spec after = b.random_spec(0.0);
+    after.late = false;
+    b.queue = {resp, after};
+    const long outcome_at = b.t + 70;
+    b.hook = [outcome_at, cancel](Bench& bench) {
+      if (bench.t == outcome_at) {
+        bench.poll_ready = true;
+        bench.poll_cancel = cancel != 0;
+        bench.poll_time = bench.time40();
+      }
+    };
+    const bool drained = b.drain();
+    const bool ok = drained && b.frames.size() == 2 && b.frames[0].arm == outcome_at &&
+                    b.frames[0].status == (cancel ? kNoPoll : kSent) && b.frames[0].ts == (cancel ? 0 : b.frames[0].spec.t_r) &&
+                    b.frames[1].status == kSent && b.frames[1].arm > b.frames[0].arm && b.poll_blocked_cycles >= 60 &&
+                    b.response_dones == 1 && (cancel == 0 || b.frames[0].parity < 0);
+    report(r, cancel ? "response_cancel_no_poll" : "response_trigger_sent", b, ok,
+           cancel ? "NO_POLL record, nothing sent, frame behind armed after" : "response armed in the outcome cycle");
+  }
+}
+
+// Abort between a response's arm and its decision, triggered and cancelled
+void test_response_abort(Bench& b, Result& r) {
+  for (int cancel = 0; cancel < 2; ++cancel) {
+    b.begin(1710 + cancel);
+    b.poll_ready = true;
+    b.poll_cancel = cancel != 0;
+    b.poll_time = b.time40();
+    Spec resp = b.random_spec(0.0);
+    resp.timing = kResponse;
+    resp.late = false;
+    b.queue = {resp};
+    long arm_cycle = -1;
+    bool fired = false;
+    b.abort_trigger = [&](Bench& bench, bool arm_due) {
+      if (fired) return false;
+      if (arm_cycle < 0 && arm_due) arm_cycle = bench.t;
+      if (arm_cycle >= 0 && bench.t == arm_cycle + 2) {
+        fired = true;
+        return true;
+      }
+      return false;
+    };
+    const bool drained = b.drain();
+    const uint64_t want_ts = cancel ? 0 : (resp.time + b.poll_time) & kTimeMask;
+    const bool ok = drained && fired && b.frames.size() == 1 && b.frames[0].status == kAborted &&
+                    b.frames[0].ts == want_ts && b.response_dones == 1;
+    report(r, cancel ? "response_cancel_aborted" : "response_trigger_aborted", b, ok,
+           "ABORTED response with T_p + D, or 0 when cancelled");
+  }
+}
+
 // Random traffic with aborts, late frames, underruns, backpressure and resets
 void test_random(Bench& b, Result& r, uint64_t seed) {
   b.begin(seed);
@@ -1583,13 +1686,23 @@ void test_random_modes(Bench& b, Result& r, uint64_t seed) {
   b.abort_trigger = [](Bench& bench, bool) { return bench.chance(0.002); };
   b.reset_trigger = [](Bench& bench) { return bench.chance(0.0002); };
   b.hook = [](Bench& bench) {
+    if (bench.chance(0.04)) {
+      bench.poll_ready = !bench.poll_ready;
+      bench.poll_cancel = bench.chance(0.5);
+      bench.poll_time = bench.time40();
+    }
     if (bench.chance(0.01)) bench.slot_ready = !bench.slot_ready;
     if (bench.chance(bench.test_hold ? 0.05 : 0.003)) bench.test_hold = !bench.test_hold;
   };
   long pushed = 0;
+  int responses = 0;
   while (pushed < 300 && b.t < 2000000) {
     if (b.queue.size() < 4 && b.chance(0.05)) {
       Spec s = b.random_frame(0.25);
+      if (b.chance(0.15)) {
+        s.timing = kResponse;
+        ++responses;
+      }
       if (b.chance(0.04)) s.starve_at = b.range(0, s.map_words - 1);
       if (b.chance(0.04)) s.pre_stall = b.go_delay + b.range(1, 30);
       b.queue.push_back(s);
@@ -1602,11 +1715,14 @@ void test_random_modes(Bench& b, Result& r, uint64_t seed) {
   b.hook = nullptr;
   b.slot_ready = true;
   b.test_hold = false;
+  b.poll_ready = true;
   const bool drained = b.drain();
   char name[64];
   snprintf(name, sizeof name, "random_modes_seed_%llu", static_cast<unsigned long long>(seed));
-  report(r, name, b, drained && b.aborts > 0 && b.starved_starts > 0 && b.sts_words_pushed > 0,
-         "mixed modes with aborts and starved starts");
+  printf("    %d responses pushed, %d NO_POLL records\n", responses, b.no_poll_records);
+  report(r, name, b, drained && b.aborts > 0 && b.starved_starts > 0 && b.sts_words_pushed > 0 &&
+         b.no_poll_records > 0 && b.response_dones > 0,
+         "mixed modes with aborts, starved starts and responses");
 }
 
 // Repeats entered one after another with random stops, aborts, late tries and record backpressure
@@ -1684,6 +1800,8 @@ int main(int argc, char** argv) {
   test_repeat_abort(bench, result);
   test_repeat_stop_before_claim(bench, result);
   test_repeat_reset(bench, result);
+  test_response_wait(bench, result);
+  test_response_abort(bench, result);
   for (uint64_t seed : {11u, 12u, 13u}) test_random(bench, result, seed);
   for (uint64_t seed : {14u, 15u}) test_random_modes(bench, result, seed);
   for (uint64_t seed : {21u, 22u}) test_random_repeat(bench, result, seed);

@@ -274,6 +274,7 @@ class Bench {
   std::deque<std::function<void(In&)>> later_;
   bool busy_level_ = false;
   int afe_ = 0;
+  bool response_active_ = false;
   Out last_out_;
 
   void drive(const In& in);
@@ -309,6 +310,7 @@ void Bench::drive(const In& in) {
   dut_->i_release = in.release;
   dut_->i_release_buffer = in.release_buffer;
   dut_->i_seq_take = in.seq_take;
+  dut_->i_response_active = response_active_;
 }
 
 // Bits lo to lo + n - 1 of a wide Verilator signal

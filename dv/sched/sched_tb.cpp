@@ -36,6 +36,9 @@ constexpr int64_t kWatchdog = 400000;
 struct Desc {
   bool immediate = false;
   bool slot = false;
+  bool response = false;
+  bool cancel = false;
+  uint64_t poll_time = 0;
   uint64_t sched_time = 0;
   uint32_t slot_offset = 0;
   std::array<uint64_t, 2> slot_start{};
@@ -177,8 +180,10 @@ class Bench {
     d->i_force = force_;
     d->i_arm = pending_arm_;
     const Desc& a = pending_desc_;
-    d->i_timing = a.immediate ? 0 : (a.slot ? 2 : 1);
+    d->i_timing = a.response ? 3 : (a.immediate ? 0 : (a.slot ? 2 : 1));
     d->i_sched_time = a.sched_time;
+    d->i_poll_time = (pending_arm_ && a.response) ? a.poll_time : noise() & kMask;
+    d->i_cancel = (pending_arm_ && a.response) ? a.cancel : (noise() & 1);
 
     // Slot starts of a slot arm, noise in every other cycle
     if (pending_arm_ && a.slot) {
@@ -417,6 +422,12 @@ class Bench {
       }
       t_first = (f.t_r - span) & kMask;
       slot_outcomes_[f.late ? 2 : f.taken]++;
+    } else if (f.desc.response) {
+      // RMARKER on the lane bus at T_p + D - T_antd, reported at T_p + D
+      f.t_r = (f.desc.poll_time + f.desc.sched_time) & kMask;
+      t_first = (f.t_r - f.desc.antd - span) & kMask;
+      const uint64_t dist = (t_first - t_dec) & kMask;
+      f.late = f.desc.cancel || dist >= kHalf || dist < min_d;
     } else {
       f.t_r = (f.desc.sched_time + f.desc.antd) & kMask;
       t_first = (f.t_r - span_units(f.desc.preamble)) & kMask;
@@ -526,6 +537,18 @@ Desc at_distance(const Bench& b, uint64_t dist, int preamble, uint16_t antd) {
   d.antd = antd;
   const uint64_t t_first = (b.decision_time() + dist) & kMask;
   d.sched_time = (t_first + span_units(preamble) - antd) & kMask;
+  return d;
+}
+
+// Response whose first chip lies dist after the decision time, for a poll at poll_time
+Desc response_at(const Bench& b, uint64_t dist, uint64_t poll_time, int preamble, uint16_t antd) {
+  Desc d;
+  d.response = true;
+  d.preamble = preamble;
+  d.antd = antd;
+  d.poll_time = poll_time & kMask;
+  const uint64_t t_first = (b.decision_time() + dist) & kMask;
+  d.sched_time = (t_first + span_units(preamble) + antd - d.poll_time) & kMask;
   return d;
 }
 
@@ -741,6 +764,49 @@ void late_boundaries(Bench& b, std::mt19937_64&) {
   b.arm(far, 30);
   b.run(50);
   expect_late(b, false, "far future");
+  b.abort();
+  b.drain();
+}
+
+void response_cases(Bench& b, std::mt19937_64& rng) {
+  // On time at the limit and late one unit below, with a transmit path and enables low
+  for (int low_side = 0; low_side < 2; low_side++) {
+    const uint64_t limit = uint64_t(kLeadFixed + 300) * kUnits;
+    Desc d = response_at(b, low_side ? limit - 1 : limit, rng(), 64, 123);
+    set_enables(d, 300, 20, 0, 10, 10, 10);
+    b.arm(d, 30);
+    b.drain();
+    expect_late(b, low_side != 0, "response lead limit");
+  }
+
+  // In the past, and a cancel that would have been on time
+  Desc past = response_at(b, kMask - 15, rng(), 16, 4000);
+  set_enables(past, 1, 1, 1, 1, 1, 1);
+  b.arm(past, 30);
+  b.drain();
+  expect_late(b, true, "response in the past");
+  Desc cancel = response_at(b, 400 * kUnits, rng(), 16, 7);
+  cancel.cancel = true;
+  set_enables(cancel, 10, 10, 10, 10, 10, 10);
+  b.arm(cancel, 30);
+  b.drain();
+  expect_late(b, true, "cancelled response");
+
+  // Every lane and phase, poll times across the wrap and random transmit paths
+  for (int i = 0; i < 80; i++) {
+    const uint64_t dist = uint64_t(kLeadFixed + 20 + rng() % 200) * kUnits + (rng() % 80);
+    const uint64_t poll = (i % 2) ? (kMask - (rng() % 4000000)) : rng();
+    Desc d = response_at(b, dist, poll, 16 + int(rng() % 64), uint16_t(rng()));
+    set_enables(d, int(rng() % 20), int(rng() % 20), int(rng() % 20), 5, 5, 5);
+    b.arm(d, 20 + int64_t(rng() % 100));
+    b.drain();
+    expect_late(b, false, "response placement");
+  }
+
+  // Abort between the arm and the decision
+  Desc cut = response_at(b, 300 * kUnits, rng(), 16, 9);
+  b.arm(cut, 30);
+  b.run(2);
   b.abort();
   b.drain();
 }
@@ -1282,6 +1348,7 @@ int main(int argc, char** argv) {
       {"slot candidates across the wrap", slot_wrap, 15},
       {"slot jitter", slot_jitter, 16},
       {"forced enables", force_windows, 17},
+      {"response frames", response_cases, 18},
   };
   for (uint64_t seed = 101; seed <= 106; seed++) {
     entries.push_back({"random traffic", random_traffic, seed});

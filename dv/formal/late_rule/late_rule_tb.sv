@@ -95,6 +95,8 @@ module late_rule_tb
       .i_time           (sys_time),
       .i_arm            (i_arm),
       .i_arm_desc       (arm_desc),
+      .i_arm_poll_time  ('0),
+      .i_arm_cancel     (1'b0),
       .i_slot_cand      (slot_cand),
       .i_afe_high       (i_afe_high),
       .i_afe_high_cycles(i_afe_high_cycles),
