@@ -1083,7 +1083,7 @@ reply delay is given here as a sufficient bound. With the transmitter idle
 and the response at the head of the queue when the outcome arrives, a
 triggered response is on time when
 
-``D >= A' + W_ANTD + PULSE_PEAK_UNITS + 80 * (RX_RECORD_LATENCY_MAX + RX_END_LATENCY + POLL_ARM_LATENCY + DECIDE_LATENCY + LEAD_FIXED + N) + (R + 8) * 32512 + T_antd``
+``D >= A' + W_ANTD + E + 80 * (RX_RECORD_LATENCY_MAX + RX_END_LATENCY + POLL_ARM_LATENCY + DECIDE_LATENCY + LEAD_FIXED + N) + (R + 8) * 32512 + T_antd``
 
 and ``D`` is below 2^39. The terms are:
 
@@ -1098,13 +1098,16 @@ and ``D`` is below 2^39. The terms are:
        ``A' = A + ceil(A / 25000)`` (40 ppm)
    * - ``W_ANTD``
      - the receiver's antenna delay, by which ``T_p`` is back-dated from the ADC to the antenna
-   * - ``PULSE_PEAK_UNITS``
-     - 240 units, from tap 0 of the poll's last chip to its pulse peak, which lies in the ADC word
-       from which the receiver counts its record latency
+   * - ``E``
+     - how much earlier than the poll's true arrival ``T_p`` may read, at most half an ADC sample
+       (16 units) in a clean channel; in noise or multipath use the error of the channel at hand
    * - ``RX_RECORD_LATENCY_MAX``
-     - 2,000 cycles, the receiver's bound from that ADC word to the cycle ``c_e`` that ends its window
+     - 2,000 cycles, the receiver's bound from the cycle that presents the ADC word holding tap 0
+       of the poll's last chip to the cycle ``c_e`` that ends its window; that word is presented no
+       later than the cycle whose system time reaches the chip's arrival at the ADC
    * - ``RX_END_LATENCY``
-     - 2 cycles, covering the outcome on ``i_poll_valid`` in cycle ``c_e + 1``
+     - 2 cycles, which covers the outcome on ``i_poll_valid`` in cycle ``c_e + 1`` with one cycle
+       to spare
    * - ``POLL_ARM_LATENCY``, ``DECIDE_LATENCY``
      - 1 and 4 cycles, from the outcome to the arm and from the arm to the decision
    * - ``LEAD_FIXED + N``
@@ -1115,10 +1118,13 @@ and ``D`` is below 2^39. The terms are:
    * - ``T_antd``
      - the response's ``D_ANTD``, the transmit path
 
-The receiver's constants are those of the beacon receiver's interface
-specification. For a 20-byte poll at 128 chips in the 62.4 MHz mode
-(``A`` = 4,325,376 units), a response with ``R`` = 64, ``N`` = 0 and both
-antenna delays 0, the bound is 6,837,454 units (214.0 us). A response
+The receiver's constants and its timing of the outcome are those of the
+Receiver interface specification, section Poll filter and event port. The
+receiver takes polls at 512 and 128 chips only. A poll at 32 chips ends
+PHR_ERROR there, which is a cancel here. For a 20-byte poll at 128 chips in
+the 62.4 MHz mode (``A`` = 4,325,376 units), a response with ``R`` = 64,
+``N`` = 0, both antenna delays 0 and ``E`` = 16, the bound is 6,837,230
+units (214.0 us). A response
 that waits behind other descriptors is armed later, and the bound does not
 cover it.
 

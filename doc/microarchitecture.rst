@@ -39,6 +39,8 @@ Units and modules
      - ``al_timebase``, ``al_scheduler``
    * - frame control
      - ``al_frame_ctrl``
+   * - poll trigger latch
+     - ``al_poll_latch``
    * - coding chain
      - ``al_frame_builder``, ``al_rs_enc``, ``al_conv_enc``, ``al_bpm_mapper``
    * - preamble and SFD
@@ -116,6 +118,10 @@ Host port (``al_host_port``)
      - drops one reference on a buffer without a record (the end of repeated-frame mode)
    * - ``i_seq_take``
      - a frame or repetition is armed: ``SEQ_NEXT`` advances
+   * - ``o_push_response``, ``o_flush``
+     - a taken push of a response descriptor, and the flush applied in ``c_a``, for the trigger latch
+   * - ``i_response_active``
+     - a response is queued or armed: ``STATUS.RESPONSE``, and a response push is refused with ``RESPONSE_BUSY``
 
 The transmitter is busy when the queue is not empty, ``i_tx_busy`` is high
 or ``TEST_CTRL.ACTIVE`` is 1. A record with ``keep`` set leaves its buffer
@@ -125,6 +131,11 @@ repeated-frame mode until a push is accepted is held for
 staged descriptor's airtime in a short pipeline, because the division of the
 symbol count into RS blocks does not fit one cycle. ``CTRL.ABORT`` in
 repeated-frame mode also clears ``o_test_mode``.
+The push checks run in the data-phase cycle on the staged registers. The
+response block check compares ``OFFSET + 14`` with ``PSDU_LEN`` in 11 bits,
+so a PSDU length of 0 fails it without a separate test, and the
+``RESPONSE_BUSY`` check reads ``i_response_active``, which is a register of
+the trigger latch, so it adds no path from the queue.
 Flush is handled inside the host port: it drops the queue entries, writes
 their FLUSHED records and releases their references. Records from frame
 control and from a flush share the record FIFO; frame control waits on
@@ -161,6 +172,8 @@ Scheduler (``al_scheduler``)
      - system time
    * - ``i_arm``, ``i_arm_desc`` (``desc_t``)
      - pulse in ``c_arm`` with the descriptor that is armed
+   * - ``i_arm_poll_time[39:0]``, ``i_arm_cancel``
+     - the latched ``T_p`` and cancel of a response, taken in ``c_arm``
    * - ``i_slot_cand`` (``slot_cand_t [1:0]``)
      - the two offered slot starts, taken in ``c_arm`` for a slot frame
    * - ``i_afe_high[2:0]``, ``i_afe_high_cycles[2:0][11:0]``
@@ -192,6 +205,17 @@ delay and each start minus the decision time, stage 2 each ``T_r`` and its
 distance, and stage 3 each distance minus the preamble span. The decision
 cycle applies the late rule to both candidates with one need ``N``, and the
 chosen candidate drives ``o_t_r``, ``o_phase``, the countdown and the rises.
+
+A response keeps its delay ``D`` as the start and runs beside the at-time
+path on registers of its own, so the at-time adders are unchanged. Stage 1
+forms the antenna time ``T_p + D`` and ``T_p - T_antd``, and stage 2 the
+distance of the lane-bus RMARKER time ``T_p + D - T_antd`` from the decision
+time and its phase. Stage 3 takes that distance in place of the candidate's
+before it subtracts the preamble span, and ``o_t_r`` gives the antenna time.
+The two full-width adds are split into 20-bit halves with a carry select,
+because a single 40-bit add of two registers missed the clock by up to 48 ps
+in synthesis. A cancelled response is forced late in the decision cycle, so
+it starts no countdown and raises no enable.
 
 AFE sequencer (``al_afe_seq``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -236,12 +260,17 @@ Frame control (``al_frame_ctrl``)
      - abort
    * - ``o_tx_busy``
      - a frame is armed, deciding, in the chip path, or has an unwritten record
-   * - ``o_arm``, ``o_arm_desc``
+   * - ``o_arm``, ``o_arm_desc``, ``o_arm_poll_time[39:0]``, ``o_arm_cancel``
      - to the scheduler, in ``c_arm``
    * - ``i_decide``, ``i_late``, ``i_t_r[39:0]``
      - from the scheduler
-   * - ``o_ctx`` (``desc_t``), ``o_ctx_seq[7:0]``
-     - frame context, registered in ``c_arm``, stable until the next arm
+   * - ``o_ctx`` (``desc_t``), ``o_ctx_seq[7:0]``, ``o_ctx_t_r[39:0]``
+     - frame context, registered in ``c_arm``, stable until the next arm; ``o_ctx_t_r`` is a
+       response's ``T_p + D`` (and the timestamp of a frame aborted before its decision)
+   * - ``i_poll_ready``, ``i_poll_cancel``, ``i_poll_time[39:0]``
+     - the trigger latch holds an outcome, whether it is a cancel, and ``T_p``
+   * - ``o_response_arm``, ``o_response_done``
+     - a response leaves the queue in ``c_arm``; its record is written
    * - ``o_src_start``
      - pulse to the preamble generator, the frame builder and the mapper, after a decision that is not late
    * - ``i_pre_chips``, ``i_pre_valid``, ``i_pre_last``, ``o_pre_ready``
@@ -304,6 +333,42 @@ decided ``T_r`` is registered before the interval is added, because that
 path runs on into the scheduler's first add. ``o_slot_pending`` is high from
 the cycle after a slot frame's arm through its decision cycle.
 
+A response at the queue head is armed only while ``i_poll_ready`` is high, so
+the queue behind it waits. In ``c_arm`` frame control forms ``T_p + D`` for
+the timestamp of an abort before the decision, in the adder that serves
+``T_s + T_antd`` for an at-time frame, and marks the tag with ``response``
+and, for a cancel, ``no_poll``. A cancel is decided late by the scheduler, so
+its tag takes the LATE path through the tag FIFO, and the record shows
+``NO_POLL`` with timestamp 0 in place of LATE. ``o_response_done`` is the
+cycle the response's record is written, which ends its response state.
+
+Poll trigger latch (``al_poll_latch``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``i_poll_valid``, ``i_poll_match``, ``i_poll_time[39:0]``, ``i_poll_cfo[11:0]``
+     - the receiver's window outcome, as at the top level
+   * - ``i_push``, ``i_flush``
+     - ``o_push_response`` and ``o_flush`` of the host port
+   * - ``i_arm``, ``i_done``
+     - ``o_response_arm`` and ``o_response_done`` of frame control
+   * - ``o_ready``, ``o_cancel``, ``o_poll_time[39:0]``, ``o_poll_cfo[11:0]``
+     - the latched outcome
+   * - ``o_active``
+     - a response is queued or armed
+
+The latch keeps two state bits, ``queued`` (from the cycle after the push to
+the arm or a flush) and ``armed`` (from the arm to the record). An outcome is
+taken only while ``queued`` is set and nothing is held, so an outcome in the
+push cycle itself is never taken and every later one is ignored. A push
+clears the held outcome. The held trigger fields do not change while the
+response is armed, so the frame builder reads ``T_p`` and the estimate
+directly from the latch.
+
 Preamble generator (``al_preamble_gen``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -321,7 +386,7 @@ Coding chain
    * - Module
      - Ports
    * - ``al_frame_builder``
-     - ``i_start``, ``i_abort``, ``i_ctx``, ``i_seq``; read port ``o_buf_rd_en``, ``o_buf_rd_sel``,
+     - ``i_start``, ``i_abort``, ``i_ctx``, ``i_seq``, ``i_poll_time``, ``i_t_r``, ``i_poll_cfo``; read port ``o_buf_rd_en``, ``o_buf_rd_sel``,
        ``o_buf_rd_addr[7:0]``, ``i_buf_rd_data[31:0]``; output ``o_sym`` (``sym_beat_t``),
        ``o_valid``, ``i_ready``
    * - ``al_rs_enc``
@@ -332,6 +397,12 @@ Coding chain
      - ``i_start``, ``i_abort``, ``i_sym_len``, ``i_burst_mode``, ``i_scr_seed``, ``i_blink``
        (PSDU length 0); ``i_coded``, ``i_valid``, ``o_ready``; ``o_chips`` (``chip_t [3:0]``),
        ``o_valid``, ``o_last``, ``i_ready``
+
+With ``resp_enable`` in the context, the builder loads the 12-byte response
+block into a shift register at ``i_start`` and counts PSDU bytes down from
+``resp_offset``. From then on it takes the block's low byte in place of the
+buffer byte for 12 bytes, while the buffer words are still read and consumed,
+so the CRC and the symbols see the block and the buffer reads do not change.
 
 The builder emits the 4 PHR symbols (``phr`` set, ``block_last`` and
 ``section_last`` on the fourth), then the payload symbols with ``block_last``
