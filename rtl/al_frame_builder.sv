@@ -45,7 +45,6 @@ module al_frame_builder
   localparam len_t LEN_ONE = len_t'(1);
   localparam len_t LEN_FCS = len_t'(FCS_BYTES);
   localparam len_t LEN_HDR_FCS = len_t'(AUTO_HDR_BYTES + FCS_BYTES);
-  localparam len_t LEN_WORD_ROUND = len_t'(3);
   localparam logic [BLOCK_CNT_W-1:0] BLOCK_LAST = BLOCK_CNT_W'(unsigned'(RS_K - 1));
   localparam logic [PHR_CNT_W-1:0] PHR_LAST = PHR_CNT_W'(unsigned'(PHR_SYMBOLS - 1));
   localparam logic [WORD_Q_CNT_W:0] WORD_Q_FULL = (WORD_Q_CNT_W + 1)'(unsigned'(WORD_Q_DEPTH));
@@ -128,6 +127,7 @@ module al_frame_builder
   logic out_valid_nxt;
 
   logic out_load;
+  logic [TXBUF_AW:0] word_count;
   phr_syms_t phr_syms;
   logic [PSDU_LEN_W-1:0] start_data_bytes;
   logic rd_issue;
@@ -142,6 +142,10 @@ module al_frame_builder
   logic word_pop;
 
   assign out_load = !out_valid_r || i_ready;
+
+  // Round the buffer bytes up to words in one more bit, because 1021 bytes fill all 256 words
+  assign word_count = (TXBUF_AW + 1)'(start_data_bytes[PSDU_LEN_W-1:2])
+      + (TXBUF_AW + 1)'(start_data_bytes[1:0] != 2'b00);
 
   // Substitute the block for buffer bytes from its offset on
   assign block_on = (block_wait_r == '0) && (block_left_r != '0);
@@ -304,7 +308,7 @@ module al_frame_builder
       block_nxt = {block_cfo, i_t_r, i_poll_time};
       block_wait_nxt = i_ctx.resp_offset;
       block_left_nxt = i_ctx.resp_enable ? BLOCK_BYTES : '0;
-      words_left_nxt = (TXBUF_AW + 1)'((start_data_bytes + LEN_WORD_ROUND) >> 2);
+      words_left_nxt = word_count;
       if (i_ctx.psdu_len == '0) begin
         words_left_nxt = '0;
         byte_sel_nxt   = BYTE_END;

@@ -365,7 +365,8 @@ int main(int argc, char** argv) {
     bool hdr;
   };
   const std::vector<Case> cases = {{0, false}, {3, false}, {4, false}, {5, true},    {5, false},
-                                   {42, false}, {42, true}, {330, true}, {330, false}, {1023, true}};
+                                   {42, false}, {42, true}, {330, true}, {330, false}, {1023, true},
+                                   {1023, false}};
   std::printf("coding: directed frames\n");
   int n = 0;
   for (int sym_len = 0; sym_len < 3; sym_len++) {
