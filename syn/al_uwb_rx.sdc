@@ -32,9 +32,9 @@ set_output_delay -clock core_clk -max $output_max [all_outputs]
 set_output_delay -clock core_clk -min $output_min [all_outputs]
 
 # The event port joins the transmitter's i_poll_ inputs with no register
-# between, so its flops must leave nearly the whole cycle to the transmitter.
-# The tighter output budget also keeps any logic off the port.
-set poll_output_max 2000
+# between, and the transmitter's constraints leave 750 ps before those inputs.
+# The event port is held to that budget here, which its flops meet with room.
+set poll_output_max [expr {$clock_period - 50 - 750}]
 set_output_delay -clock core_clk -max $poll_output_max [get_ports o_poll_*]
 
 set_load 2 [all_outputs]
