@@ -119,7 +119,7 @@ bool g_coef_loaded = false;
 
 }  // namespace
 
-bool desc_valid(const Desc& d, bool slot_on) {
+bool desc_valid(const Desc& d, bool slot_on, bool repeat_mode) {
   // Representable field values
   if (d.timing < 0 || d.timing > 3) return false;
   if (d.psdu_len < 0 || d.psdu_len > kPsduMax) return false;
@@ -134,8 +134,16 @@ bool desc_valid(const Desc& d, bool slot_on) {
     if (d.lead[e] > 4095 || d.lag[e] > 4095) return false;
   }
 
+  if (d.resp_offset < 0 || d.resp_offset > kPsduMax) return false;
+
   // Push checks
-  if (d.timing == 3 || (d.timing == kAtSlot && !slot_on)) return false;
+  if (d.timing == kAtSlot && !slot_on) return false;
+  if (d.timing == kResponse && repeat_mode) return false;
+  if (d.resp_enable) {
+    if (d.timing != kResponse) return false;
+    if (d.resp_offset + kResponseBlockBytes > d.psdu_len - 2) return false;
+    if (d.auto_hdr && d.resp_offset < 3) return false;
+  }
   if (d.psdu_len == 1) return false;
   if (d.auto_hdr && d.psdu_len >= 1 && d.psdu_len <= 4) return false;
   if (d.sym_len == 3 || d.code_index >= kCodeCount || d.sfd == 0) return false;
@@ -179,7 +187,7 @@ uint16_t crc16(const uint8_t* bytes, size_t n) {
   return crc;
 }
 
-std::vector<uint8_t> psdu_bytes(const Desc& d, const uint8_t* txbuf, uint8_t seq) {
+std::vector<uint8_t> psdu_bytes(const Desc& d, const uint8_t* txbuf, uint8_t seq, const Poll* poll) {
   std::vector<uint8_t> psdu;
   int p = d.psdu_len;
   int h = d.auto_hdr ? 3 : 0;
@@ -192,6 +200,15 @@ std::vector<uint8_t> psdu_bytes(const Desc& d, const uint8_t* txbuf, uint8_t seq
     psdu.push_back(seq);
   }
   for (int k = 0; k < p - 2 - h; k++) psdu.push_back(txbuf[k]);
+
+  // Response block over the buffer's bytes, ahead of the FCS
+  if (d.timing == kResponse && d.resp_enable && poll) {
+    std::array<uint8_t, 12> block = response_block(d, *poll);
+    for (int k = 0; k < kResponseBlockBytes; k++) {
+      size_t at = static_cast<size_t>(d.resp_offset + k);
+      if (at < psdu.size()) psdu[at] = block[static_cast<size_t>(k)];
+    }
+  }
   uint16_t fcs = crc16(psdu.data(), psdu.size());
   psdu.push_back(static_cast<uint8_t>(fcs & 0xFF));
   psdu.push_back(static_cast<uint8_t>(fcs >> 8));
@@ -277,10 +294,11 @@ std::vector<std::array<uint8_t, 2>> conv_encode(const std::vector<uint8_t>& symb
   return coded;
 }
 
-std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq) {
+std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq, const Poll* poll) {
   std::vector<int8_t> chips;
   // Count slot mode as valid, because a slot frame can only have been pushed with the timer on
   if (!desc_valid(d, true)) return chips;
+  if (d.timing == kResponse && d.resp_enable && !poll) return chips;
 
   // Preamble and SFD
   std::vector<int8_t> symbol = preamble_symbol(d.code_index);
@@ -298,7 +316,7 @@ std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq
   Scrambler scr{static_cast<uint32_t>(d.scr_seed) & 0x7FFF};
   append_data_symbols(chips, conv_encode(phr_symbols(d)), phr_sym_chips(d.sym_len), d.burst_mode, scr);
   if (d.psdu_len > 0) {
-    std::vector<uint8_t> coded = payload_symbols(psdu_bytes(d, txbuf, seq));
+    std::vector<uint8_t> coded = payload_symbols(psdu_bytes(d, txbuf, seq, poll));
     append_data_symbols(chips, conv_encode(coded), sym_chips(d.sym_len), d.burst_mode, scr);
   }
 
@@ -442,6 +460,47 @@ bool is_late_for(const Desc& d, uint64_t t_r, uint64_t t_dec, const AfeState& s)
   uint64_t dist = (t_first - t_dec) & kTimeMask;
   uint64_t min_dist = static_cast<uint64_t>(kLeadFixed + lead_need(d, s)) * kUnitsPerCycle;
   return dist >= (uint64_t{1} << 39) || dist < min_dist;
+}
+
+uint64_t response_t_r(const Desc& d, uint64_t t_p) { return (t_p + d.sched_time) & kTimeMask; }
+
+uint64_t response_rmarker_time(const Desc& d, uint64_t t_p) { return (t_p + d.sched_time - d.antd) & kTimeMask; }
+
+uint64_t response_t_first(const Desc& d, uint64_t t_p) {
+  return (response_rmarker_time(d, t_p) - frame_span_units(d)) & kTimeMask;
+}
+
+bool response_late(const Desc& d, uint64_t t_p, uint64_t t_dec, const AfeState& s) {
+  uint64_t dist = (response_t_first(d, t_p) - t_dec) & kTimeMask;
+  uint64_t min_dist = static_cast<uint64_t>(kLeadFixed + lead_need(d, s)) * kUnitsPerCycle;
+  return dist >= (uint64_t{1} << 39) || dist < min_dist;
+}
+
+std::array<uint8_t, 12> response_block(const Desc& d, const Poll& poll) {
+  std::array<uint8_t, 12> block{};
+  uint64_t t_p = poll.time & kTimeMask;
+  uint64_t t_r = response_t_r(d, t_p);
+
+  // Sign-extend the 12-bit estimate to 16 bits
+  int cfo = poll.cfo & 0xFFF;
+  if (cfo & 0x800) cfo -= 0x1000;
+  uint16_t wide = static_cast<uint16_t>(cfo);
+  for (int k = 0; k < 5; k++) {
+    block[static_cast<size_t>(k)] = static_cast<uint8_t>(t_p >> (8 * k));
+    block[static_cast<size_t>(5 + k)] = static_cast<uint8_t>(t_r >> (8 * k));
+  }
+  block[10] = static_cast<uint8_t>(wide & 0xFF);
+  block[11] = static_cast<uint8_t>(wide >> 8);
+  return block;
+}
+
+Desc placement_view(const Desc& d, uint64_t t_p) {
+  Desc view = d;
+  view.timing = kAtTime;
+  view.antd = 0;
+  view.sched_time = response_rmarker_time(d, t_p);
+  view.resp_enable = false;
+  return view;
 }
 
 uint64_t t_first_immediate(const Desc& d, uint64_t t_dec, const AfeState& s) {

@@ -10,10 +10,10 @@
 namespace al {
 
 // Timing modes, symbol-length codes and burst modes of the descriptor
-enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2 };
+enum Timing : int { kImmediate = 0, kAtTime = 1, kAtSlot = 2, kResponse = 3 };
 enum SymLen : int { kSym512 = 0, kSym128 = 1, kSym32 = 2 };
 enum Burst : int { kPrf62 = 0, kPrf124 = 1 };
-enum RecStatus : int { kSent = 0, kLate = 1, kAborted = 2, kFlushed = 3, kUnderrun = 4 };
+enum RecStatus : int { kSent = 0, kLate = 1, kAborted = 2, kFlushed = 3, kUnderrun = 4, kNoPoll = 5 };
 enum StsMode : int { kStsOff = 0, kStsBeforePhr = 1, kStsAfterPayload = 2 };
 enum TestMode : int { kTestOff = 0, kTestCw = 1, kTestPn = 2, kTestRepeat = 3 };
 
@@ -21,6 +21,9 @@ constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 constexpr int kLeadFixed = 128;
 constexpr int kUnitsPerCycle = 80;
 constexpr int kPreambleSymbolUnits = 32512;
+constexpr int kPollArmLatency = 1;
+constexpr int kResponseBlockBytes = 12;
+constexpr int kPollCfoBits = 12;
 
 struct Desc {
   int timing = kAtTime;
@@ -45,15 +48,24 @@ struct Desc {
   uint16_t scr_seed = 1;
   std::array<uint16_t, 3> lead{};  // tx, pa, lo
   std::array<uint16_t, 3> lag{};
+  bool resp_enable = false;  // D_RESPONSE
+  int resp_offset = 0;
 };
 
-// Push check: true when the specification accepts the staged fields; slot_on is the slot timer's state
-bool desc_valid(const Desc& d, bool slot_on = false);
+// The latched window outcome that triggers a response; cfo is the signed 12-bit estimate
+struct Poll {
+  uint64_t time = 0;
+  int cfo = 0;
+};
+
+// Push check: true when the specification accepts the staged fields; slot_on is the slot timer's state and
+// repeat_mode is TEST_CTRL.MODE = 3
+bool desc_valid(const Desc& d, bool slot_on = false, bool repeat_mode = false);
 
 // Building blocks, each exactly as the interface specification defines it
 std::vector<int8_t> preamble_symbol(int code_index);  // 508 chips
 uint16_t crc16(const uint8_t* bytes, size_t n);
-std::vector<uint8_t> psdu_bytes(const Desc& d, const uint8_t* txbuf, uint8_t seq);
+std::vector<uint8_t> psdu_bytes(const Desc& d, const uint8_t* txbuf, uint8_t seq, const Poll* poll = nullptr);
 uint32_t phr_bits(const Desc& d);
 std::vector<uint8_t> rs_parity(const std::vector<uint8_t>& data);  // 8 symbols, r7 first
 std::vector<uint8_t> payload_symbols(const std::vector<uint8_t>& psdu);  // coded, data and parity
@@ -61,8 +73,8 @@ std::vector<uint8_t> phr_symbols(const Desc& d);  // 12 coded symbols
 std::vector<std::array<uint8_t, 2>> conv_encode(const std::vector<uint8_t>& symbols);  // {g0, g1} per bit, tail included
 
 // Chips of a whole frame (+1, 0 or -1), first chip first, or none when desc_valid(d, true) refuses d.
-// Byte k of the frame's TX buffer is txbuf[k].
-std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq);
+// Byte k of the frame's TX buffer is txbuf[k]. A response with D_RESPONSE.ENABLE needs its trigger.
+std::vector<int8_t> frame_chips(const Desc& d, const uint8_t* txbuf, uint8_t seq, const Poll* poll = nullptr);
 size_t rmarker_chip_index(const Desc& d);  // first chip after the SFD
 
 // Chips of the preamble, SFD, PHR and payload, from the frame format table
@@ -97,6 +109,15 @@ struct AfeState {
 };
 int lead_need(const Desc& d, const AfeState& s);
 bool is_late(const Desc& d, uint64_t t_dec, const AfeState& s);
+
+// Response mode: D_TIME holds the reply delay D. The RMARKER is placed on the lane bus at T_p + D - T_antd,
+// and T_r = T_p + D is both the record's timestamp and the inserted value.
+uint64_t response_t_r(const Desc& d, uint64_t t_p);
+uint64_t response_rmarker_time(const Desc& d, uint64_t t_p);
+uint64_t response_t_first(const Desc& d, uint64_t t_p);
+bool response_late(const Desc& d, uint64_t t_p, uint64_t t_dec, const AfeState& s);
+std::array<uint8_t, 12> response_block(const Desc& d, const Poll& poll);  // T_p, T_r, estimate, LSB first
+Desc placement_view(const Desc& d, uint64_t t_p);                         // at-time frame placed as the response
 
 // Immediate frame, placed from the decision cycle
 uint64_t t_first_immediate(const Desc& d, uint64_t t_dec, const AfeState& s);

@@ -373,7 +373,8 @@ void test_validity() {
   const Case cases[] = {
       {"immediate", [](al::Desc& d) { d.timing = 0; }, true},
       {"slot mode", [](al::Desc& d) { d.timing = 2; }, false},
-      {"timing 3", [](al::Desc& d) { d.timing = 3; }, false},
+      {"response mode", [](al::Desc& d) { d.timing = 3; }, true},
+      {"response block at time", [](al::Desc& d) { d.resp_enable = true; d.resp_offset = 3; }, false},
       {"PSDU 0", [](al::Desc& d) { d.psdu_len = 0; }, true},
       {"PSDU 1", [](al::Desc& d) { d.psdu_len = 1; d.auto_hdr = false; }, false},
       {"PSDU 2", [](al::Desc& d) { d.psdu_len = 2; d.auto_hdr = false; }, true},
@@ -405,13 +406,15 @@ void test_validity() {
   }
   check(al::frame_chips(frame_desc(1, 1, 0, 16, false), nullptr, 0).empty(), "refused descriptor has no chips");
 
-  // Slot mode depends on the timer, timing 3 never passes
+  // Slot mode depends on the timer, response mode on the test mode
   al::Desc slot = good;
   slot.timing = al::kAtSlot;
   check(!al::desc_valid(slot, false), "push check: slot mode with the timer off");
   check(al::desc_valid(slot, true), "push check: slot mode with the timer on");
   slot.timing = 3;
-  check(!al::desc_valid(slot, true), "push check: timing 3 with the timer on");
+  check(al::desc_valid(slot, true), "push check: response mode with the timer on");
+  check(!al::desc_valid(slot, false, true), "push check: response mode in repeated-frame mode");
+  check(al::desc_valid(good, false, true), "push check: at-time frame in repeated-frame mode");
   slot = good;
   slot.sts_mode = 3;
   check(!al::desc_valid(slot, true), "push check: STS mode 3 with the timer on");
@@ -980,6 +983,184 @@ void test_test_modes() {
 
 }  // namespace
 
+// Response block of the interface specification, built byte by byte
+std::array<uint8_t, 12> spec_block(uint64_t t_p, uint64_t delay, int cfo12) {
+  std::array<uint8_t, 12> block{};
+  uint64_t t_r = (t_p + delay) % (uint64_t{1} << 40);
+  int value = cfo12 >= 2048 ? cfo12 - 4096 : cfo12;
+  unsigned wide = static_cast<unsigned>(value < 0 ? value + 65536 : value);
+  for (int k = 0; k < 5; k++) {
+    block[static_cast<size_t>(k)] = static_cast<uint8_t>((t_p / (uint64_t{1} << (8 * k))) % 256);
+    block[static_cast<size_t>(5 + k)] = static_cast<uint8_t>((t_r / (uint64_t{1} << (8 * k))) % 256);
+  }
+  block[10] = static_cast<uint8_t>(wide % 256);
+  block[11] = static_cast<uint8_t>(wide / 256);
+  return block;
+}
+
+al::Desc response_desc(int p, bool hdr, int offset, uint64_t delay, uint16_t antd) {
+  al::Desc d = frame_desc(p, 1, 0, 32, hdr);
+  d.timing = al::kResponse;
+  d.sched_time = delay;
+  d.antd = antd;
+  d.resp_enable = true;
+  d.resp_offset = offset;
+  return d;
+}
+
+void test_response() {
+  std::printf("poll response\n");
+  const uint64_t wrap = uint64_t{1} << 40;
+
+  // Push checks of the block
+  struct Case {
+    const char* name;
+    int p;
+    bool hdr;
+    int offset;
+    bool enable;
+    int timing;
+    bool valid;
+  };
+  const Case cases[] = {
+      {"block at offset 0 without header", 14, false, 0, true, 3, true},
+      {"block ending at the FCS", 14, false, 0, true, 3, true},
+      {"block one byte into the FCS", 14, false, 1, true, 3, false},
+      {"PSDU 13 too short for the block", 13, false, 0, true, 3, false},
+      {"last legal offset of a 1023-byte PSDU", 1023, false, 1009, true, 3, true},
+      {"one past the last legal offset", 1023, false, 1010, true, 3, false},
+      {"block over the header", 20, true, 2, true, 3, false},
+      {"block right after the header", 20, true, 3, true, 3, true},
+      {"header, last legal offset", 20, true, 6, true, 3, true},
+      {"header, one past the last legal offset", 20, true, 7, true, 3, false},
+      {"response without block in a blink", 0, false, 0, false, 3, true},
+      {"block in a blink", 0, false, 0, true, 3, false},
+      {"block in an immediate frame", 20, false, 0, true, 0, false},
+      {"block in an at-time frame", 20, false, 0, true, 1, false},
+      {"block in a slot frame", 20, false, 0, true, 2, false},
+      {"offset without ENABLE in an at-time frame", 20, false, 700, false, 1, true},
+  };
+  for (const Case& c : cases) {
+    al::Desc d = response_desc(c.p, c.hdr, c.offset, 1000000, 0);
+    d.resp_enable = c.enable;
+    d.timing = c.timing;
+    check(al::desc_valid(d, true) == c.valid, std::string("response push check: ") + c.name);
+  }
+
+  // Block bytes against the byte layout, estimate sign-extended
+  std::mt19937_64 rng(41);
+  bool block_ok = true;
+  for (int trial = 0; trial < 2000; trial++) {
+    uint64_t t_p = rng() % wrap;
+    uint64_t delay = trial < 1000 ? rng() % wrap : wrap - 1 - rng() % 100000;
+    int cfo = static_cast<int>(rng() % 4096);
+    if (trial % 7 == 0) cfo = trial % 2 ? 2048 : 2047;
+    al::Desc d = response_desc(40, true, 5, delay, 0);
+    al::Poll poll{t_p, cfo >= 2048 ? cfo - 4096 : cfo};
+    block_ok = block_ok && al::response_block(d, poll) == spec_block(t_p, delay, cfo);
+  }
+  check(block_ok, "response block holds T_p, T_p + D and the estimate, LSB first");
+  al::Desc known = response_desc(40, false, 0, 0x0000000100, 0);
+  std::array<uint8_t, 12> fixed = {0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0xFF, 0x00, 0x00, 0x00, 0x00, 0x00, 0xF8};
+  check(al::response_block(known, al::Poll{0xFFFFFFFFFF, -2048}) == fixed,
+        "response block of T_p = 2^40 - 1, D = 256, estimate -2048");
+
+  // PSDU: the block replaces the buffer's bytes at the offset, the FCS covers it, the buffer keeps its bytes
+  std::vector<uint8_t> txbuf(1024);
+  for (size_t i = 0; i < txbuf.size(); i++) txbuf[i] = static_cast<uint8_t>(i * 13 + 5);
+  std::vector<uint8_t> kept = txbuf;
+  bool psdu_ok = true, chips_ok = true, fcs_ok = true;
+  for (int trial = 0; trial < 60; trial++) {
+    bool hdr = trial % 2;
+    int p = 14 + 3 * hdr + static_cast<int>(rng() % 200);
+    int first = hdr ? 3 : 0;
+    int offset = first + static_cast<int>(rng() % static_cast<uint64_t>(p - 2 - 12 - first + 1));
+    if (trial == 2) offset = p - 14;
+    al::Desc d = response_desc(p, hdr, offset, rng() % wrap, static_cast<uint16_t>(rng()));
+    al::Poll poll{rng() % wrap, static_cast<int>(rng() % 4096) - 2048};
+    uint8_t seq = static_cast<uint8_t>(rng());
+    std::vector<uint8_t> got = al::psdu_bytes(d, txbuf.data(), seq, &poll);
+    std::array<uint8_t, 12> block = spec_block(poll.time, d.sched_time, poll.cfo & 0xFFF);
+
+    // Expected PSDU from the frame format, built here
+    std::vector<uint8_t> want;
+    if (hdr) want = {0xEF, 0xBE, seq};
+    for (int k = 0; k < p - 2 - first; k++) want.push_back(txbuf[static_cast<size_t>(k)]);
+    for (int k = 0; k < 12; k++) want[static_cast<size_t>(offset + k)] = block[static_cast<size_t>(k)];
+    uint16_t crc = 0;
+    for (uint8_t byte : want) {
+      crc ^= byte;
+      for (int b = 0; b < 8; b++) crc = (crc & 1) ? static_cast<uint16_t>((crc >> 1) ^ 0x8408) : static_cast<uint16_t>(crc >> 1);
+    }
+    want.push_back(static_cast<uint8_t>(crc));
+    want.push_back(static_cast<uint8_t>(crc >> 8));
+    psdu_ok = psdu_ok && got == want;
+    fcs_ok = fcs_ok && al::crc16(got.data(), got.size()) == 0;
+
+    // Chips equal those of an at-time frame whose buffer holds the block
+    std::vector<uint8_t> patched = txbuf;
+    for (int k = 0; k < 12; k++) patched[static_cast<size_t>(offset - first + k)] = block[static_cast<size_t>(k)];
+    al::Desc plain = d;
+    plain.timing = al::kAtTime;
+    plain.resp_enable = false;
+    chips_ok = chips_ok && al::frame_chips(d, txbuf.data(), seq, &poll) == al::frame_chips(plain, patched.data(), seq);
+  }
+  check(psdu_ok, "response PSDU carries the block at its offset");
+  check(fcs_ok, "response FCS covers the block");
+  check(chips_ok, "response chips equal an at-time frame's over the patched buffer");
+  check(txbuf == kept, "response leaves the buffer unchanged");
+  al::Desc bare = response_desc(20, false, 0, 100000, 0);
+  check(al::frame_chips(bare, txbuf.data(), 0).empty(), "response with a block needs its trigger");
+  bare.resp_enable = false;
+  al::Desc bare_plain = bare;
+  bare_plain.timing = al::kAtTime;
+  check(!al::frame_chips(bare, txbuf.data(), 0).empty() &&
+            al::frame_chips(bare, txbuf.data(), 0) == al::frame_chips(bare_plain, txbuf.data(), 0),
+        "response without a block sends the buffer as it is");
+
+  // Timing: RMARKER at T_p + D - T_antd, T_r = T_p + D, T_first (R + 8) * 32512 earlier, all mod 2^40
+  bool time_ok = true;
+  for (int trial = 0; trial < 2000; trial++) {
+    uint64_t t_p = trial < 500 ? wrap - 1 - rng() % 5000000 : rng() % wrap;
+    uint64_t delay = rng() % (uint64_t{1} << (trial % 40 + 1));
+    uint16_t antd = static_cast<uint16_t>(rng());
+    al::Desc d = response_desc(30, false, 0, delay, antd);
+    d.preamble_len = 16 + static_cast<int>(rng() % 1009);
+    int64_t marker = static_cast<int64_t>(t_p) + static_cast<int64_t>(delay) - antd;
+    int64_t first = marker - static_cast<int64_t>(d.preamble_len + 8) * 32512;
+    auto mod = [&](int64_t x) { return static_cast<uint64_t>(((x % static_cast<int64_t>(wrap)) + static_cast<int64_t>(wrap)) % static_cast<int64_t>(wrap)); };
+    time_ok = time_ok && al::response_rmarker_time(d, t_p) == mod(marker) &&
+              al::response_t_r(d, t_p) == mod(static_cast<int64_t>(t_p) + static_cast<int64_t>(delay)) &&
+              al::response_t_first(d, t_p) == mod(first);
+    al::Desc view = al::placement_view(d, t_p);
+    time_ok = time_ok && al::t_first_from_t_r(view, al::t_r_at_time(view)) == mod(first);
+  }
+  check(time_ok, "response RMARKER, T_r and T_first across the wrap");
+
+  // Late rule on T_first: on time with no unit to spare, LATE one unit below and in the past
+  bool late_ok = true;
+  for (int trial = 0; trial < 500; trial++) {
+    al::Desc d = response_desc(30, false, 0, 0, static_cast<uint16_t>(rng()));
+    d.preamble_len = 16 + static_cast<int>(rng() % 1009);
+    for (int e = 0; e < 3; e++) d.lead[e] = static_cast<uint16_t>(rng() % 4096);
+    al::AfeState s;
+    int need = std::max({static_cast<int>(d.lead[0]), static_cast<int>(d.lead[1]), static_cast<int>(d.lead[2])});
+    uint64_t t_dec = (rng() % wrap) & ~uint64_t{15};
+    uint64_t t_p = rng() % wrap;
+    uint64_t least = ((t_dec + static_cast<uint64_t>(128 + need) * 80 + static_cast<uint64_t>(d.preamble_len + 8) * 32512 +
+                       d.antd - t_p) % wrap);
+    d.sched_time = least;
+    late_ok = late_ok && !al::response_late(d, t_p, t_dec, s);
+    d.sched_time = (least + wrap - 1) % wrap;
+    late_ok = late_ok && al::response_late(d, t_p, t_dec, s);
+    d.sched_time = (least + (uint64_t{1} << 39) - 1 - static_cast<uint64_t>(128 + need) * 80) % wrap;
+    late_ok = late_ok && !al::response_late(d, t_p, t_dec, s);
+    d.sched_time = (least + (uint64_t{1} << 39) - static_cast<uint64_t>(128 + need) * 80) % wrap;
+    late_ok = late_ok && al::response_late(d, t_p, t_dec, s);
+  }
+  check(late_ok, "response late rule at the least reply delay and at 2^39");
+}
+
 int main(int argc, char** argv) {
   if (argc != 3) {
     std::fprintf(stderr, "usage: al_model_test BUILD_DIR COEF_TABLE\n");
@@ -999,6 +1180,7 @@ int main(int argc, char** argv) {
   test_airtime();
   test_slot();
   test_test_modes();
+  test_response();
   test_shaper(argv[1], argv[2]);
   std::printf("%d passed, %d failed\n", g_passed, g_failed);
   return g_failed ? 1 : 0;
