@@ -54,6 +54,7 @@ constexpr uint32_t kDScrambler = AL_D_SCRAMBLER_OFFSET;
 constexpr uint32_t kDTxEn = AL_D_TX_EN_OFFSET;
 constexpr uint32_t kDPaEn = AL_D_PA_EN_OFFSET;
 constexpr uint32_t kDLoEn = AL_D_LO_EN_OFFSET;
+constexpr uint32_t kDResponse = AL_D_RESPONSE_OFFSET;
 constexpr uint32_t kDescPush = AL_DESC_PUSH_OFFSET;
 constexpr uint32_t kQueueStatus = AL_QUEUE_STATUS_OFFSET;
 constexpr uint32_t kRecStatus = AL_REC_STATUS_OFFSET;
@@ -73,6 +74,7 @@ constexpr uint32_t kStatusBuf0 = AL_STATUS_BUF_OWNED(0);
 constexpr uint32_t kStatusBuf1 = AL_STATUS_BUF_OWNED(1);
 constexpr uint32_t kStatusSlotOn = AL_STATUS_SLOT_ON;
 constexpr uint32_t kStatusTestActive = AL_STATUS_TEST_ACTIVE;
+constexpr uint32_t kStatusResponse = AL_STATUS_RESPONSE;
 
 // SLOT_CTRL and TEST_CTRL
 constexpr uint32_t kSlotEnable = AL_SLOT_CTRL_ENABLE;
@@ -82,6 +84,7 @@ constexpr int kModeOff = AL_TEST_OFF;
 constexpr int kModeCw = AL_TEST_CW;
 constexpr int kModePn = AL_TEST_PN;
 constexpr int kModeRepeat = AL_TEST_REPEAT;
+constexpr int kTimingResponse = AL_TIMING_RESPONSE;
 
 // IRQ_STATUS and IRQ_ENABLE
 constexpr uint32_t kIrqDone = AL_IRQ_DONE;
@@ -99,8 +102,9 @@ constexpr uint32_t kErrRecordOvf = AL_ERROR_RECORD_OVF;
 constexpr uint32_t kErrUnderrun = AL_ERROR_UNDERRUN;
 constexpr uint32_t kErrSlotRefused = AL_ERROR_SLOT_REFUSED;
 constexpr uint32_t kErrModeRefused = AL_ERROR_MODE_REFUSED;
+constexpr uint32_t kErrResponseBusy = AL_ERROR_RESPONSE_BUSY;
 constexpr uint32_t kErrAll = kErrPushInvalid | kErrPushFull | kErrTimeLoadBusy | kErrBufOwned | kErrBadAccess |
-                             kErrRecordOvf | kErrUnderrun | kErrSlotRefused | kErrModeRefused;
+                             kErrRecordOvf | kErrUnderrun | kErrSlotRefused | kErrModeRefused | kErrResponseBusy;
 
 // Access kinds, and the bits of each register that keep a written value
 enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
@@ -163,6 +167,7 @@ inline constexpr Register kRegisters[] = {
     {kDTxEn, "D_TX_EN", Access::kReadWrite, kEnMask},
     {kDPaEn, "D_PA_EN", Access::kReadWrite, kEnMask},
     {kDLoEn, "D_LO_EN", Access::kReadWrite, kEnMask},
+    {kDResponse, "D_RESPONSE", Access::kReadWrite, AL_D_RESPONSE_ENABLE | AL_D_RESPONSE_OFFSET_MASK},
     {kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
     {kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
     {kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
@@ -180,7 +185,7 @@ constexpr const Register* find_register(uint32_t address) {
 
 // Staging registers, the first to the last word that DESC_PUSH latches
 constexpr uint32_t kStagingFirst = kDTiming;
-constexpr uint32_t kStagingLast = kDLoEn;
+constexpr uint32_t kStagingLast = kDResponse;
 constexpr size_t kStagingCount = (kStagingLast - kStagingFirst) / 4 + 1;
 
 constexpr bool is_staging(uint32_t address) { return address >= kStagingFirst && address <= kStagingLast; }
@@ -189,6 +194,7 @@ constexpr bool is_staging(uint32_t address) { return address >= kStagingFirst &&
 constexpr int kRecLate = AL_REC_LATE;
 constexpr int kRecAborted = AL_REC_ABORTED;
 constexpr int kRecFlushed = AL_REC_FLUSHED;
+constexpr int kRecNoPoll = AL_REC_NO_POLL;
 constexpr int kQueueDepth = AL_QUEUE_DEPTH;
 constexpr int kRecordDepth = AL_RECORD_DEPTH;
 

@@ -15,6 +15,7 @@ namespace host {
 
 // Bench constants beside the register map
 constexpr int kRepeatPushWait = 4;
+constexpr size_t kDescBits = 478;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 constexpr uint64_t kHalfRange = uint64_t{1} << 39;
 constexpr uint64_t kEnableLead = 64 * 80;
@@ -47,17 +48,24 @@ struct Staging {
   int buffer() const { return (get(txreg::kDFrame) >> 12) & 1; }
   int timing() const { return get(txreg::kDTiming) & 3; }
 
-  bool valid(bool slot_on) const {
+  bool valid(bool slot_on, bool repeat_mode) const {
     uint32_t psdu = get(txreg::kDFrame) & 0x3FF;
     bool autohdr = (get(txreg::kDFrame) >> 16) & 1;
     uint32_t phy = get(txreg::kDPhy);
     uint32_t r = get(txreg::kDPreamble) & 0x7FF;
-    if (timing() == 3 || (timing() == 2 && !slot_on)) return false;
+    if ((timing() == 2 && !slot_on) || (timing() == 3 && repeat_mode)) return false;
     if (psdu == 1 || (autohdr && psdu >= 1 && psdu <= 4)) return false;
     if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return false;
     if (r < 16 || r > 1024) return false;
     if ((get(txreg::kDSts) & 3) == 3 || ((get(txreg::kDSts) >> 4) & 3) == 3) return false;
     if ((get(txreg::kDScrambler) & 0x7FFF) == 0) return false;
+
+    // Response block after the header and before the FCS, in response mode only
+    const uint32_t response = get(txreg::kDResponse);
+    if (response & AL_D_RESPONSE_ENABLE) {
+      const uint32_t offset = (response & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT;
+      if (timing() != 3 || offset + 14 > psdu || (autohdr && offset < 3)) return false;
+    }
     return true;
   }
 
@@ -113,6 +121,8 @@ struct Staging {
       put(get(off) & 0xFFF, 12);
       put((get(off) >> 16) & 0xFFF, 12);
     }
+    put(get(txreg::kDResponse) & AL_D_RESPONSE_ENABLE, 1);
+    put((get(txreg::kDResponse) & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT, 10);
     return bits;
   }
 };
@@ -169,6 +179,7 @@ struct In {
   bool slot_pending = false;
   bool test_active = false;
   bool repeat_active = false;
+  bool response_active = false;  // a response queued or armed, from the bench
   bool release = false;
   int release_buffer = 0;
 };
@@ -202,7 +213,7 @@ struct Out {
 
 // Events the bench counts to show that a rule was exercised
 struct Seen {
-  long bad_access = 0, buf_owned = 0, push_full = 0, push_invalid = 0, push_ok = 0;
+  long bad_access = 0, buf_owned = 0, push_full = 0, push_invalid = 0, push_ok = 0, response_busy = 0;
   long push_full_at_pop = 0, time_load_taken = 0, time_load_busy = 0, seq_write_at_pop = 0;
   long w1c_meets_set = 0, pop_meets_write = 0, pop_meets_write_full = 0, overflow = 0, flush_records = 0, flush_at_pop = 0;
   long read_waits = 0, narrow_writes = 0, word_writes_then_read = 0, reset_held = 0, irq_high = 0;
@@ -245,7 +256,7 @@ class Model {
     o.irq = (irq_status_ & irq_enable_) != 0;
     o.abort = abort_q_;
     o.desc_valid = !queue_.empty();
-    o.desc = queue_.empty() ? std::vector<bool>(467, false) : queue_.front().pack();
+    o.desc = queue_.empty() ? std::vector<bool>(kDescBits, false) : queue_.front().pack();
     o.seq = seq_;
     if (builder_q_) {
       o.buf_rd_data = mem[builder_sel_][builder_addr_];
@@ -342,16 +353,21 @@ class Model {
         } else if (dp_.write) {
           if (off == txreg::kDescPush) {
             const bool short_interval = repeat_first_ && taken_interval_ < staging_.airtime();
+            const bool repeat_mode = mode_ == txreg::kModeRepeat;
             if (queue_.size() == txreg::kQueueDepth) {
               err_set |= txreg::kErrPushFull;
               start_error(o);
               seen.push_full++;
               if (in.desc_pop) seen.push_full_at_pop++;
-            } else if (!staging_.valid(slot_on_) || short_interval) {
+            } else if (!staging_.valid(slot_on_, repeat_mode) || short_interval) {
               err_set |= txreg::kErrPushInvalid;
               start_error(o);
               seen.push_invalid++;
-              if (short_interval && staging_.valid(slot_on_)) seen.airtime_refused++;
+              if (short_interval && staging_.valid(slot_on_, repeat_mode)) seen.airtime_refused++;
+            } else if (staging_.timing() == 3 && in.response_active) {
+              err_set |= txreg::kErrResponseBusy;
+              start_error(o);
+              seen.response_busy++;
             } else {
               push = true;
               seen.push_ok++;
@@ -685,7 +701,8 @@ class Model {
       case txreg::kStatus:
         return (busy ? txreg::kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
                (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0) |
-               (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0);
+               (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0) |
+               (in.response_active ? txreg::kStatusResponse : 0);
       case txreg::kIrqStatus: return irq_status_;
       case txreg::kIrqEnable: return irq_enable_;
       case txreg::kError: return error_;
