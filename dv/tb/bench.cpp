@@ -29,7 +29,7 @@ int8_t lane_of(const Array& bus, int l) {
 }
 
 const char* status_name(int status) {
-  static const char* names[] = {"SENT", "LATE", "ABORTED", "FLUSHED", "UNDERRUN", "?5", "?6", "?7"};
+  static const char* names[] = {"SENT", "LATE", "ABORTED", "FLUSHED", "UNDERRUN", "NO_POLL", "?6", "?7"};
   return names[status & 7];
 }
 
@@ -42,6 +42,10 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, const std::string& name)
   top_->i_hsel = 0;
   top_->i_htrans = kIdle;
   top_->i_hready = 1;
+  top_->i_poll_valid = 0;
+  top_->i_poll_match = 0;
+  top_->i_poll_time = 0;
+  top_->i_poll_cfo = 0;
   top_->eval();
 
   // Reset, then clear both buffers, which reset leaves as they were
@@ -78,6 +82,7 @@ void Bench::tick() {
   }
 
   top_->i_clk = 0;
+  drive_poll();
   sample_bus();
   monitor();
   top_->i_clk = 1;
@@ -158,6 +163,60 @@ void Bench::monitor() {
   check_protocol();
 }
 
+// Window outcomes
+
+void Bench::poll_at(uint64_t cycle, bool match, uint64_t time, int cfo) {
+  if (cycle < cycle_) {
+    fail("window outcome planned for cycle %llu, which has passed", static_cast<unsigned long long>(cycle));
+    return;
+  }
+  PollEvent e;
+  e.cycle = cycle;
+  e.match = match;
+  e.time = time & kTimeMask;
+  e.cfo = cfo;
+  auto at = std::upper_bound(polls_.begin(), polls_.end(), e,
+                             [](const PollEvent& a, const PollEvent& b) { return a.cycle < b.cycle; });
+  polls_.insert(at, e);
+}
+
+// Drive this cycle's outcome, or zeros (random values with noise on) while i_poll_valid is low
+void Bench::drive_poll() {
+  bool valid = !polls_.empty() && polls_.front().cycle == cycle_;
+  if (valid) {
+    PollEvent e = polls_.front();
+    polls_.erase(polls_.begin());
+    if (!polls_.empty() && polls_.front().cycle == cycle_) fail("two window outcomes planned for one cycle");
+    top_->i_poll_valid = 1;
+    top_->i_poll_match = e.match ? 1 : 0;
+    top_->i_poll_time = e.time;
+    top_->i_poll_cfo = static_cast<uint16_t>(e.cfo) & 0xFFF;
+    poll_history_.push_back(e);
+    return;
+  }
+  top_->i_poll_valid = 0;
+  if (poll_noise_) {
+    top_->i_poll_match = rng_() & 1;
+    top_->i_poll_time = rng_() & kTimeMask;
+    top_->i_poll_cfo = rng_() & 0xFFF;
+  } else {
+    top_->i_poll_match = 0;
+    top_->i_poll_time = 0;
+    top_->i_poll_cfo = 0;
+  }
+}
+
+// The first outcome after a response's push, before any reset that followed it
+bool Bench::latched_outcome(const Frame& f, PollEvent* event) const {
+  for (const PollEvent& e : poll_history_) {
+    if (e.cycle <= f.push_cycle) continue;
+    if (poll_reset_cycle_ > f.push_cycle && e.cycle >= poll_reset_cycle_) return false;
+    if (event) *event = e;
+    return true;
+  }
+  return false;
+}
+
 void Bench::run_until(uint64_t target) {
   while (cycle_ < target) {
     uint64_t step = std::min<uint64_t>(target - cycle_, 256);
@@ -194,6 +253,7 @@ void Bench::reset_bookkeeping() {
   slot_on_ = false;
   queue_held_ = false;
   set_push_waits(0);
+  poll_reset_cycle_ = reset_start_;
 }
 
 void Bench::reset_with_transfers(int cycles, std::vector<Beat>& beats) {
@@ -249,6 +309,8 @@ void Bench::stage(const al::Desc& d) {
     ok &= write(reg::kDTxEn + 4 * static_cast<uint32_t>(e),
                 static_cast<uint32_t>(d.lead[e]) | (static_cast<uint32_t>(d.lag[e]) << 16));
   }
+  ok &= write(reg::kDResponse, (d.resp_enable ? AL_D_RESPONSE_ENABLE : 0u) |
+                                   (static_cast<uint32_t>(d.resp_offset) << AL_D_RESPONSE_OFFSET_SHIFT));
   if (!ok) fail("staging register write got ERROR");
 }
 
@@ -706,6 +768,7 @@ void Bench::check_batch() {
   int64_t next_hi = -1;
   int64_t on_air_c31 = -1;
   int64_t late_wait = -1;
+  bool blocked = false;
   for (size_t i : order) {
     Frame& f = frames_[i];
     if (f.expect == Expect::kFlushed || f.expect == Expect::kDropped) continue;
@@ -713,6 +776,32 @@ void Bench::check_batch() {
     if (!f.have_record && !cut) continue;
     al::Desc d = f.d;
     int status = cut ? -1 : f.record.status;
+
+    // A response takes the first outcome after its push; one cut before its outcome was never armed,
+    // and neither was anything queued behind it
+    bool response = f.d.timing == al::kResponse;
+    bool cancelled = false;
+    if (blocked) continue;
+    if (response) {
+      PollEvent outcome;
+      if (!latched_outcome(f, &outcome)) {
+        if (!cut) fail("response %zu has a %s record, but no window outcome followed its push", i, status_name(status));
+        blocked = true;
+        continue;
+      }
+      f.outcome_cycle = static_cast<int64_t>(outcome.cycle);
+      f.triggered = outcome.match;
+      f.poll.time = outcome.time;
+      f.poll.cfo = outcome.cfo;
+      if (f.triggered) d = al::placement_view(f.d, f.poll.time);
+      else cancelled = true;
+    }
+    if (!cut && status == al::kNoPoll && !cancelled) fail("frame %zu got NO_POLL, but it is no cancelled response", i);
+    if (!cut && cancelled && status != al::kNoPoll && status != al::kAborted)
+      fail("cancelled response %zu got %s, expected NO_POLL", i, status_name(status));
+    if (!cut && cancelled && f.record.ts != 0)
+      fail("cancelled response %zu %s timestamp 0x%010llx, expected 0", i, status_name(status),
+           static_cast<unsigned long long>(f.record.ts));
     bool immediate = d.timing == al::kImmediate;
     bool slot = d.timing == al::kAtSlot;
     bool at_time = d.timing == al::kAtTime;
@@ -722,6 +811,7 @@ void Bench::check_batch() {
 
     // Decision cycle, exact on an idle transmitter, else bounded by the predecessor
     int64_t earliest = static_cast<int64_t>(f.push_cycle) + kArmLatency + kDecideLatency;
+    if (response) earliest = std::max(earliest, f.outcome_cycle + kPollArmLatency + kDecideLatency);
     if (run) earliest = std::max(earliest, static_cast<int64_t>(run->enable_cycle) + kSlotReadyLatency + kDecideLatency);
     int64_t lo = std::max(earliest, next_lo);
     int64_t hi = std::max(earliest, next_hi);
@@ -788,6 +878,7 @@ void Bench::check_batch() {
       }
     }
     uint64_t t_r_sched = al::t_r_at_time(d);
+    uint64_t ts_want = response && !cancelled ? al::response_t_r(f.d, f.poll.time) : t_r_sched;
 
     al::AfeState dec_state;
     uint64_t t_dec = 0;
@@ -799,13 +890,15 @@ void Bench::check_batch() {
     // Status against the late rule and the test's expectation
     if (!cut) {
       if (status == al::kUnderrun) fail("frame %zu ended with UNDERRUN", i);
-      if (at_time && f.record.ts != t_r_sched)
+      if (at_time && f.record.ts != ts_want)
         fail("frame %zu %s timestamp 0x%010llx, expected T_r 0x%010llx", i, status_name(status),
-             static_cast<unsigned long long>(f.record.ts), static_cast<unsigned long long>(t_r_sched));
+             static_cast<unsigned long long>(f.record.ts), static_cast<unsigned long long>(ts_want));
       if (f.expect == Expect::kSent && status != al::kSent)
         fail("frame %zu expected SENT, got %s", i, status_name(status));
       if (f.expect == Expect::kLate && status != al::kLate)
         fail("frame %zu expected LATE, got %s", i, status_name(status));
+      if (f.expect == Expect::kNoPoll && status != al::kNoPoll)
+        fail("frame %zu expected NO_POLL, got %s", i, status_name(status));
       if (f.expect == Expect::kAborted && status != al::kAborted)
         fail("frame %zu expected ABORTED, got %s", i, status_name(status));
       if (f.expect == Expect::kEither && status != al::kSent && status != al::kLate)
@@ -889,7 +982,7 @@ void Bench::check_batch() {
     }
 
     // Bounds for the next armed frame
-    if (status == al::kLate) {
+    if (status == al::kLate || status == al::kNoPoll) {
       next_lo = lo + 1 + kDecideLatency;
       next_hi = hi + 12;
       late_wait = on_air_c31 > hi ? on_air_c31 : -1;
@@ -899,7 +992,8 @@ void Bench::check_batch() {
     }
 
     if (placed) {
-      std::vector<int8_t> chips = al::frame_chips(d, f.txbuf.data(), static_cast<uint8_t>(f.seq));
+      std::vector<int8_t> chips = response ? al::frame_chips(f.d, f.txbuf.data(), static_cast<uint8_t>(f.seq), &f.poll)
+                                           : al::frame_chips(d, f.txbuf.data(), static_cast<uint8_t>(f.seq));
       if (chips.empty()) {
         fail("frame %zu: the model refused its descriptor", i);
         continue;
@@ -1123,6 +1217,7 @@ void Bench::check_batch() {
   dump_path_.clear();
   extra_samples_.clear();
   for (auto& list : extra_windows_) list.clear();
+  poll_history_.clear();
   if (!quiet_)
     std::printf("  checked %zu frames, %zu records, %zu nonzero samples expected, %zu seen, %zu RMARKERs: %s\n", frames_count,
                 records_count, expected_count, seen_count, rm_count, failures_ > before ? "FAILED" : "ok");

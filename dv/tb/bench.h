@@ -33,6 +33,7 @@ constexpr int kCwLatency = 2;
 constexpr int kPnStartDelay = 32;
 constexpr int kPnStopBound = 24;
 constexpr int kRepeatPushWait = 4;
+constexpr int kPollArmLatency = 1;
 
 using ahb::Beat;
 using ahb::kBusy;
@@ -50,7 +51,15 @@ struct Record {
   uint64_t read_cycle = 0;
 };
 
-enum class Expect { kSent, kLate, kEither, kAborted, kAny, kFlushed, kCut, kDropped };
+enum class Expect { kSent, kLate, kEither, kAborted, kAny, kFlushed, kCut, kDropped, kNoPoll };
+
+// One window outcome on the i_poll_* inputs
+struct PollEvent {
+  uint64_t cycle = 0;
+  bool match = false;
+  uint64_t time = 0;
+  int cfo = 0;  // signed, 12 bits
+};
 
 struct Frame {
   al::Desc d;
@@ -66,6 +75,10 @@ struct Frame {
   int slot_run = -1;        // slot timer run in force at push
   int64_t arm_lo = -1;      // bounds on the arm cycle while a test mode holds the queue
   int64_t arm_hi = -1;
+  // Response: the outcome that its trigger latch takes, found by the scoreboard from the driven events
+  int64_t outcome_cycle = -1;
+  bool triggered = false;
+  al::Poll poll;
   // Filled by the scoreboard
   bool have_record = false;
   Record record;
@@ -138,6 +151,13 @@ class Bench : public ahb::Master<Bench, Val_uwb_tx> {
   uint32_t slot_ctrl_value(const al::SlotConfig& config) const;
   void check_slot_next(const char* what);
 
+  // Window outcomes, driven on i_poll_* in the cycle given; with noise the other inputs carry
+  // random values while i_poll_valid is low
+  void poll_at(uint64_t cycle, bool match, uint64_t time, int cfo);
+  void set_poll_noise(bool noise) { poll_noise_ = noise; }
+  const std::vector<PollEvent>& poll_history() const { return poll_history_; }
+  bool latched_outcome(const Frame& f, PollEvent* event) const;
+
   // Samples and enable windows that belong to no frame, such as CW and PN output
   void expect_samples(const std::vector<std::pair<int64_t, int8_t>>& samples);
   void expect_window(int e, int64_t start, int64_t end);
@@ -179,6 +199,7 @@ class Bench : public ahb::Master<Bench, Val_uwb_tx> {
   friend class ahb::Master<Bench, Val_uwb_tx>;
 
   void monitor();
+  void drive_poll();
   void reset_bookkeeping();
   std::vector<size_t> arm_order() const;
 
@@ -222,6 +243,12 @@ class Bench : public ahb::Master<Bench, Val_uwb_tx> {
   bool queue_held_ = false;
   std::vector<std::pair<int64_t, int8_t>> extra_samples_;
   std::array<std::vector<Window>, 3> extra_windows_;
+
+  // Window outcomes to drive and those driven in this batch
+  std::vector<PollEvent> polls_;
+  std::vector<PollEvent> poll_history_;
+  bool poll_noise_ = false;
+  uint64_t poll_reset_cycle_ = 0;
 
   // Slot timer runs, kept across batches
   std::vector<SlotRun> slot_runs_;

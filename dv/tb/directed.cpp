@@ -271,7 +271,7 @@ void test_queue_full_and_invalid(Bench& b) {
   // Every invalid field, one at a time
   std::vector<std::pair<const char*, std::function<void(al::Desc&)>>> cases = {
       {"slot timing", [](al::Desc& d) { d.timing = 2; }},
-      {"timing 3", [](al::Desc& d) { d.timing = 3; }},
+      {"response block outside response mode", [](al::Desc& d) { d.psdu_len = 30; d.resp_enable = true; }},
       {"PSDU length 1", [](al::Desc& d) { d.psdu_len = 1; }},
       {"PSDU length 4 with header", [](al::Desc& d) { d.psdu_len = 4; d.auto_hdr = true; }},
       {"PSDU length 1 with header", [](al::Desc& d) { d.psdu_len = 1; d.auto_hdr = true; }},

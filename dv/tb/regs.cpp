@@ -56,13 +56,20 @@ uint64_t staged_time(const Staging& staging) {
 }
 
 // Push checks on staged fields, the repetition interval aside
-bool fields_invalid(const Staging& staging, bool slot_on) {
+bool fields_invalid(const Staging& staging, bool slot_on, bool repeat_mode) {
   uint32_t timing = field(staging, reg::kDTiming) & 3;
-  if (timing == 3 || (timing == 2 && !slot_on)) return true;
+  if ((timing == 2 && !slot_on) || (timing == 3 && repeat_mode)) return true;
   uint32_t frame = field(staging, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
   bool header = (frame >> 16) & 1;
   if (length == 1 || (header && length >= 1 && length <= 4)) return true;
+
+  // Response block inside the PSDU, clear of the header and the FCS
+  uint32_t response = field(staging, reg::kDResponse);
+  if (response & AL_D_RESPONSE_ENABLE) {
+    int offset = static_cast<int>((response & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT);
+    if (timing != 3 || offset + 12 > static_cast<int>(length) - 2 || (header && offset < 3)) return true;
+  }
   uint32_t phy = field(staging, reg::kDPhy);
   if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return true;
   uint32_t preamble = field(staging, reg::kDPreamble) & 0x7FF;
@@ -147,6 +154,7 @@ struct QueueEntry {
   uint64_t t_r = 0;  // at time: T_s + T_antd
   uint32_t slot_offset = 0;
   uint32_t antd = 0;
+  bool response = false;
 };
 
 struct Completion {
@@ -200,6 +208,7 @@ struct State {
   int error_repeats = 0;
   std::array<int, 2> refs{};
   bool hold = false;
+  bool response = false;  // a response queued or armed
 };
 
 bool busy(const State& s) { return !s.queue.empty() || s.armed || s.hold || s.active; }
@@ -241,6 +250,8 @@ struct Stats {
   int push_full = 0;
   int push_invalid = 0;
   int push_interval = 0;
+  int response_pushes = 0;
+  int response_busy = 0;
   int repeat_pushes = 0;
   int time_taken = 0;
   int time_refused = 0;
@@ -436,9 +447,10 @@ void Model::schedule_pn(uint64_t floor, uint64_t extra, Action apply) {
   events_.insert(at, std::move(e));
 }
 
-// Arm the queue head
+// Arm the queue head. No window outcome reaches these cases, so a response at the head waits with
+// everything behind it.
 void arm_head(State& s, uint64_t /*seen*/) {
-  if (s.armed || s.queue.empty()) return;
+  if (s.armed || s.queue.empty() || s.queue.front().response) return;
   s.armed_entry = s.queue.front();
   s.queue.pop_front();
   s.armed = true;
@@ -559,6 +571,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       if (s.refs[1] > 0) value |= 1u << 12;
       if (s.slot_on) value |= 1u << 13;
       if (s.active) value |= 1u << 14;
+      if (s.response) value |= reg::kStatusResponse;
       return exact(value);
     }
     case reg::kIrqStatus:
@@ -868,7 +881,12 @@ void Model::control(uint32_t value, uint64_t cycle) {
       record.buffer = e.buffer;
       flushed.push_back(record);
     }
-    if (!flushed.empty()) schedule(applied + 1, applied + 1, [](State& x, uint64_t) { x.queue.clear(); });
+    bool response = std::any_of(s.queue.begin(), s.queue.end(), [](const QueueEntry& e) { return e.response; });
+    if (!flushed.empty())
+      schedule(applied + 1, applied + 1, [response](State& x, uint64_t) {
+        x.queue.clear();
+        if (response) x.response = false;
+      });
     for (size_t i = 0; i < flushed.size(); i++) {
       uint64_t seen = applied + 2 + static_cast<uint64_t>(aborted) + i;
       Completion record = flushed[i];
@@ -890,7 +908,7 @@ bool Model::push(uint64_t cycle) {
     return true;
   }
   if (s.repeat_wait) stats_.repeat_pushes++;
-  bool invalid = fields_invalid(s.staged, s.slot_on);
+  bool invalid = fields_invalid(s.staged, s.slot_on, s.mode == reg::kModeRepeat);
   if (!invalid && s.repeat_wait && s.taken_repeat < airtime(s.staged)) {
     invalid = true;
     stats_.push_interval++;
@@ -898,6 +916,12 @@ bool Model::push(uint64_t cycle) {
   if (invalid) {
     set_error(s, reg::kErrPushInvalid);
     stats_.push_invalid++;
+    return true;
+  }
+  uint32_t timing = field(s.staged, reg::kDTiming) & 3;
+  if (timing == 3 && s.response) {
+    set_error(s, reg::kErrResponseBusy);
+    stats_.response_busy++;
     return true;
   }
   if (s.repeat_wait)
@@ -910,6 +934,11 @@ bool Model::push(uint64_t cycle) {
   e.antd = field(s.staged, reg::kDAntd) & 0xFFFF;
   e.slot_offset = field(s.staged, reg::kDSlotOffset);
   e.t_r = (staged_time(s.staged) + e.antd) & kTimeRange;
+  e.response = timing == 3;
+  if (e.response) {
+    s.response = true;
+    stats_.response_pushes++;
+  }
   bool idle_before = !s.armed && s.queue.empty() && !s.active && !s.hold;
   s.queue.push_back(e);
   s.refs[static_cast<size_t>(e.buffer)]++;
@@ -1258,6 +1287,10 @@ uint32_t Traffic::staging_value(uint32_t address) {
       uint32_t pick = below(10);
       return pick == 0 ? 0 : pick == 1 ? 0x8000 : 1 + below(0x7FFF);
     }
+    case reg::kDResponse: {
+      uint32_t offset = chance(50) ? below(16) : below(1024);
+      return below(2) | (offset << AL_D_RESPONSE_OFFSET_SHIFT) | (reserved & ~(AL_D_RESPONSE_ENABLE | AL_D_RESPONSE_OFFSET_MASK));
+    }
     default:
       return random32();
   }
@@ -1472,7 +1505,10 @@ void Traffic::op_time_load() {
 void Traffic::make_valid() {
   const State& s = model_.state();
   uint32_t timing = field(plan_, reg::kDTiming) & 3;
-  if (timing == 3 || (timing == 2 && !s.slot_on)) stage(reg::kDTiming, 1);
+  if ((timing == 3 && (s.mode == reg::kModeRepeat || chance(70))) || (timing == 2 && !s.slot_on)) {
+    stage(reg::kDTiming, 1);
+    timing = 1;
+  }
 
   uint32_t frame = field(plan_, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
@@ -1494,6 +1530,17 @@ void Traffic::make_valid() {
   if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) stage(reg::kDSts, below(3) | (below(3) << 4));
 
   if (field(plan_, reg::kDScrambler) == 0) stage(reg::kDScrambler, 1 + below(0x7FFF));
+
+  // A response block only where it fits, else none
+  uint32_t response = field(plan_, reg::kDResponse);
+  if (response & AL_D_RESPONSE_ENABLE) {
+    uint32_t psdu = field(plan_, reg::kDFrame) & 0x3FF;
+    uint32_t first = (field(plan_, reg::kDFrame) >> 16) & 1 ? 3 : 0;
+    if (timing == 3 && psdu >= first + 14 && chance(70))
+      stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | ((first + below(psdu - first - 13)) << AL_D_RESPONSE_OFFSET_SHIFT));
+    else
+      stage(reg::kDResponse, response & ~AL_D_RESPONSE_ENABLE);
+  }
 }
 
 // One field out of range
@@ -1502,15 +1549,25 @@ void Traffic::break_field() {
   uint32_t phy = field(plan_, reg::kDPhy);
   uint32_t frame = field(plan_, reg::kDFrame) & ~0x103FFu;
   uint32_t sts = field(plan_, reg::kDSts);
+  uint32_t length = field(plan_, reg::kDFrame) & 0x3FF;
   switch (below(11)) {
     case 0:
-      stage(reg::kDTiming, 3 | (random32() & ~3u));
+      stage(reg::kDTiming, below(3) | (random32() & ~3u));
+      stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | (below(1024) << AL_D_RESPONSE_OFFSET_SHIFT));
       break;
     case 1:
-      if (!s.slot_on)
+      if (!s.slot_on) {
         stage(reg::kDTiming, 2);
-      else
+      } else {
+        // Response block one byte into the FCS, or over the header
         stage(reg::kDTiming, 3);
+        uint32_t offset = length >= 13 ? length - 13 : below(1024);
+        if (chance(50)) {
+          stage(reg::kDFrame, (field(plan_, reg::kDFrame) & ~0x3FFu) | (20 + below(1000)) | (1u << 16));
+          offset = below(3);
+        }
+        stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | (offset << AL_D_RESPONSE_OFFSET_SHIFT));
+      }
       break;
     case 2:
       stage(reg::kDFrame, frame | 1 | (below(2) << 16));
@@ -1576,7 +1633,7 @@ void Traffic::op_push() {
   }
 
   // A push the model would take: far in the future, and never a repeated descriptor
-  bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on) &&
+  bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on, s.mode == reg::kModeRepeat) &&
                !(s.repeat_wait && s.taken_repeat < airtime(plan_));
   if (taken && s.repeat_wait) break_field();
   else if (taken) make_safe();
@@ -1682,7 +1739,7 @@ void Traffic::op_test_mode() {
   // Repetition interval around the airtime of the staged descriptor
   if (mode == reg::kModeRepeat && s.mode == 0 && chance(75)) {
     uint32_t interval = random32();
-    if (!fields_invalid(plan_, s.slot_on) && chance(70)) {
+    if (!fields_invalid(plan_, s.slot_on, true) && chance(70)) {
       uint64_t a = airtime(plan_);
       interval = static_cast<uint32_t>(a - 1 + below(2));
     } else if (chance(50)) {
@@ -1978,6 +2035,7 @@ void Traffic::run() {
       {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy}};
   for (const auto& outcome : outcomes)
     if (outcome.second == 0) b_.fail("no %s in %d accesses", outcome.first, st.accesses);
+  std::printf("  response pushes %d, RESPONSE_BUSY %d\n", st.response_pushes, st.response_busy);
   std::printf("  reads %d, writes %d, noise beats %d, buffer accesses %d, aborts %d, flushes %d, records %d, pops %d, "
               "held transfers %d\n",
               st.reads, st.writes, st.noise, st.buffer_accesses, st.aborts, st.flushes, st.records, st.popped, st.held);
@@ -2006,9 +2064,9 @@ void run_traffic(Bench& b, const Options& options) {
 
 std::vector<Test> register_tests(const std::string& /*build*/) {
   return {
-      {"regs_random_1", [](Bench& b) { run_traffic(b, {101, 8000, 2, 0.0}); }, ""},
-      {"regs_random_2", [](Bench& b) { run_traffic(b, {202, 8000, 3, 0.0}); }, ""},
-      {"regs_random_3", [](Bench& b) { run_traffic(b, {303, 8000, 8, 0.0}); }, ""},
-      {"regs_random_4", [](Bench& b) { run_traffic(b, {404, 8000, 4, 0.3}); }, ""},
+      {"regs_random_1", [](Bench& b) { run_traffic(b, {101, 16000, 2, 0.0}); }, ""},
+      {"regs_random_2", [](Bench& b) { run_traffic(b, {202, 16000, 3, 0.0}); }, ""},
+      {"regs_random_3", [](Bench& b) { run_traffic(b, {303, 16000, 8, 0.0}); }, ""},
+      {"regs_random_4", [](Bench& b) { run_traffic(b, {404, 16000, 4, 0.3}); }, ""},
   };
 }
