@@ -227,6 +227,7 @@ void test_boundary(Bench& b) {
 // A cancel: NO_POLL in the cycle after the decision, nothing emitted, buffer and response state released
 void test_cancel(Bench& b) {
   fill_buffer(b, 1, 302);
+  fill_buffer(b, 0, 316);
   for (int behind = 0; behind < 2; behind++) {
     std::printf("  cancel%s\n", behind ? " with a frame queued behind" : "");
     b.expect_write(reg::kIrqStatus, reg::kIrqAll, false, "IRQ_STATUS clear");
@@ -263,6 +264,35 @@ void test_cancel(Bench& b) {
     mirror_write(b, 1, 0, 0x5A5A5A5A, 0xF);
     settle(b);
   }
+
+  // A second response pushed in the cycle the first one's record is written is refused, the next push is taken
+  std::printf("  response pushed in the cycle of its predecessor's NO_POLL record\n");
+  al::Desc d = response_desc();
+  Outcome o;
+  o.after = 150;
+  o.match = false;
+  int id = push_response(b, d, o, Expect::kNoPoll);
+  if (id < 0) return;
+  uint64_t record = decision_after(b.frame(id).push_cycle + static_cast<uint64_t>(o.after)) + 1;
+  al::Desc second = response_desc();
+  second.buffer = 1;
+  second.sched_time = 700000;
+  b.stage(second);
+  if (b.cycle() + 1 > record) {
+    b.fail("staging ran past the record's cycle");
+    return;
+  }
+  b.idle(record - 1 - b.cycle());
+  b.push_staged(second, true);
+  if (b.last_beat().data_cycle - 1 != record)
+    b.fail("refused push performed in cycle %llu, planned %llu", static_cast<unsigned long long>(b.last_beat().data_cycle - 1),
+           static_cast<unsigned long long>(record));
+  int taken = b.push_staged(second);
+  if (taken < 0) return;
+  b.poll_at(b.cycle() + 20, true, trigger_time(b, second, b.cycle() + 20, 900), 44);
+  b.frame(taken).expect = Expect::kSent;
+  expect_errors(b, reg::kErrResponseBusy, "response push in the record's cycle");
+  settle(b);
 }
 
 // Outcomes in the push's own cycle, before it, and after the latched one
@@ -325,8 +355,14 @@ void test_busy(Bench& b) {
   al::Desc r = response_desc();
   r.sched_time = 3000000;
   b.stage(r);
-  int first = b.push_staged(r);
+  std::vector<Beat> beats = {write_beat(reg::kDescPush, 1), read_beat(reg::kStatus)};
+  uint32_t before = b.expect_read(reg::kStatus, false, "STATUS");
+  int first = b.push_staged_with(r, beats);
   if (first < 0) return;
+  if (before & reg::kStatusResponse) b.fail("STATUS 0x%08x before the response push", before);
+  if (!(beats[1].rdata & reg::kStatusResponse) || beats[1].data_cycle != b.frame(first).push_cycle + 1)
+    b.fail("STATUS 0x%08x in cycle %llu, the cycle after the response push, expected RESPONSE", beats[1].rdata,
+           static_cast<unsigned long long>(beats[1].data_cycle));
   uint64_t outcome = b.frame(first).push_cycle + 1500;
 
   // Push checks in their order
@@ -584,6 +620,29 @@ void test_abort_flush(Bench& b) {
   o.after = 6;
   o.slack = 100;
   push_response(b, response_desc(), o, Expect::kSent);
+  settle(b);
+
+  // Flush applied in the response's arm cycle: the response is armed, the frame behind it flushed
+  std::printf("  flush in the arm cycle of a response\n");
+  o.after = 120;
+  o.slack = 2000;
+  id = push_response(b, response_desc(), o, Expect::kSent);
+  if (id < 0) return;
+  uint64_t arm = b.frame(id).push_cycle + 120 + kPollArmLatency;
+  al::Desc n = base_desc();
+  n.buffer = 1;
+  set_first(n, b.now_time() + 3000000);
+  int behind = b.push(n);
+  if (behind >= 0) b.frame(behind).expect = Expect::kFlushed;
+  if (b.cycle() + 1 > arm) {
+    b.fail("pushes ran past the arm cycle");
+    return;
+  }
+  b.idle(arm - 2 - b.cycle());
+  b.flush();
+  if (b.last_beat().data_cycle + 1 != arm)
+    b.fail("flush applied in cycle %llu, planned %llu", static_cast<unsigned long long>(b.last_beat().data_cycle + 1),
+           static_cast<unsigned long long>(arm));
   settle(b);
 
   // Abort of an armed response in its preamble
