@@ -26,7 +26,7 @@ static_assert(AL_SLOT_PERIOD_MIN == host::kPeriodMin && AL_SLOT_ENABLE_LEAD_UNIT
 using host::In;
 using host::Out;
 
-constexpr int kDescBits = 467;
+constexpr int kDescBits = host::kDescBits;
 constexpr int kBufferBit = 74;  // position of desc_t.buffer counted from the top
 constexpr int kMaxMessages = 20;
 constexpr int kStallLimit = 64;
@@ -206,6 +206,7 @@ class Bench {
     wr(txreg::kDTxEn, rand32());
     wr(txreg::kDPaEn, rand32());
     wr(txreg::kDLoEn, rand32());
+    wr(txreg::kDResponse, 0);
   }
 
   void expect_ok(const XferPtr& x, const char* what) {
@@ -258,6 +259,7 @@ class Bench {
     int buffer = 0;
     bool keep = false;
     bool ends_repeat = false;
+    bool response = false;
   };
   std::deque<Inflight> inflight_;
   bool rec_offer_ = false;
@@ -274,7 +276,9 @@ class Bench {
   std::deque<std::function<void(In&)>> later_;
   bool busy_level_ = false;
   int afe_ = 0;
+  // Response state as frame control and the trigger latch keep it
   bool response_active_ = false;
+  bool response_queued_ = false;
   Out last_out_;
 
   void drive(const In& in);
@@ -310,7 +314,7 @@ void Bench::drive(const In& in) {
   dut_->i_release = in.release;
   dut_->i_release_buffer = in.release_buffer;
   dut_->i_seq_take = in.seq_take;
-  dut_->i_response_active = response_active_;
+  dut_->i_response_active = in.response_active;
 }
 
 // Bits lo to lo + n - 1 of a wide Verilator signal
@@ -518,6 +522,8 @@ void Bench::step() {
   }
   if (every_cycle) every_cycle(in);
 
+  in.response_active = in.rst_n && response_active_;
+
   // Interconnect: HREADY is the HREADYOUT of the data-phase owner
   drive(in);
   dut_->i_clk = 0;
@@ -537,6 +543,8 @@ void Bench::step() {
   const bool time_load = dut_->o_time_load;
   const uint64_t time_load_value = dut_->o_time_load_value;
   const bool rec_taken = in.rec_valid && dut_->o_rec_ready;
+  const bool push_response = dut_->o_push_response;
+  const bool flush = dut_->o_flush;
   const bool hresp = dut_->o_hresp;
   const uint32_t hrdata = dut_->o_hrdata;
 
@@ -589,6 +597,8 @@ void Bench::step() {
   // Frame control bookkeeping
   if (!in.rst_n) {
     inflight_.clear();
+    response_active_ = false;
+    response_queued_ = false;
     rec_offer_ = false;
     repeat_ctx_ = false;
     release_by_record_ = false;
@@ -598,6 +608,7 @@ void Bench::step() {
   } else {
     if (rec_taken) {
       rec_offer_ = false;
+      if (inflight_.front().response) response_active_ = false;
       inflight_.pop_front();
       if (rec_ends_repeat_) {
         repeat_ctx_ = false;
@@ -613,11 +624,23 @@ void Bench::step() {
         repeat_ctx_ = true;
         repeat_buffer_ = buffer;
       } else {
-        inflight_.push_back({buffer, false, false});
+        const bool response = exp.desc[0] && exp.desc[1];
+        inflight_.push_back({buffer, false, false, response});
+        if (response) response_queued_ = false;
       }
       if (exp.desc[0] && !exp.desc[1]) pending_left_ = kDecideLatency;
     }
-    if (rep_arm) inflight_.push_back({repeat_buffer_, true, false});
+    if (rep_arm) inflight_.push_back({repeat_buffer_, true, false, false});
+
+    // A flush drops a response still in the queue, and a taken push starts the next one
+    if (flush && response_queued_) {
+      response_queued_ = false;
+      response_active_ = false;
+    }
+    if (push_response) {
+      response_queued_ = true;
+      response_active_ = true;
+    }
   }
   time_ = time_load ? (time_load_value & host::kTimeMask) : ((time_ + 80) & host::kTimeMask);
   if (!in.rst_n) time_ = 0;
@@ -687,7 +710,7 @@ void test_reset_values(Bench& b) {
     std::snprintf(name, sizeof name, "reset value 0x%03x", e.off);
     b.expect_read(x, e.value, name);
   }
-  for (uint32_t off = txreg::kDTiming; off <= txreg::kDLoEn; off += 4) {
+  for (uint32_t off = txreg::kDTiming; off <= txreg::kDResponse; off += 4) {
     if (!host::is_staging(off)) continue;
     auto x = b.rd(off);
     b.drain();
@@ -774,7 +797,7 @@ void test_bad_access(Bench& b) {
     bool write;
     int size;
   } cases[] = {{0x01C, false, 2}, {0x038, true, 2},  {0x03C, false, 2}, {0x070, true, 2},
-               {0x07C, false, 2}, {0x0FC, true, 2},  {0x13C, false, 2}, {0x15C, false, 2},
+               {0x07C, false, 2}, {0x0FC, true, 2},  {0x13C, false, 2}, {0x170, false, 2},
                {0x168, false, 2}, {0x17C, true, 2},  {0x190, false, 2}, {0x7FC, true, 2},
                {0x001, false, 2}, {0x102, false, 2}, {0x105, false, 1}, {0x000, false, 3},
                {0x800, true, 3},  {0x802, true, 2},  {0xC01, false, 1}, {0x148, true, 0},
@@ -807,7 +830,7 @@ void test_push(Bench& b) {
   // Each invalid field refuses the push
   struct Bad {
     uint32_t off, value;
-  } bad[] = {{txreg::kDTiming, 2},      {txreg::kDTiming, 3},      {txreg::kDFrame, 1},      {txreg::kDFrame, 0x10001},
+  } bad[] = {{txreg::kDTiming, 2},      {txreg::kDResponse, 1},    {txreg::kDFrame, 1},      {txreg::kDFrame, 0x10001},
              {txreg::kDFrame, 0x10004}, {txreg::kDPhy, 0x010003},  {txreg::kDPhy, 0x011200}, {txreg::kDPhy, 0x000000},
              {txreg::kDPreamble, 15},   {txreg::kDPreamble, 1025}, {txreg::kDPreamble, 0},   {txreg::kDSts, 3},
              {txreg::kDSts, 0x13},      {txreg::kDSts, 0x30},      {txreg::kDSts, 0x31},     {txreg::kDScrambler, 0}};
@@ -854,6 +877,101 @@ void test_push(Bench& b) {
   b.stage_valid(1);
   b.drain();
   b.idle(4);
+}
+
+// Response pushes: block limits, one response at a time, and the order of the checks
+void test_response_push(Bench& b) {
+  b.fc = FcPolicy{};
+  b.fc.busy_while_inflight = false;
+  auto flush_all = [&b]() {
+    b.wr(txreg::kCtrl, 2);
+    b.drain();
+    b.idle(8);
+  };
+
+  // Block limits against the FCS and the header
+  struct Limit {
+    uint32_t timing, frame, response;
+    bool ok;
+  } limits[] = {{3, 40, 0x001A0001, true},         {3, 40, 0x001B0001, false},         {3, 0x10028, 0x00030001, true},
+                {3, 0x10028, 0x00020001, false},   {3, 0x10028, 0x001A0001, true},     {3, 0, 0x00000001, false},
+                {3, 14, 0x00000001, true},         {3, 13, 0x00000001, false},         {1, 40, 0x00030001, false},
+                {0, 40, 0x00000001, false},        {3, 40, 0x00000000, true},          {3, 1023, 0x03F10001, true},
+                {3, 1023, 0x03F20001, false},      {3, 0, 0x00000000, true}};
+  for (auto& c : limits) {
+    b.stage_valid(1);
+    b.wr(txreg::kDTiming, c.timing);
+    b.wr(txreg::kDFrame, (1u << 12) | c.frame);
+    b.wr(txreg::kDResponse, c.response);
+    b.wr(txreg::kError, txreg::kErrAll);
+    auto x = b.wr(txreg::kDescPush, 0);
+    auto e = b.rd(txreg::kError);
+    auto st = b.rd(txreg::kStatus);
+    b.drain();
+    char name[80];
+    std::snprintf(name, sizeof name, "response limit mode %u frame 0x%05x response 0x%08x", c.timing, c.frame,
+                  c.response);
+    if (c.ok) {
+      b.expect_read(e, 0, name);
+      b.expect_ok(x, name);
+      if (c.timing == 3 && !(st->rdata & txreg::kStatusResponse)) b.fail("%s: STATUS.RESPONSE not set", name);
+    } else {
+      b.expect_error(x, name);
+      b.expect_read(e, txreg::kErrPushInvalid, name);
+    }
+    flush_all();
+  }
+
+  // A second response while one is queued, then precedence of FULL and INVALID over RESPONSE_BUSY
+  b.stage_valid(0);
+  b.wr(txreg::kDTiming, 3);
+  auto first = b.wr(txreg::kDescPush, 0);
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto second = b.wr(txreg::kDescPush, 0);
+  auto e = b.rd(txreg::kError);
+  auto q = b.rd(txreg::kQueueStatus);
+  b.drain();
+  b.expect_ok(first, "first response");
+  b.expect_error(second, "second response");
+  b.expect_read(e, txreg::kErrResponseBusy, "second response");
+  b.expect_read(q, 1, "second response");
+  b.wr(txreg::kDTiming, 1);
+  auto behind = b.wr(txreg::kDescPush, 0);
+  b.drain();
+  b.expect_ok(behind, "frame behind the response");
+  b.wr(txreg::kDTiming, 3);
+  b.wr(txreg::kDResponse, 1);
+  b.wr(txreg::kDFrame, 5);
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto invalid = b.wr(txreg::kDescPush, 0);
+  e = b.rd(txreg::kError);
+  b.drain();
+  b.expect_error(invalid, "invalid response while busy");
+  b.expect_read(e, txreg::kErrPushInvalid, "invalid response while busy");
+  b.stage_valid(1);
+  b.wr(txreg::kDescPush, 0);
+  b.wr(txreg::kDescPush, 0);
+  b.wr(txreg::kDTiming, 3);
+  b.wr(txreg::kError, txreg::kErrAll);
+  auto full = b.wr(txreg::kDescPush, 0);
+  e = b.rd(txreg::kError);
+  b.drain();
+  b.expect_error(full, "response to a full queue");
+  b.expect_read(e, txreg::kErrPushFull, "response to a full queue");
+
+  // The response leaves the queue and its record ends the response state
+  b.fc.pop_percent = 100;
+  b.fc.rec_percent = 100;
+  b.idle(40);
+  if (b.peek(txreg::kStatus) & txreg::kStatusResponse) b.fail("STATUS.RESPONSE still set after the record");
+  b.stage_valid(0);
+  b.wr(txreg::kDTiming, 3);
+  auto again = b.wr(txreg::kDescPush, 0);
+  b.drain();
+  b.expect_ok(again, "response after the record");
+  b.fc = FcPolicy{};
+  flush_all();
+  if (b.peek(txreg::kStatus) & txreg::kStatusResponse) b.fail("STATUS.RESPONSE still set after the flush");
 }
 
 void test_queue_full(Bench& b) {
@@ -1310,7 +1428,7 @@ void test_random(Bench& b) {
       txreg::kTimeLoad,       txreg::kSeqNext,    txreg::kDFrame,      txreg::kDPhy,        txreg::kDPreamble,
       txreg::kDescPush,       txreg::kDescPush,   txreg::kDescPush,    txreg::kQueueStatus, txreg::kRecStatus,
       txreg::kRecTsLo,        txreg::kRecTsHi,    txreg::kRecPop,      txreg::kRecPop,      txreg::kCtrl,
-      txreg::kDScrambler,     txreg::kDTiming,    txreg::kDSts};
+      txreg::kDScrambler,     txreg::kDTiming,    txreg::kDSts,        txreg::kDResponse};
   const int n = sizeof kRegs / sizeof kRegs[0];
   b.stage_valid(0);
   b.drain();
@@ -1325,6 +1443,7 @@ void test_random(Bench& b) {
       if (off == txreg::kDPhy) v = (v & 0xFF0000) | (b.rand_int(19) << 8) | (v & 0x13);
       if (off == txreg::kDScrambler && b.chance(90)) v |= 1;
       if (off == txreg::kDTiming || off == txreg::kDSts) v = b.chance(60) ? 0 : v;
+      if (off == txreg::kDResponse) v = b.chance(60) ? 0 : (v & 0x03FF0001u);
       if (off == txreg::kCtrl) v = b.chance(70) ? 0 : v & 3;
       if (off == txreg::kSlotCtrl) v &= b.chance(50) ? 0x1003 : 0x1F03;
       if (off == txreg::kTestCtrl) v = b.chance(50) ? 0 : v & 3;
@@ -1867,6 +1986,7 @@ int main(int argc, char** argv) {
                {"register read and write", test_register_rw},
                {"bad accesses", test_bad_access},
                {"descriptor push", test_push},
+               {"response push", test_response_push},
                {"queue full", test_queue_full},
                {"time load", test_time_load},
                {"sequence number", test_seq},
