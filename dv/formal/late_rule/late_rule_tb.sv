@@ -370,6 +370,7 @@ module late_rule_tb
         assert (FRAME_MODES[TIMING_AT_SLOT] || !ref_slot_r);
         assert (u_scheduler.immediate_r == ref_immediate_r);
         assert (u_scheduler.slot_r == ref_slot_r);
+        assert (!u_scheduler.response_r && !u_scheduler.cancel_r);
         assert (u_scheduler.lead_r == ref_lead_r);
       end
       for (int k = 0; k < DECIDE_LATENCY; k++) begin
