@@ -54,12 +54,13 @@ struct Outcome {
 };
 
 // Push a response on an idle transmitter, with D chosen from its planned outcome
-int push_response(Bench& b, al::Desc d, const Outcome& o, Expect expect) {
+int push_response(Bench& b, al::Desc d, const Outcome& o, Expect expect, uint64_t* poll_time = nullptr) {
   if (!b.bench_idle()) b.fail("response pushed on a busy transmitter");
   b.stage(d);
   uint64_t data_cycle = b.cycle() + 5;
   uint64_t outcome = data_cycle + static_cast<uint64_t>(o.after);
   uint64_t t_p = (b.time_at(outcome) - o.backdate) & kMask;
+  if (poll_time) *poll_time = t_p;
   d.sched_time = reply_delay(b, d, outcome, t_p, o.slack);
   b.write(reg::kDTimeLo, static_cast<uint32_t>(d.sched_time));
   b.write(reg::kDTimeHi, static_cast<uint32_t>(d.sched_time >> 32));
@@ -147,6 +148,8 @@ void random_responses(Bench& b, uint64_t seed) {
   int late = 0;
   int cancels = 0;
   int wraps = 0;
+  int wraps_after_poll = 0;
+  int wraps_in_frame = 0;
   for (int k = 0; k < kRandomOutcomes; k++) {
     al::Desc d = random_desc(rng);
     Outcome o;
@@ -165,19 +168,30 @@ void random_responses(Bench& b, uint64_t seed) {
       wraps++;
     }
     Expect expect = !o.match ? Expect::kNoPoll : o.slack < 0 ? Expect::kLate : Expect::kSent;
-    int id = push_response(b, d, o, expect);
+    uint64_t t_p = 0;
+    int id = push_response(b, d, o, expect, &t_p);
     if (id < 0) continue;
+
+    // Count where 2^40 falls: between T_p and the end of the frame, or inside the frame
+    if (o.match && o.slack >= 0) {
+      uint64_t delay = b.frame(id).d.sched_time;
+      uint64_t first = t_p + delay - d.antd - al::frame_span_units(d);
+      uint64_t last = first + al::airtime_units(d);
+      wraps_after_poll += last >= kWrap;
+      wraps_in_frame += first < kWrap && last >= kWrap;
+    }
     settle(b);
     if (!o.match) cancels++;
     else if (o.slack < 0) late++;
     else on_time++;
     if ((k + 1) % 12 == 0)
-      std::printf("  %d outcomes: %d triggers on time, %d late, %d cancels, %d across the wrap\n", k + 1, on_time, late,
-                  cancels, wraps);
+      std::printf("  %d outcomes: %d triggers on time, %d late, %d cancels, %d time loads before the wrap\n", k + 1,
+                  on_time, late, cancels, wraps);
   }
   b.set_poll_noise(false);
-  std::printf("  seed %llu: %d triggers on time, %d late, %d cancels\n", static_cast<unsigned long long>(seed), on_time,
-              late, cancels);
+  std::printf("  seed %llu: %d triggers on time, %d late, %d cancels; on time with 2^40 after T_p %d, inside the frame %d\n",
+              static_cast<unsigned long long>(seed), on_time, late, cancels, wraps_after_poll, wraps_in_frame);
+  if (wraps_in_frame == 0) b.fail("no response frame across the 40-bit wrap");
 }
 
 // On time with no unit to spare, LATE one unit below
