@@ -326,9 +326,11 @@ module al_test_modes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pn_busy && i_last_tap |=> !o_active && !o_afe_force && !o_hold);
 
-  // CW status outlasts the mode by one cycle
+  // CW status outlasts a leaving write by one cycle. A reset also ends CW, in the cycle after
+  // its last reset cycle, and clears the tail with it.
   a_cw_tail :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(cw_on) |-> o_active && o_hold);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    $fell(cw_on) && $past(i_rst_n) |-> o_active && o_hold);
 `endif
 
 endmodule
