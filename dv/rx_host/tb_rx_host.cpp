@@ -1146,13 +1146,19 @@ void test_reset(Bench& b) {
     }
     b.write(AL_RX_W_LEAD_OFFSET, 0);
 
-    // A whole window afterwards
+    // A refused start, then a whole window with its interrupt
+    b.start_refused(AL_RX_ERROR_CONFIG_INVALID, "start on the reset configuration");
+    b.write(AL_RX_IRQ_STATUS_OFFSET, AL_RX_IRQ_ERROR);
+    b.write(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE);
     Window x = open_window(b, random_config(b), false, 0);
     Plan q = frame_plan(b, x, x.c_open, true, 2);
     b.play(x, q);
-    b.finish(x, q, "window after reset");
+    Outcome o = b.finish(x, q, "window after reset");
+    if (b.irq_at(o.c_end + 1) || !b.irq_at(o.c_end + 2)) b.fail("DONE interrupt of the window after reset not in c_e + 2");
     b.check_head("window after reset");
     b.pop("window after reset");
+    b.write(AL_RX_IRQ_STATUS_OFFSET, AL_RX_IRQ_DONE);
+    b.write(AL_RX_IRQ_ENABLE_OFFSET, 0);
   }
   b.outputs_left("reset");
 }
