@@ -528,9 +528,9 @@ void test_block_limits(Bench& b) {
 void test_queue_order(Bench& b) {
   fill_buffer(b, 0, 309);
   fill_buffer(b, 1, 310);
-  for (int variant = 0; variant < 3; variant++) {
+  for (int variant = 0; variant < 4; variant++) {
     const char* names[] = {"trigger while the response waits behind a frame", "trigger with the response at the head",
-                           "cancel with the response at the head"};
+                           "cancel with the response at the head", "trigger due before the frame ahead ends"};
     std::printf("  %s\n", names[variant]);
     al::Desc a = base_desc();
     a.psdu_len = 30;
@@ -544,7 +544,7 @@ void test_queue_order(Bench& b) {
     r.buffer = 1;
     r.preamble_len = 32;
     r.sched_time = 2500000;
-    uint64_t r_first = (a_end + 200000) & kMask;
+    uint64_t r_first = (variant == 3 ? a_end - 64 * 1000 : a_end + 200000) & kMask;
     b.stage(r);
     int id_r = b.push_staged(r);
     if (id_r < 0) return;
@@ -561,16 +561,16 @@ void test_queue_order(Bench& b) {
 
     // The outcome in the middle of A, or after it with the queue checked while the response waits
     uint64_t a_end_cycle = b.frame(id_a).push_cycle + (((a_end - b.time_at(b.frame(id_a).push_cycle)) & kMask) / 80);
-    uint64_t outcome = variant == 0 ? a_end_cycle - 2000 : a_end_cycle + 800;
-    if (variant > 0) {
+    uint64_t outcome = variant == 0 || variant == 3 ? a_end_cycle - 2000 : a_end_cycle + 800;
+    if (variant == 1 || variant == 2) {
       b.idle(a_end_cycle + 400 - b.cycle());
       if (queue_count(b) != 3) b.fail("queue count while the response waits, expected 3");
       expect_status_bit(b, reg::kStatusBusy, true, "waiting response");
     }
-    bool match = variant < 2;
+    bool match = variant != 2;
     uint64_t t_p = (r_first + al::frame_span_units(r) + r.antd - r.sched_time) & kMask;
     b.poll_at(outcome, match, t_p, 66);
-    b.frame(id_r).expect = match ? Expect::kSent : Expect::kNoPoll;
+    b.frame(id_r).expect = !match ? Expect::kNoPoll : variant == 3 ? Expect::kLate : Expect::kSent;
     settle(b);
   }
 }
