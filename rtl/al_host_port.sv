@@ -267,6 +267,11 @@ module al_host_port
   a_builder_owns :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_buf_rd_en |-> owned[i_buf_rd_sel]);
 
+  // A response push is a taken push while no response is queued or armed
+  a_response_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_push_response |-> push && !i_response_active);
+
   // Pop only a valid head, and only as an arm
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop |-> o_desc_valid && i_seq_take);

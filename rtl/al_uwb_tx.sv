@@ -598,6 +598,13 @@ module al_uwb_tx
   a_load_on_decide :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) src_start |-> $past(decide && !late));
 
+  // A response leaves the queue only with a latched outcome, and its record ends the response state
+  a_response_arm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    response_arm |-> desc_pop && poll_ready && response_active);
+  a_response_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) response_done |=> !response_active);
+
   // No frame is armed while CW or PN runs
   a_no_arm_in_test :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) test_hold |-> !arm);
