@@ -47,6 +47,7 @@ Bench::Bench(VerilatedContext* context, uint64_t seed, const std::string& name, 
   top_->i_tx_en = 0;
   top_->i_adc_valid = 0;
   top_->eval();
+  poll_.set_report([this](const std::string& text) { fail("%s", text.c_str()); });
   reset(8);
 }
 
@@ -145,6 +146,7 @@ void Bench::tick() {
 void Bench::monitor() {
   // Outputs are defined from the first clock edge of reset on
   bool defined = !(top_->i_rst_n == 0 && !in_reset_);
+  poll_.step(cycle_, poll_pins(*top_, defined));
   bool rx_en = defined && top_->o_rx_en != 0;
   bool irq = defined && top_->o_irq != 0;
   if (rx_en != rx_en_now_) {

@@ -12,6 +12,7 @@
 #include "../ahb/ahb_bfm.h"
 #include "../common/case_log.h"
 #include "al_uwb_rx_regs.h"
+#include "rx_pollwatch.h"
 #include "rx_sources.h"
 
 class VerilatedContext;
@@ -101,6 +102,7 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx>, public runner::CaseLog<Benc
   // Results
   std::mt19937_64& rng() { return rng_; }
   uint64_t random() { return rng_(); }
+  PollWatch& poll_watch() { return poll_; }
 
  private:
   friend class ahb::Master<Bench, Val_uwb_rx>;
@@ -138,6 +140,7 @@ class Bench : public ahb::Master<Bench, Val_uwb_rx>, public runner::CaseLog<Benc
   std::vector<Edge> rx_en_edges_;
   std::vector<Edge> irq_edges_;
   std::vector<Edge> tx_en_edges_;
+  PollWatch poll_;
 };
 
 }  // namespace rxtb

@@ -28,6 +28,7 @@ void add_cover_cases(std::vector<Case>& list);
 void add_sync_cases(std::vector<Case>& list);
 void add_edge_cases(std::vector<Case>& list);
 void add_reset_cases(std::vector<Case>& list);
+void add_poll_cases(std::vector<Case>& list);
 
 // Link figures over many beacons in noise, outside CI
 struct LinkOptions {

@@ -422,6 +422,7 @@ void Host::check_window(Window& w, const Expect& e) {
         b_.fail("o_irq rose %d cycles after the window ended, expected %d", latency, kEndLatency);
     }
   }
+  check_poll_window(b_, w);
 
   // Timeout rule
   if (e.status == AL_RX_TIMEOUT && w.rose) {
@@ -487,6 +488,7 @@ void Host::finish(Window& w, const Expect& given, Record* out) {
     own = fifo_.empty();
     if (own) {
       r = read_record();
+      check_poll_record(b_, w, r);
       if (out) *out = r;
       if (e.status < 0) e.status = r.status;
     }

@@ -63,6 +63,7 @@ int main(int argc, char** argv) {
     }
   }
   std::vector<rxtb::Case> cases = rxtb::directed_cases();
+  rxtb::add_poll_cases(cases);
   if (list) {
     for (const auto& c : cases) std::printf("%s\n", c.name.c_str());
     return 0;
