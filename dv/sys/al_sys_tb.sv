@@ -48,7 +48,13 @@ module al_sys_tb
     output logic        o_tx_hresp,
     output logic [31:0] o_rx_hrdata,
     output logic        o_rx_hreadyout,
-    output logic        o_rx_hresp
+    output logic        o_rx_hresp,
+
+    // Receiver's event port, as the transmitter takes it
+    output logic                         o_poll_valid,
+    output logic                         o_poll_match,
+    output logic        [    TIME_W-1:0] o_poll_time,
+    output logic signed [POLL_CFO_W-1:0] o_poll_cfo
 );
 
   localparam int SLAVE_BIT = HADDR_W - 1;
@@ -61,24 +67,28 @@ module al_sys_tb
   } data_owner_e;
 
   // Slave selects and the shared ready
-  logic                     tx_hsel;
-  logic                     rx_hsel;
-  logic                     hready;
-  logic                     phase_taken;
-  data_owner_e              data_owner_r;
-  data_owner_e              data_owner_nxt;
+  logic                         tx_hsel;
+  logic                         rx_hsel;
+  logic                         hready;
+  logic                         phase_taken;
+  data_owner_e                  data_owner_r;
+  data_owner_e                  data_owner_nxt;
 
   // Slave responses
-  logic        [      31:0] tx_hrdata;
-  logic                     tx_hreadyout;
-  logic                     tx_hresp;
-  logic        [      31:0] rx_hrdata;
-  logic                     rx_hreadyout;
-  logic                     rx_hresp;
+  logic        [          31:0] tx_hrdata;
+  logic                         tx_hreadyout;
+  logic                         tx_hresp;
+  logic        [          31:0] rx_hrdata;
+  logic                         rx_hreadyout;
+  logic                         rx_hresp;
 
   // Links between the blocks
-  logic        [TIME_W-1:0] system_time;
-  logic                     tx_en;
+  logic        [    TIME_W-1:0] system_time;
+  logic                         tx_en;
+  logic                         poll_valid;
+  logic                         poll_match;
+  logic        [    TIME_W-1:0] poll_time;
+  logic signed [POLL_CFO_W-1:0] poll_cfo;
 
   // Decode the address phase
   always_comb begin
@@ -152,31 +162,39 @@ module al_sys_tb
       .o_tx_en       (tx_en),
       .o_pa_en       (o_pa_en),
       .o_lo_en       (o_lo_en),
-      .o_time        (system_time)
+      .o_time        (system_time),
+      .i_poll_valid  (poll_valid),
+      .i_poll_match  (poll_match),
+      .i_poll_time   (poll_time),
+      .i_poll_cfo    (poll_cfo)
   );
 
   al_uwb_rx u_rx (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_hsel     (rx_hsel),
-      .i_haddr    (i_haddr[SLAVE_ADDR_W-1:0]),
-      .i_htrans   (i_htrans),
-      .i_hwrite   (i_hwrite),
-      .i_hsize    (i_hsize),
-      .i_hburst   (i_hburst),
-      .i_hprot    (i_hprot),
-      .i_hwdata   (i_hwdata),
-      .i_hready   (hready),
-      .o_hrdata   (rx_hrdata),
-      .o_hreadyout(rx_hreadyout),
-      .o_hresp    (rx_hresp),
-      .o_irq      (o_rx_irq),
-      .i_time     (system_time),
-      .i_tx_en    (tx_en),
-      .i_adc_valid(i_adc_valid),
-      .i_adc_i    (i_adc_i),
-      .i_adc_q    (i_adc_q),
-      .o_rx_en    (o_rx_en)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_hsel      (rx_hsel),
+      .i_haddr     (i_haddr[SLAVE_ADDR_W-1:0]),
+      .i_htrans    (i_htrans),
+      .i_hwrite    (i_hwrite),
+      .i_hsize     (i_hsize),
+      .i_hburst    (i_hburst),
+      .i_hprot     (i_hprot),
+      .i_hwdata    (i_hwdata),
+      .i_hready    (hready),
+      .o_hrdata    (rx_hrdata),
+      .o_hreadyout (rx_hreadyout),
+      .o_hresp     (rx_hresp),
+      .o_irq       (o_rx_irq),
+      .i_time      (system_time),
+      .i_tx_en     (tx_en),
+      .i_adc_valid (i_adc_valid),
+      .i_adc_i     (i_adc_i),
+      .i_adc_q     (i_adc_q),
+      .o_rx_en     (o_rx_en),
+      .o_poll_valid(poll_valid),
+      .o_poll_match(poll_match),
+      .o_poll_time (poll_time),
+      .o_poll_cfo  (poll_cfo)
   );
 
   // Observed links
@@ -189,6 +207,10 @@ module al_sys_tb
     o_rx_hrdata    = rx_hrdata;
     o_rx_hreadyout = rx_hreadyout;
     o_rx_hresp     = rx_hresp;
+    o_poll_valid   = poll_valid;
+    o_poll_match   = poll_match;
+    o_poll_time    = poll_time;
+    o_poll_cfo     = poll_cfo;
   end
 
 `ifndef SYNTHESIS
@@ -203,6 +225,11 @@ module al_sys_tb
   // A stalled data phase keeps its owner
   a_owner_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !hready |=> $stable(data_owner_r));
+
+  // The event port reads 0 outside an event
+  a_poll_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !poll_valid |-> !poll_match && poll_time == '0 && poll_cfo == '0);
 
   // The transmitter has priority, so the receive AFE is never on in the cycle after tx_en
   a_rx_yields :

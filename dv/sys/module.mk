@@ -2,9 +2,9 @@
 
 SYS_DIR := $(BUILD)/sys
 SYS_BIN := $(SYS_DIR)/Val_sys_tb
-SYS_SRC := dv/sys/sys_bench.cpp dv/sys/sys_firmware.cpp dv/sys/sys_main.cpp dv/rx_tb/rx_sources.cpp \
-	dv/rx_channel/channel.cpp
-SYS_HDR := dv/sys/sys_bench.h dv/sys/sys_firmware.h dv/rx_tb/rx_sources.h dv/rx_channel/channel.h \
+SYS_SRC := dv/sys/sys_bench.cpp dv/sys/sys_firmware.cpp dv/sys/sys_main.cpp dv/sys/sys_poll.cpp \
+	dv/rx_tb/rx_sources.cpp dv/rx_channel/channel.cpp
+SYS_HDR := dv/sys/sys_bench.h dv/sys/sys_firmware.h dv/sys/sys_poll.h dv/rx_tb/rx_sources.h dv/rx_channel/channel.h \
 	sw/al_uwb_tx_regs.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/ahb/ahb_bfm.h dv/common/case_log.h \
 	dv/common/case_run.h
 SYS_F := rtl/al_uwb_tx.f rtl/al_uwb_rx.f dv/models/models.f

@@ -177,6 +177,7 @@ void SysBench::monitor() {
     for (auto& edges : edges_) edges.clear();
     samples_.clear();
     rmarkers_.clear();
+    poll_events_.clear();
   }
   in_reset_ = false;
 
@@ -200,6 +201,12 @@ void SysBench::monitor() {
     rmarkers_.push_back(first_sample + top_->o_rmarker_lane);
   } else if (top_->o_rmarker_lane != 0) {
     fail("o_rmarker_lane %d without o_rmarker", top_->o_rmarker_lane);
+  }
+
+  // Receiver's events
+  if (top_->o_poll_valid) {
+    int cfo = static_cast<int>(top_->o_poll_cfo & 0xFFF);
+    poll_events_.push_back({cycle_, top_->o_poll_match != 0, top_->o_poll_time, cfo >= 2048 ? cfo - 4096 : cfo});
   }
 
   // The transmitter has priority over reception

@@ -49,6 +49,14 @@ struct Edge {
   bool level = false;
 };
 
+// Receiver's event, as the transmitter's i_poll_ inputs take it
+struct PollEvent {
+  uint64_t cycle = 0;
+  bool match = false;
+  uint64_t time = 0;
+  int cfo = 0;
+};
+
 // Outputs whose level changes are kept
 enum Pin : int { kTxEn = 0, kPaEn = 1, kLoEn = 2, kRxEn = 3, kTxIrq = 4, kRxIrq = 5, kPins = 6 };
 
@@ -90,6 +98,7 @@ class SysBench : public ahb::Master<SysBench, Val_sys_tb>, public runner::CaseLo
   const std::vector<Edge>& edges(Pin p) const { return edges_[p]; }
   const std::map<int64_t, int8_t>& lane_samples() const { return samples_; }  // nonzero, by absolute sample
   const std::vector<int64_t>& rmarkers() const { return rmarkers_; }         // absolute sample of each pulse
+  const std::vector<PollEvent>& poll_events() const { return poll_events_; }
 
   // Results
   std::mt19937_64& rng() { return rng_; }
@@ -124,6 +133,7 @@ class SysBench : public ahb::Master<SysBench, Val_sys_tb>, public runner::CaseLo
   std::array<std::vector<Edge>, kPins> edges_;
   std::map<int64_t, int8_t> samples_;
   std::vector<int64_t> rmarkers_;
+  std::vector<PollEvent> poll_events_;
   bool tx_en_before_ = false;
 };
 

@@ -178,6 +178,7 @@ RxRecord Firmware::rx_record() {
   int cfo = static_cast<int>((beats[4].rdata & AL_RX_REC_CFO_MASK) >> AL_RX_REC_CFO_SHIFT);
   r.cfo = cfo >= 2048 ? cfo - 4096 : cfo;
   r.corrections = static_cast<int>((beats[4].rdata & AL_RX_REC_CORRECTIONS_MASK) >> AL_RX_REC_CORRECTIONS_SHIFT);
+  r.poll = (status & AL_RX_REC_POLL) != 0;
   return r;
 }
 
@@ -199,6 +200,13 @@ std::vector<uint8_t> Firmware::rx_psdu(int buffer, int length) {
 
 bool Firmware::rx_done() {
   return rx_write(AL_RX_REC_POP_OFFSET, 1) && rx_write(AL_RX_IRQ_STATUS_OFFSET, AL_RX_IRQ_DONE);
+}
+
+bool Firmware::rx_filter(bool enable, int offset, uint32_t value, uint32_t mask) {
+  uint32_t word = (enable ? AL_RX_W_POLL_ENABLE : 0u) |
+                  ((static_cast<uint32_t>(offset) << AL_RX_W_POLL_OFFSET_SHIFT) & AL_RX_W_POLL_OFFSET_MASK);
+  return rx_write(AL_RX_W_POLL_OFFSET, word) && rx_write(AL_RX_W_POLL_VALUE_OFFSET, value) &&
+         rx_write(AL_RX_W_POLL_MASK_OFFSET, mask);
 }
 
 // Transmitter
@@ -231,7 +239,7 @@ bool Firmware::tx_buffer(int buffer, const std::vector<uint8_t>& bytes) {
   return true;
 }
 
-bool Firmware::tx_push(const al::Desc& d) {
+bool Firmware::tx_push(const al::Desc& d, uint64_t* data_cycle) {
   auto enable = [](const al::Desc& desc, int e) {
     return (static_cast<uint32_t>(desc.lead[static_cast<size_t>(e)]) & AL_D_EN_LEAD_MASK) |
            ((static_cast<uint32_t>(desc.lag[static_cast<size_t>(e)]) << AL_D_EN_LAG_SHIFT) & AL_D_EN_LAG_MASK);
@@ -260,6 +268,17 @@ bool Firmware::tx_push(const al::Desc& d) {
   };
   std::vector<Beat> beats;
   for (const auto& value : values) beats.push_back(write_beat(kTxBase + value[0], value[1]));
+
+  // Stage D_RESPONSE for a response, and clear it again for the next descriptor
+  bool response = d.timing == al::kResponse;
+  if (response || response_staged_) {
+    uint32_t block = d.resp_enable ? AL_D_RESPONSE_ENABLE |
+                                         ((static_cast<uint32_t>(d.resp_offset) << AL_D_RESPONSE_OFFSET_SHIFT) &
+                                          AL_D_RESPONSE_OFFSET_MASK)
+                                   : 0u;
+    beats.insert(beats.end() - 1, write_beat(kTxBase + AL_D_RESPONSE_OFFSET, block));
+    response_staged_ = block != 0;
+  }
   bus_.transfer(beats);
   for (const Beat& beat : beats) {
     if (beat.error) {
@@ -268,8 +287,11 @@ bool Firmware::tx_push(const al::Desc& d) {
       return false;
     }
   }
+  if (data_cycle) *data_cycle = beats.back().data_cycle;
   return true;
 }
+
+uint32_t Firmware::tx_status() { return tx_read(AL_STATUS_OFFSET); }
 
 TxRecord Firmware::tx_record() {
   std::vector<Beat> beats(3);

@@ -54,6 +54,7 @@ struct RxRecord {
   int peak = 0;
   int cfo = 0;
   int corrections = 0;
+  bool poll = false;
 };
 
 struct TxRecord {
@@ -82,11 +83,13 @@ class Firmware {
   RxRecord rx_record();
   std::vector<uint8_t> rx_psdu(int buffer, int length);
   bool rx_done();
+  bool rx_filter(bool enable, int offset, uint32_t value, uint32_t mask);
 
   // Transmitter
   bool tx_slot_on(uint64_t start, uint32_t period, int32_t corr);
   bool tx_buffer(int buffer, const std::vector<uint8_t>& bytes);
-  bool tx_push(const al::Desc& d);
+  bool tx_push(const al::Desc& d, uint64_t* data_cycle = nullptr);
+  uint32_t tx_status();
   TxRecord tx_record();
   bool tx_done();
 
@@ -97,6 +100,7 @@ class Firmware {
   bool rx_write(uint32_t offset, uint32_t value);
 
   SysBench& bus_;
+  bool response_staged_ = false;
 };
 
 }  // namespace sys

@@ -18,6 +18,7 @@
 #include "rx_sources.h"
 #include "sys_bench.h"
 #include "sys_firmware.h"
+#include "sys_poll.h"
 #include "verilated.h"
 
 namespace sys {
@@ -576,9 +577,11 @@ struct Test {
 };
 
 std::vector<Test> all_tests() {
-  return {{"slot_from_beacon", slot_from_beacon},
-          {"slot_across_wrap", slot_across_wrap},
-          {"reset_in_slot_frame", reset_in_slot_frame}};
+  std::vector<Test> list = {{"slot_from_beacon", slot_from_beacon},
+                            {"slot_across_wrap", slot_across_wrap},
+                            {"reset_in_slot_frame", reset_in_slot_frame}};
+  for (const PollCase& c : poll_cases()) list.push_back({c.name, c.run});
+  return list;
 }
 
 }  // namespace
