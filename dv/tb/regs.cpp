@@ -209,6 +209,7 @@ struct State {
   std::array<int, 2> refs{};
   bool hold = false;
   bool response = false;  // a response queued or armed
+  bool latched = false;   // its window outcome is latched
 };
 
 bool busy(const State& s) { return !s.queue.empty() || s.armed || s.hold || s.active; }
@@ -252,6 +253,8 @@ struct Stats {
   int push_interval = 0;
   int response_pushes = 0;
   int response_busy = 0;
+  int no_poll = 0;
+  int cancels = 0;
   int repeat_pushes = 0;
   int time_taken = 0;
   int time_refused = 0;
@@ -333,6 +336,12 @@ class Model {
   void buffer_access(const Beat& beat, uint32_t address, bool aligned, bool owned_before);
   void control(uint32_t value, uint64_t cycle);
   bool push(uint64_t cycle);
+
+ public:
+  void cancel(uint64_t cycle);
+
+ private:
+  void schedule_cancel(uint64_t arm_cycle);
   bool slot_control(uint32_t value, uint64_t cycle);
   bool test_control(uint32_t value, uint64_t cycle);
   void leave_mode(uint64_t cycle);
@@ -885,7 +894,10 @@ void Model::control(uint32_t value, uint64_t cycle) {
     if (!flushed.empty())
       schedule(applied + 1, applied + 1, [response](State& x, uint64_t) {
         x.queue.clear();
-        if (response) x.response = false;
+        if (response) {
+          x.response = false;
+          x.latched = false;
+        }
       });
     for (size_t i = 0; i < flushed.size(); i++) {
       uint64_t seen = applied + 2 + static_cast<uint64_t>(aborted) + i;
@@ -897,7 +909,10 @@ void Model::control(uint32_t value, uint64_t cycle) {
 
   // Queued descriptors are armed again when the hold ends, unless CW or PN holds them longer
   bool test_output = s.active && (s.mode == reg::kModeCw || s.mode == reg::kModePn);
-  if (abort && !flush && !s.queue.empty() && !test_output) schedule_arm(arm_free_from_);
+  if (abort && !flush && !s.queue.empty() && !test_output) {
+    if (!s.queue.front().response) schedule_arm(arm_free_from_);
+    else if (s.latched) schedule_cancel(arm_free_from_);
+  }
 }
 
 bool Model::push(uint64_t cycle) {
@@ -953,6 +968,46 @@ bool Model::push(uint64_t cycle) {
     schedule_arm(arm);
   }
   return false;
+}
+
+// A cancel latched in a given cycle. A response alone at the head of an idle transmitter is armed
+// POLL_ARM_LATENCY later, and one behind an armed frame when an abort ends that frame.
+void Model::cancel(uint64_t cycle) {
+  State& s = state_;
+  s.latched = true;
+  if (!s.armed && !s.queue.empty() && s.queue.front().response) schedule_cancel(cycle + kPollArmLatency);
+  stats_.cancels++;
+}
+
+// NO_POLL in the cycle after the decision, then the descriptors behind it armed after that record
+void Model::schedule_cancel(uint64_t arm) {
+  uint64_t decision = arm + kDecideLatency;
+  schedule(arm + 1, arm + 1, [](State& x, uint64_t) {
+    if (x.armed || x.queue.empty() || !x.queue.front().response) return;
+    x.armed_entry = x.queue.front();
+    x.queue.pop_front();
+    x.armed = true;
+    x.armed_seq = x.seq_next;
+    x.seq_next = (x.seq_next + 1) & 0xFF;
+    x.decided = false;
+  });
+  schedule(decision + 1, decision + 1, decide_head);
+  schedule(decision + 2, decision + 2, [](State& x, uint64_t) {
+    if (!x.armed || !x.armed_entry.response) return;
+    Completion record;
+    record.status = reg::kRecNoPoll;
+    record.buffer = x.armed_entry.buffer;
+    record.seq = x.armed_seq;
+    record.timestamp = 0;
+    x.armed = false;
+    x.response = false;
+    x.latched = false;
+    write_record(x, record);
+  });
+  schedule(decision + 2, decision + 9, arm_head);
+  schedule(decision + 2 + kDecideLatency, decision + 9 + kDecideLatency, decide_head);
+  stats_.records++;
+  stats_.no_poll++;
 }
 
 bool Model::slot_control(uint32_t value, uint64_t cycle) {
@@ -1181,6 +1236,7 @@ class Traffic {
   void op_sequence();
   void op_buffer();
   void op_idle();
+  bool cancel_response();
   void op_irq_enable();
   void op_overflow();
 
@@ -1632,6 +1688,12 @@ void Traffic::op_push() {
     break_field();
   }
 
+  // On an idle transmitter, now and then a response
+  if (!busy(s) && !s.response && s.mode == 0 && chance(20)) {
+    make_valid();
+    stage(reg::kDTiming, 3);
+  }
+
   // A push the model would take: far in the future, and never a repeated descriptor
   bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on, s.mode == reg::kModeRepeat) &&
                !(s.repeat_wait && s.taken_repeat < airtime(plan_));
@@ -1643,6 +1705,17 @@ void Traffic::op_push() {
   if (chance(60)) read(reg::kError);
   if (chance(50)) read(reg::kStatus);
   random_reads(static_cast<int>(below(2)));
+
+  // Most responses get their cancel soon after the push
+  int responses = model_.stats().response_pushes;
+  send();
+  if (model_.stats().response_pushes > responses && chance(70)) {
+    b_.idle(4);
+    cancel_response();
+    read(reg::kStatus);
+    read(reg::kRecStatus);
+    read(reg::kSeqNext);
+  }
 }
 
 void Traffic::op_control() {
@@ -1877,8 +1950,24 @@ void Traffic::op_buffer() {
 void Traffic::op_idle() {
   uint32_t pick = below(100);
   uint64_t cycles = pick < 70 ? 3 + below(20) : pick < 97 ? 100 + below(3000) : 20000;
+
+  cancel_response();
   b_.idle(cycles);
   model_.check_irq_line();
+}
+
+// Cancel a waiting response outside the test modes, and idle past its NO_POLL record where it is
+// armed at once
+bool Traffic::cancel_response() {
+  model_.settle(b_.cycle());
+  const State& s = model_.state();
+  bool queued = std::any_of(s.queue.begin(), s.queue.end(), [](const QueueEntry& e) { return e.response; });
+  if (model_.pending() || !queued || s.latched || s.hold || s.active || s.mode != 0) return false;
+  uint64_t at = b_.cycle() + 2;
+  b_.poll_at(at, false, 0, 0);
+  model_.cancel(at);
+  b_.idle(16);
+  return true;
 }
 
 void Traffic::op_irq_enable() {
@@ -2032,10 +2121,14 @@ void Traffic::run() {
       {"ownership change within a buffer access", st.owned_edges},
       {"record read with the FIFO empty", st.empty_record_reads},
       {"read of a write-only register", st.write_only_reads},
-      {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy}};
+      {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy},
+      {"response push", st.response_pushes},
+      {"RESPONSE_BUSY", st.response_busy},
+      {"NO_POLL record", st.no_poll}};
   for (const auto& outcome : outcomes)
     if (outcome.second == 0) b_.fail("no %s in %d accesses", outcome.first, st.accesses);
-  std::printf("  response pushes %d, RESPONSE_BUSY %d\n", st.response_pushes, st.response_busy);
+  std::printf("  response pushes %d, RESPONSE_BUSY %d, cancels %d, NO_POLL records %d\n", st.response_pushes,
+              st.response_busy, st.cancels, st.no_poll);
   std::printf("  reads %d, writes %d, noise beats %d, buffer accesses %d, aborts %d, flushes %d, records %d, pops %d, "
               "held transfers %d\n",
               st.reads, st.writes, st.noise, st.buffer_accesses, st.aborts, st.flushes, st.records, st.popped, st.held);
