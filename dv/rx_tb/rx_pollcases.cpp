@@ -468,37 +468,42 @@ void reset_in_window(Bench& b) {
     return;
   }
 
-  // Reset, the W_POLL write held over its end, then reads of all three from the first cycle after it
+  // Reset with the W_POLL write held over its end, then a start in the first cycle after it, which
+  // the reset configuration refuses, and the filter's registers read back
   uint64_t events_before = b.poll_watch().events().size();
   uint64_t reset_cycle = b.cycle();
   Filter next = f;
   next.offset = 6;
   next.value = bytes_at(source->truth().psdu, next.offset);
-  std::vector<Beat> beats = {write_beat(AL_RX_W_POLL_OFFSET, filter_word(next)), read_beat(AL_RX_W_POLL_VALUE_OFFSET),
-                             read_beat(AL_RX_W_POLL_MASK_OFFSET), read_beat(AL_RX_W_POLL_OFFSET),
-                             write_beat(AL_RX_W_POLL_VALUE_OFFSET, next.value), write_beat(AL_RX_W_POLL_MASK_OFFSET, next.mask),
-                             write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START)};
+  std::vector<Beat> beats = {write_beat(AL_RX_W_POLL_OFFSET, filter_word(next)),
+                             write_beat(AL_RX_CTRL_OFFSET, AL_RX_CTRL_START),
+                             read_beat(AL_RX_W_POLL_VALUE_OFFSET),
+                             read_beat(AL_RX_W_POLL_MASK_OFFSET),
+                             read_beat(AL_RX_W_POLL_OFFSET),
+                             write_beat(AL_RX_W_POLL_VALUE_OFFSET, next.value),
+                             write_beat(AL_RX_W_POLL_MASK_OFFSET, next.mask)};
   b.reset_with_transfers(kResetCycles, beats);
   h.reset_model();
   uint64_t first = reset_cycle + kResetCycles;
   b.note("reset in cycles %" PRIu64 " to %" PRIu64 ", %" PRIu64 " cycles into DATA", reset_cycle, first - 1,
          reset_cycle - data_seen);
-  if (beats[1].addr_cycle != first) b.fail("first read's address phase in cycle %" PRIu64 ", expected %" PRIu64,
-                                           beats[1].addr_cycle, first);
+  if (beats[1].addr_cycle != first)
+    b.fail("start's address phase in cycle %" PRIu64 ", expected the first after reset, %" PRIu64,
+           beats[1].addr_cycle, first);
+  if (!beats[1].error) b.fail("start with the reset configuration taken, expected CONFIG_INVALID");
   const char* names[3] = {"W_POLL_VALUE", "W_POLL_MASK", "W_POLL"};
   uint32_t expect[3] = {0, 0, filter_word(next)};
   for (int k = 0; k < 3; k++) {
-    const Beat& beat = beats[static_cast<size_t>(k + 1)];
+    const Beat& beat = beats[static_cast<size_t>(k + 2)];
     if (beat.error || beat.rdata != expect[k])
       b.fail("%s read in cycle %" PRIu64 " gave %s 0x%08x, expected OKAY 0x%08x", names[k], beat.data_cycle,
              beat.error ? "ERROR" : "OKAY", beat.rdata, expect[k]);
   }
-
-  // A start before the window registers are written again is refused, and gives no event
-  if (!beats.back().error) b.fail("start with the reset configuration taken, expected CONFIG_INVALID");
   uint32_t error = h.read_error(true);
   if (error != AL_RX_ERROR_CONFIG_INVALID) b.fail("ERROR reads 0x%02x after the start", error);
   b.expect_write(AL_RX_IRQ_ENABLE_OFFSET, AL_RX_IRQ_DONE, false, "IRQ_ENABLE");
+
+  // No event from the window that reset ended or from the refused start
   b.idle(2000);
   if (b.poll_watch().events().size() != events_before)
     b.fail("%zu poll events after the reset", b.poll_watch().events().size() - events_before);
