@@ -64,7 +64,14 @@ struct Exchange {
   uint16_t poll_tag = kTagId;
   bool least = false;  // the reply delay is the specification's bound
   uint64_t extra = 0;  // units above the bound otherwise
+  int reset = 0;       // kResetArmed or kResetInFrame
 };
+
+// Resets of both blocks after the poll's event: while the response waits for its start, and in
+// the middle of the response frame
+constexpr int kResetArmed = 1;
+constexpr int kResetInFrame = 2;
+constexpr int kResetCycles = 5;
 
 // Results over a case
 struct Tally {
@@ -72,7 +79,9 @@ struct Tally {
   int received = 0;
   int answered = 0;
   int cancelled = 0;
+  int reset = 0;
   double tof_error_max = 0.0;
+  double latency_max = 0.0;
 };
 
 int64_t unwrap_near(const SysBench& b, uint64_t t) { return b.now() + time_diff(t, wrap(b.now())); }
@@ -234,6 +243,52 @@ void check_silent(SysBench& b, int64_t floor_sample, uint64_t since_cycle) {
   }
 }
 
+// Reset with a transmitter read held over its end and the next accesses from the first cycle after
+// it, then nothing on the lane bus or the enables where the response would have been
+void reset_response(SysBench& b, const al::Desc& response, uint64_t t_p, const char* what) {
+  struct Access {
+    const char* name;
+    uint32_t addr;
+  };
+  const Access accesses[] = {
+      {"TX STATUS", kTxBase + AL_STATUS_OFFSET},         {"RX W_POLL", kRxBase + AL_RX_W_POLL_OFFSET},
+      {"TX D_RESPONSE", kTxBase + AL_D_RESPONSE_OFFSET}, {"RX W_POLL_VALUE", kRxBase + AL_RX_W_POLL_VALUE_OFFSET},
+      {"TX QUEUE_STATUS", kTxBase + AL_QUEUE_STATUS_OFFSET}, {"TX REC_STATUS", kTxBase + AL_REC_STATUS_OFFSET},
+      {"RX REC_STATUS", kRxBase + AL_RX_REC_STATUS_OFFSET},  {"TX STATUS", kTxBase + AL_STATUS_OFFSET},
+  };
+  std::vector<Beat> beats;
+  for (const Access& access : accesses) beats.push_back(read_beat(access.addr));
+  uint64_t c_reset = b.cycle();
+  bool tx_en = b.pin(kTxEn);
+  int64_t end = unwrap_near(b, al::response_rmarker_time(response, t_p)) +
+                static_cast<int64_t>(al::airtime_units(response) - al::frame_span_units(response));
+  uint64_t end_cycle = b.cycle_of_sample(end >> 4);
+  b.reset_with_transfers(kResetCycles, beats);
+  uint64_t c_first = c_reset + kResetCycles;
+  if (b.reset_end() != c_first || beats[1].addr_cycle != c_first)
+    b.fail("%s: reset ended before cycle %" PRIu64 " with the second access in %" PRIu64 ", expected %" PRIu64, what,
+           b.reset_end(), beats[1].addr_cycle, c_first);
+  for (size_t k = 0; k < beats.size(); k++) {
+    if (beats[k].error || beats[k].rdata != 0)
+      b.fail("%s: %s read in cycle %" PRIu64 " gave %s 0x%08x, expected OKAY 0", what, accesses[k].name,
+             beats[k].data_cycle, beats[k].error ? "ERROR" : "OKAY", beats[k].rdata);
+  }
+
+  // Wait past the response's end on the old time, which the new count reaches sooner
+  b.run_until(c_first + (end_cycle > c_reset ? end_cycle - c_reset : 0) + 2000);
+  const char* names[kPins] = {"tx_en", "pa_en", "lo_en", "o_rx_en", "tx irq", "rx irq"};
+  for (int p = 0; p < kPins; p++) {
+    if (!b.edges(static_cast<Pin>(p)).empty())
+      b.fail("%s: %s moved in cycle %" PRIu64 " after reset", what, names[p], b.edges(static_cast<Pin>(p))[0].cycle);
+  }
+  if (!b.lane_samples().empty() || !b.rmarkers().empty() || !b.poll_events().empty())
+    b.fail("%s: %zu lane samples, %zu RMARKER pulses and %zu poll events after reset", what, b.lane_samples().size(),
+           b.rmarkers().size(), b.poll_events().size());
+  b.note("%s: reset in cycle %" PRIu64 " with tx_en %s, %zu accesses from the last reset cycle on, quiet for %" PRIu64
+         " cycles",
+         what, c_reset, tx_en ? "high" : "low", beats.size(), b.cycle() - c_first);
+}
+
 // One poll and its response
 void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, uint8_t& seq, int64_t& floor_sample,
               Tally& tally) {
@@ -319,11 +374,38 @@ void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, 
   double ts_error = static_cast<double>(time_diff(record.ts, wrap(static_cast<int64_t>(std::floor(arrival))))) -
                     (arrival - std::floor(arrival));
   if (received) tally.received++;
+
+  // Event against the receiver's bound from the ADC word of the poll's last chip
+  double last_chip = poll->to_bench_rx(truth.last_chip_rx);
+  double latency = static_cast<double>(b.time_of(event.cycle)) - last_chip;
+  double latency_bound = static_cast<double>(kUnitsPerCycle) * (AL_RX_RECORD_LATENCY_MAX + 1);
+  if (received) tally.latency_max = std::max(tally.latency_max, latency);
+  if (received && latency > latency_bound)
+    b.fail("poll %d: event %.0f units after the last chip reached the ADC, more than %.0f", tally.polls, latency,
+           latency_bound);
   b.note("poll %d: record status %d, POLL %d, event in cycle %" PRIu64 ", T_p 0x%010" PRIx64
          " (%.2f units from the arrival less W_ANTD), CFO %d",
          tally.polls, record.status, record.poll, event.cycle, record.ts, ts_error, record.cfo);
   if (received && !x.link.noise && std::fabs(ts_error) > kTofTolerance)
     b.fail("poll %d: timestamp %.2f units from the arrival, more than one ADC sample", tally.polls, ts_error);
+
+  // Reset while the triggered response waits for its start or is on the lane bus
+  if (x.reset != 0 && event.match) {
+    if (x.reset == kResetArmed) {
+      b.run_until(event.cycle + 100);
+      if (!(fw.tx_status() & AL_STATUS_RESPONSE) || b.pin(kTxEn))
+        b.fail("poll %d: the response is not waiting for its start before reset", tally.polls);
+      reset_response(b, response, event.time, "reset with the response armed");
+    } else {
+      int64_t rmarker = unwrap_near(b, al::response_rmarker_time(response, event.time));
+      b.run_until(b.cycle_of_sample((rmarker - static_cast<int64_t>(al::frame_span_units(response)) / 2) >> 4));
+      if (!b.pin(kTxEn) || b.lane_samples().upper_bound(floor_sample) == b.lane_samples().end())
+        b.fail("poll %d: the response is not on the lane bus before reset", tally.polls);
+      reset_response(b, response, event.time, "reset in the response's preamble");
+    }
+    tally.reset++;
+    return;
+  }
 
   // Transmitter's record
   uint64_t tx_limit = event.cycle + (reply + al::airtime_units(response)) / kUnitsPerCycle + kRecordMargin;
@@ -388,8 +470,8 @@ void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, 
          "true %.9f), time of flight %.2f against the channel's %.2f, error %.2f",
          tally.polls, round, turnaround, time_diff(t_r_sent, t_p_sent), ratio, 1.0 + x.link.ppm * 1e-6, tof,
          x.link.tof, tof_error);
+  tally.tof_error_max = std::max(tally.tof_error_max, std::fabs(tof_error));
   if (!x.link.noise) {
-    tally.tof_error_max = std::max(tally.tof_error_max, std::fabs(tof_error));
     if (std::fabs(tof_error) > kTofTolerance)
       b.fail("poll %d: time of flight %.2f units from the channel's, more than one ADC sample", tally.polls,
              tof_error);
@@ -398,22 +480,29 @@ void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, 
 
 void run_exchanges(SysBench& b, const std::vector<Exchange>& list, int least_received = -1) {
   Firmware fw(b);
-  if (!fw.init()) return;
-  auto timeline = std::make_shared<Timeline>();
-  b.set_source(timeline);
+  std::shared_ptr<Timeline> timeline;
   uint8_t seq = 0;
   int64_t floor_sample = -1;
   Tally tally;
-  for (const Exchange& x : list) {
-    exchange(b, fw, *timeline, x, seq, floor_sample, tally);
-    if (b.failed() && !x.link.noise) break;
+  for (size_t k = 0; k < list.size(); k++) {
+    // Start from the reset state, the first time and after a reset
+    if (k == 0 || list[k - 1].reset != 0) {
+      if (!fw.init()) return;
+      timeline = std::make_shared<Timeline>();
+      b.set_source(timeline);
+      seq = 0;
+      floor_sample = -1;
+    }
+    exchange(b, fw, *timeline, list[k], seq, floor_sample, tally);
+    if (b.failed() && !list[k].link.noise) break;
   }
-  b.note("%d polls, %d received, %d answered exact, %d cancelled, time of flight error at most %.2f units in a clean "
-         "channel",
-         tally.polls, tally.received, tally.answered, tally.cancelled, tally.tof_error_max);
-  if (tally.answered + tally.cancelled != tally.polls)
-    b.fail("%d of %d polls neither answered exact nor cancelled", tally.polls - tally.answered - tally.cancelled,
-           tally.polls);
+  b.note("%d polls, %d received, %d answered exact, %d cancelled, %d ended by reset, time of flight error at most "
+         "%.2f units, event at most %.0f cycles after the last chip reached the ADC",
+         tally.polls, tally.received, tally.answered, tally.cancelled, tally.reset, tally.tof_error_max,
+         tally.latency_max / kUnitsPerCycle);
+  if (tally.answered + tally.cancelled + tally.reset != tally.polls)
+    b.fail("%d of %d polls neither answered exact, cancelled nor ended by reset",
+           tally.polls - tally.answered - tally.cancelled - tally.reset, tally.polls);
   if (least_received >= 0 && tally.received < least_received)
     b.fail("%d polls received, fewer than %d", tally.received, least_received);
 }
@@ -489,14 +578,28 @@ void other_tag(SysBench& b) {
   run_exchanges(b, {other, next});
 }
 
+// Reset of both blocks with a triggered response armed, then in its preamble, then a clean exchange
+void reset_in_response(SysBench& b) {
+  al::Desc poll = poll_desc(al::kSym128, al::kPrf124, 13, 0x27, 0x3A3A, 1);
+  al::Desc response = response_desc(al::kSym128, al::kPrf62, 64, 9, 0xB4, 0x4242, 0, 63);
+  Exchange armed = exchange_at(b, -8.0, poll, response);
+  armed.reset = kResetArmed;
+  Exchange in_frame = exchange_at(b, 31.0, poll, response);
+  in_frame.reset = kResetInFrame;
+  Exchange after = exchange_at(b, 5.0, poll, response);
+  run_exchanges(b, {armed, in_frame, after});
+}
+
 // Polls at Eb/N0 8 dB at the tag: every poll received is answered exact, and every other one cancelled
-void awgn_8db(SysBench& b) {
+void awgn_8db(SysBench& b, int sym_len, int count, bool both_bursts) {
   std::vector<Exchange> list;
   std::uniform_real_distribution<double> ppm(-40.0, 40.0);
-  for (int k = 0; k < 6; k++) {
-    Exchange x = exchange_at(b, ppm(b.rng()), poll_desc(al::kSym128, k % 2, 3 + k, static_cast<uint8_t>(0x35 + 16 * k),
-                                                  static_cast<uint16_t>(0x1001 + 0x111 * k), k % 2),
-                       response_desc(al::kSym32, al::kPrf124, 32, 7, 0x5A, 0x2B1D, 1, 40));
+  for (int k = 0; k < count; k++) {
+    int burst = both_bursts ? k % 2 : al::kPrf124;
+    Exchange x = exchange_at(b, ppm(b.rng()),
+                             poll_desc(sym_len, burst, 3 + k, static_cast<uint8_t>(0x35 + 16 * k),
+                                       static_cast<uint16_t>(0x1001 + 0x111 * k), k % 2),
+                             response_desc(al::kSym32, al::kPrf124, 32, 7, 0x5A, 0x2B1D, 1, 40));
     x.link.noise = true;
     x.link.ebn0_db = 8.0;
     x.extra += 4000;
@@ -508,9 +611,14 @@ void awgn_8db(SysBench& b) {
 }  // namespace
 
 std::vector<PollCase> poll_cases() {
-  return {{"poll_response_offsets", offsets},    {"poll_response_plus_40", plus_40},
-          {"poll_response_minus_40", minus_40},  {"poll_response_least_delay", least_delay},
-          {"poll_response_other_tag", other_tag}, {"poll_response_8db", awgn_8db}};
+  return {{"poll_response_offsets", offsets},
+          {"poll_response_plus_40", plus_40},
+          {"poll_response_minus_40", minus_40},
+          {"poll_response_least_delay", least_delay},
+          {"poll_response_other_tag", other_tag},
+          {"poll_response_reset", reset_in_response},
+          {"poll_response_8db", [](SysBench& b) { awgn_8db(b, al::kSym128, 6, true); }},
+          {"poll_response_8db_512_124", [](SysBench& b) { awgn_8db(b, al::kSym512, 3, false); }}};
 }
 
 }  // namespace sys
