@@ -559,7 +559,9 @@ Records
        that tap's sum of derotated bank results, so in the units of one bank result
    * - carrier-offset estimate
      - 12
-     - signed phase turn per preamble symbol in units of 2^-12 cycle, once the SFD is found, else 0
+     - signed phase turn per preamble symbol in units of 2^-12 cycle, once the SFD is found, else 0.
+       It is positive when the frame's baseband phase (``atan2(Q, I)``) advances from one preamble
+       symbol to the next, that is when the frame's carrier lies above the receiver's own.
    * - RS corrections
      - 8
      - symbols corrected in the PHR and payload, saturating at 255, once the decoders end, else 0
