@@ -75,6 +75,7 @@ struct Run {
   std::shared_ptr<ChannelSource> composed;  // a composed frame in place of the channel frame
   std::function<void(Host&, Window&)> during;  // a hook of the case while the window runs
   bool set_value = true;               // take the value from the PSDU
+  int corrections = 0;                 // RS corrections of a composed frame
 };
 
 struct Outcome {
@@ -130,6 +131,7 @@ Outcome run_poll(Host& h, Run run, const char* what) {
   Expect e;
   e.status = x.status;
   e.beacon = source;
+  e.corrections = run.corrections;
   h.finish(out.w, e, &out.r);
   out.match = (out.r.words[0] & AL_RX_REC_POLL) != 0;
   if (out.match != expect) b.fail("%s: record POLL %d, expected %d", what, out.match, expect);
@@ -179,6 +181,10 @@ void match_last_bytes(Bench& b) {
   run.beacon = poll_beacon(b, 512, 1, 10);
   run.filter.offset = 4;
   run_poll(h, run, "the four bytes before the FCS");
+
+  run.beacon = poll_beacon(b, 128, 0, 6);
+  run.filter.offset = 0;
+  run_poll(h, run, "the only four bytes of a 6-byte PSDU");
 }
 
 // A byte offset past the last four bytes before the FCS, at the PSDU's end and in a frame without payload
@@ -199,6 +205,9 @@ void offset_past_end(Bench& b) {
   run.filter.offset = 0;
   run.filter.mask = 0;
   run_poll(h, run, "a frame without payload under an empty mask");
+
+  run.beacon = poll_beacon(b, 128, 1, 5);
+  run_poll(h, run, "a 5-byte PSDU under an empty mask");
 }
 
 // Cases: the value under the mask
@@ -252,6 +261,19 @@ void bad_fcs(Bench& b) {
   run.composed = compose(b, run.beacon, c);
   run.filter.offset = 1;
   run_poll(h, run, "matching bytes with a wrong FCS");
+}
+
+// The filter compares the bytes after RS correction
+void after_correction(Bench& b) {
+  Host h(b);
+  h.init();
+  Run run;
+  run.beacon = poll_beacon(b, 128, 0, 12);
+  Composed c = composed_of(run.beacon);
+  c.corrupt_symbols = {0, 2, 4};
+  run.composed = compose(b, run.beacon, c);
+  run.corrections = 3;
+  run_poll(h, run, "three symbol errors in the filter's bytes");
 }
 
 // A filter written while a window runs reaches only the next window
@@ -531,6 +553,7 @@ void add_poll_cases(std::vector<Case>& list) {
   add("poll_mask", mask);
   add("poll_disabled", disabled);
   add("poll_bad_fcs", bad_fcs);
+  add("poll_after_correction", after_correction);
   add("poll_written_in_window", written_in_window);
   add("poll_event_statuses", event_statuses);
   add("poll_event_blocked_aborted", event_blocked_aborted);
