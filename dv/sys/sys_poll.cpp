@@ -65,6 +65,7 @@ struct Exchange {
   bool least = false;  // the reply delay is the specification's bound
   uint64_t extra = 0;  // units above the bound otherwise
   int reset = 0;       // kResetArmed or kResetInFrame
+  int64_t wrap_at = 0; // load the time so that it wraps this many units after T_p, 0 for no load
 };
 
 // Resets of both blocks after the poll's event: while the response waits for its start, and in
@@ -301,6 +302,21 @@ void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, 
   response.sched_time = x.least ? bound : bound + x.extra;
   uint64_t reply = response.sched_time;
 
+  // Time load that puts the next 40-bit wrap a chosen distance after the poll's arrival. The bench
+  // keeps counting on from the loaded value plus whole wraps, so that its lane samples stay in order.
+  if (x.wrap_at != 0) {
+    int64_t next_wrap = (b.now() / kWrap + 1) * kWrap;
+    int64_t ahead = kLeadTime + kOpenToFirst + static_cast<int64_t>(al::frame_span_units(x.poll)) +
+                    static_cast<int64_t>(x.link.tof + x.link.rx_path) + 40 * kUnitsPerCycle;
+    int64_t value = next_wrap - x.wrap_at - ahead;
+    value -= value % kWordUnits;
+    uint64_t data_cycle = 0;
+    if (!fw.load_systime(wrap(value), &data_cycle)) return;
+    b.follow_time_load(data_cycle, static_cast<uint64_t>(value));
+    b.note("poll %d: system time loaded with 0x%010" PRIx64 " for a wrap %" PRId64 " units after the poll's arrival",
+           tally.polls, wrap(value), x.wrap_at);
+  }
+
   // Response and filter ahead of the window
   std::vector<uint8_t> payload = response_payload();
   uint64_t push_cycle = 0;
@@ -431,6 +447,14 @@ void exchange(SysBench& b, Firmware& fw, Timeline& timeline, const Exchange& x, 
   if (!tx.valid || tx.status != al::kSent || tx.ts != t_r || tx.seq != this_seq)
     b.fail("poll %d: record valid %d, status %d, sequence %d, timestamp 0x%010" PRIx64 ", expected SENT, %d, 0x%010" PRIx64,
            tally.polls, tx.valid, tx.status, tx.seq, tx.ts, this_seq, t_r);
+  if (x.wrap_at != 0) {
+    int64_t boundary = (unwrap_near(b, event.time) / kWrap + 1) * kWrap;
+    int64_t rmarker = unwrap_near(b, al::response_rmarker_time(response, event.time));
+    int64_t first = rmarker - static_cast<int64_t>(al::frame_span_units(response));
+    b.note("poll %d: the time wraps %" PRId64 " units after T_p, %" PRId64 " units after the response's T_first",
+           tally.polls, boundary - unwrap_near(b, event.time), boundary - first);
+    if (unwrap_near(b, t_r) < boundary) b.fail("poll %d: the time wrap does not fall before T_r", tally.polls);
+  }
   al::Poll trigger;
   trigger.time = event.time;
   trigger.cfo = event.cfo;
@@ -578,6 +602,18 @@ void other_tag(SysBench& b) {
   run_exchanges(b, {other, next});
 }
 
+// The 40-bit wrap in the reply delay, then in the response's preamble
+void across_wrap(SysBench& b) {
+  Exchange delay = exchange_at(b, 15.0, poll_desc(al::kSym128, al::kPrf62, 17, 0xE1, 0x5151, 0),
+                               response_desc(al::kSym128, al::kPrf124, 64, 0, 0x18, 0x0F0F, 1, 63));
+  delay.wrap_at = 3000000;
+  Exchange preamble = exchange_at(b, -22.0, poll_desc(al::kSym512, al::kPrf124, 4, 0x9C, 0x6006, 1),
+                                  response_desc(al::kSym32, al::kPrf62, 64, 13, 0x43, 0x3C3C, 0, 45));
+  uint64_t bound = least_reply_delay(preamble.poll, preamble.response, 0);
+  preamble.wrap_at = static_cast<int64_t>(bound) - 30 * kSymbolUnits;
+  run_exchanges(b, {delay, preamble});
+}
+
 // Reset of both blocks with a triggered response armed, then in its preamble, then a clean exchange
 void reset_in_response(SysBench& b) {
   al::Desc poll = poll_desc(al::kSym128, al::kPrf124, 13, 0x27, 0x3A3A, 1);
@@ -617,6 +653,7 @@ std::vector<PollCase> poll_cases() {
           {"poll_response_least_delay", least_delay},
           {"poll_response_other_tag", other_tag},
           {"poll_response_reset", reset_in_response},
+          {"poll_response_across_wrap", across_wrap},
           {"poll_response_8db", [](SysBench& b) { awgn_8db(b, al::kSym128, 6, true); }},
           {"poll_response_8db_512_124", [](SysBench& b) { awgn_8db(b, al::kSym512, 3, false); }}};
 }
