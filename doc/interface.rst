@@ -1068,6 +1068,15 @@ computed over the PSDU with the block in place.
    * - ``OFFSET + 10`` to ``OFFSET + 11``
      - ``i_poll_cfo`` sign-extended to 16 bits, least significant byte first
 
+The estimate is the receiver's carrier-offset estimate as the Receiver
+interface specification, section Records, defines it: phase turns per
+preamble symbol in units of 2^-12, positive when the poll's carrier lies above
+the tag's own. Both ends derive their carrier and their time from one crystal,
+and a carrier cycle is 4 time units, so a preamble symbol holds 8,128 carrier
+cycles and the anchor's clock runs at ``1 + cfo / (2^12 * 8128)`` times the
+tag's. An anchor multiplies the tag's turnaround ``T_r - T_p`` by that
+factor to express it in its own time.
+
 PSDU byte ``k`` is the automatic header byte ``k`` for ``k < 3`` when
 ``AUTOHDR`` is set, and TX buffer byte ``k - H`` otherwise (section PHR and
 PSDU), so the block always replaces buffer bytes ``OFFSET - H`` to
