@@ -26,10 +26,14 @@ module tb_gate_reset;
   logic        o_pa_en;
   logic        o_lo_en;
   logic [39:0] o_time;
+  logic        i_poll_valid = 1'b0;
+  logic        i_poll_match = 1'b0;
+  logic [39:0] i_poll_time = '0;
+  logic [11:0] i_poll_cfo = '0;
 
-`include "gate_reset.svh"
+  `include "gate_reset.svh"
 
-  al_uwb_tx u_dut (
+al_uwb_tx u_dut (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_hsel        (i_hsel),
@@ -51,7 +55,11 @@ module tb_gate_reset;
       .o_tx_en       (o_tx_en),
       .o_pa_en       (o_pa_en),
       .o_lo_en       (o_lo_en),
-      .o_time        (o_time)
+      .o_time        (o_time),
+      .i_poll_valid  (i_poll_valid),
+      .i_poll_match  (i_poll_match),
+      .i_poll_time   (i_poll_time),
+      .i_poll_cfo    (i_poll_cfo)
   );
 
   // Report each output that holds an unknown bit

@@ -29,31 +29,39 @@ module tb_gate_reset_rx;
   logic [ADC_BUS_W-1:0] i_adc_i = '0;
   logic [ADC_BUS_W-1:0] i_adc_q = '0;
   logic                 o_rx_en;
+  logic                 o_poll_valid;
+  logic                 o_poll_match;
+  logic [   TIME_W-1:0] o_poll_time;
+  logic [         11:0] o_poll_cfo;
 
-`include "gate_reset.svh"
+  `include "gate_reset.svh"
 
-  al_uwb_rx u_dut (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_hsel     (i_hsel),
-      .i_haddr    (i_haddr),
-      .i_htrans   (i_htrans),
-      .i_hwrite   (i_hwrite),
-      .i_hsize    (i_hsize),
-      .i_hburst   (i_hburst),
-      .i_hprot    (i_hprot),
-      .i_hwdata   (i_hwdata),
-      .i_hready   (i_hready),
-      .o_hrdata   (o_hrdata),
-      .o_hreadyout(o_hreadyout),
-      .o_hresp    (o_hresp),
-      .o_irq      (o_irq),
-      .i_time     (i_time),
-      .i_tx_en    (i_tx_en),
-      .i_adc_valid(i_adc_valid),
-      .i_adc_i    (i_adc_i),
-      .i_adc_q    (i_adc_q),
-      .o_rx_en    (o_rx_en)
+al_uwb_rx u_dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_hsel      (i_hsel),
+      .i_haddr     (i_haddr),
+      .i_htrans    (i_htrans),
+      .i_hwrite    (i_hwrite),
+      .i_hsize     (i_hsize),
+      .i_hburst    (i_hburst),
+      .i_hprot     (i_hprot),
+      .i_hwdata    (i_hwdata),
+      .i_hready    (i_hready),
+      .o_hrdata    (o_hrdata),
+      .o_hreadyout (o_hreadyout),
+      .o_hresp     (o_hresp),
+      .o_irq       (o_irq),
+      .i_time      (i_time),
+      .i_tx_en     (i_tx_en),
+      .i_adc_valid (i_adc_valid),
+      .i_adc_i     (i_adc_i),
+      .i_adc_q     (i_adc_q),
+      .o_rx_en     (o_rx_en),
+      .o_poll_valid(o_poll_valid),
+      .o_poll_match(o_poll_match),
+      .o_poll_time (o_poll_time),
+      .o_poll_cfo  (o_poll_cfo)
   );
 
   // Advance the system time as the time base does
@@ -66,6 +74,10 @@ module tb_gate_reset_rx;
     if ($isunknown(o_irq)) report_unknown("o_irq", phase, cycle);
     if ($isunknown(o_rx_en)) report_unknown("o_rx_en", phase, cycle);
     if ($isunknown(o_hrdata)) report_unknown("o_hrdata", phase, cycle);
+    if ($isunknown(o_poll_valid)) report_unknown("o_poll_valid", phase, cycle);
+    if ($isunknown(o_poll_match)) report_unknown("o_poll_match", phase, cycle);
+    if ($isunknown(o_poll_time)) report_unknown("o_poll_time", phase, cycle);
+    if ($isunknown(o_poll_cfo)) report_unknown("o_poll_cfo", phase, cycle);
   endtask
 
 endmodule
