@@ -29,7 +29,10 @@ rtl/rx/al_rx_chest_cir.sv
 rtl/rx/al_rx_chest_taps.sv
 rtl/rx/al_rx_chest_grid.sv
 rtl/rx/al_rx_chest.sv
+rtl/rx/al_rx_sfd_loops.sv
+rtl/rx/al_rx_sfd_lost.sv
 rtl/rx/al_rx_sfd_rake.sv
+rtl/rx/al_rx_sfd_rule.sv
 rtl/rx/al_rx_sfd_window_sum.sv
 rtl/rx/al_rx_sfd_window.sv
 rtl/rx/al_rx_sfd.sv

@@ -368,12 +368,12 @@ module al_rx_sync_tb
 
   // Trace of every decided symbol, read through the hierarchy
   assign o_trace_valid = u_sfd.seq_r == u_sfd.SQ_LOOPS;
-  assign o_trace_symbol = u_sfd.expect_r;
-  assign o_trace_negative = !u_sfd.positive;
-  assign o_trace_phase_error = u_sfd.phase_error_r;
-  assign o_trace_detect = 16'(u_sfd.detect_r);
-  assign o_trace_offset = u_sfd.offset_r;
-  assign o_trace_tau = u_sfd.tau_r;
+  assign o_trace_symbol = u_sfd.u_loops.expect_r;
+  assign o_trace_negative = !u_sfd.u_loops.positive;
+  assign o_trace_phase_error = u_sfd.u_loops.phase_error_r;
+  assign o_trace_detect = 16'(u_sfd.u_loops.detect_r);
+  assign o_trace_offset = u_sfd.u_loops.offset_r;
+  assign o_trace_tau = u_sfd.u_loops.tau_r;
   assign o_final_frac = u_sfd.final_fp_frac;
   assign o_final_count = u_sfd.u_window.count_r;
   assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];

@@ -75,12 +75,6 @@ module al_rx_sfd
     output logic signed [  CIR_STREAM_W-1:0] o_cir_im
 );
 
-  // Loop gains as shifts: phase 1/4 and 1/64, timing 1/4 and 1/64 a symbol
-  localparam int PHASE_P_SHIFT = 2;
-  localparam int PHASE_I_SHIFT = 6;
-  localparam int TIMING_P_SHIFT = 2;
-  localparam int TIMING_I_SHIFT = 6;
-
   // Fixed-point formats
   localparam int PHASE_ACC_W = 24;
   localparam int PHASE_EXTRA = PHASE_ACC_W - ANGLE_W;
@@ -98,6 +92,8 @@ module al_rx_sfd
   localparam int HALF_W = TIME_W / 2;
   localparam int SUM_OFFSET_W = 18;
   localparam int WINDOW_COUNT_W = 12;
+  localparam int POWER_W = 2 * H_W + 1 + RAKE_W;
+  localparam int SHIFT_W = 5;
 
   // Rake and CORDIC widths
   localparam int Y_W = D_W + BANK_ACC_W + 1 + RAKE_W + 1;
@@ -105,42 +101,18 @@ module al_rx_sfd
   localparam int CORDIC_OUT_W = XY_W + 2;
   localparam int MAG_W = Y_W + 1;
 
-  // Lost preamble: blocks of 16 symbols, each at least half the first
-  localparam int LOST_BLOCK = 16;
-  localparam int LOST_COUNT_W = $clog2(LOST_BLOCK);
-  localparam int LOST_SUM_W = MAG_W + LOST_COUNT_W;
-  localparam int TOTAL_LOW_W = LOST_SUM_W / 2;
-  localparam int TOTAL_HIGH_W = LOST_SUM_W - TOTAL_LOW_W;
-
-  // Soft values kept for the pattern, one more for the preamble symbol before it. Each alignment of
-  // the pattern that ends later, the bare preamble and the preamble negated by a slipped loop are the
-  // alternatives.
-  localparam int HISTORY = SFD_SYMBOLS + 1;
-  localparam int SEEN_W = $clog2(HISTORY + 1);
-  localparam int ALTERNATIVES = HISTORY + 1;
-  localparam int SLIPPED = HISTORY;
-  localparam int MARGIN_SHIFT = 2;
-  localparam int MEAN_SHIFT = 4;
-  localparam int ENERGY_SHIFT = 4;
-  localparam int INDEX_W = $clog2(HISTORY + 1);
+  // Soft values for the pattern, scaled to the first rake symbol's normalisation
   localparam int SYMBOL_SOFT_W = 24;
-  localparam int SYMBOL_SOFT_SUM_W = SYMBOL_SOFT_W + $clog2(HISTORY) + 1;
   localparam int NORM_W = $clog2(Y_W);
   localparam int SHIFT_SPAN_W = CORDIC_OUT_W + Y_W;
   localparam int SOFT_LIMIT = (1 << (SYMBOL_SOFT_W - 1)) - 1;
 
   localparam logic signed [Y_W-1:0] Y_LIMIT = Y_W'(1 << (XY_W - 3));
   localparam logic signed [Y_W-1:0] XY_MAX = Y_W'((1 << (XY_W - 1)) - 1);
-  localparam logic signed [ANGLE_W-1:0] QUARTER = ANGLE_W'(1 << (ANGLE_W - 2));
   localparam logic [SCALED_W-1:0] DETECT_LIMIT = SCALED_W'(2 << DETECT_FRAC);
-  localparam logic [SAMPLE_INDEX_W-1:0] SYMBOL_STEP = SAMPLE_INDEX_W'(SYMBOL_SAMPLES);
   localparam logic signed [ERROR_W-1:0] PEAK_UNITS = ERROR_W'(PULSE_PEAK_UNITS);
-  localparam logic [SEEN_W-1:0] ALL_SEEN = SEEN_W'(HISTORY);
-  localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic signed [ERROR_W-1:0] UNITS_HALF = ERROR_W'(1 << (UNITS_SHIFT - 1));
   localparam int CFO_DROP = PHASE_ACC_W - CARRIER_PHASE_W;
-  localparam int DRIFT_PER_TURN_SHIFT = TAU_FRAC - ANGLE_W - 3;
-  localparam logic signed [ERROR_W-1:0] SUM_OFFSET_MAX = ERROR_W'((1 << (SUM_OFFSET_W - 1)) - 1);
   localparam logic signed [PHASE_ACC_W-1:0] CFO_HALF = PHASE_ACC_W'(1 << (CFO_DROP - 1));
 
   typedef enum logic [4:0] {
@@ -166,175 +138,134 @@ module al_rx_sfd
     SQ_DONE      = 5'd19
   } seq_e;
 
-  seq_e                                      seq_r;
-  seq_e                                      seq_nxt;
-
-  // Grid of the rake symbols before any step
-  logic        [    BANK_SYMBOL_W-1:0]       rake_symbol_r;
-  logic        [   SAMPLE_INDEX_W-1:0]       grid_ref_r;
-  logic        [   SAMPLE_INDEX_W-1:0]       grid_next_r;
-  logic        [    BANK_SYMBOL_W-1:0]       expect_r;
+  seq_e                                   seq_r;
+  seq_e                                   seq_nxt;
+  logic                                   start;
+  logic        [    BANK_SYMBOL_W-1:0]    rake_symbol_r;
 
   // Rake sums of the symbol in hand
-  logic                                      accept;
-  logic                                      rake_valid;
-  logic signed [              Y_W-1:0]       rake_y_re;
-  logic signed [              Y_W-1:0]       rake_y_im;
-  logic signed [              Y_W-1:0]       rake_yd_re;
-  logic signed [              Y_W-1:0]       rake_yd_im;
-  logic        [    BANK_SYMBOL_W-1:0]       rake_symbol;
-  logic        [   SAMPLE_INDEX_W-1:0]       rake_start;
-  logic signed [              Y_W-1:0]       y_re_r;
-  logic signed [              Y_W-1:0]       y_im_r;
-  logic signed [              Y_W-1:0]       yd_re_r;
-  logic signed [              Y_W-1:0]       yd_im_r;
-  logic        [              Y_W-1:0]       y_abs_re_r;
-  logic        [              Y_W-1:0]       y_abs_im_r;
-  logic        [            MAG_W-1:0]       y_mag_r;
-  logic        [    TIMING_GAIN_W-1:0]       gain_r;
-  logic        [           TIME_W-1:0]       origin_r;
-  logic        [       BANK_TAP_W-1:0]       window_r;
-  logic        [   SAMPLE_INDEX_W-1:0]       start_r;
-  logic                                      norm_fits;
+  logic                                   accept;
+  logic                                   rake_valid;
+  logic signed [              Y_W-1:0]    rake_y_re;
+  logic signed [              Y_W-1:0]    rake_y_im;
+  logic signed [              Y_W-1:0]    rake_yd_re;
+  logic signed [              Y_W-1:0]    rake_yd_im;
+  logic        [    BANK_SYMBOL_W-1:0]    rake_symbol;
+  logic        [   SAMPLE_INDEX_W-1:0]    rake_start;
+  logic signed [              Y_W-1:0]    y_re_r;
+  logic signed [              Y_W-1:0]    y_im_r;
+  logic signed [              Y_W-1:0]    yd_re_r;
+  logic signed [              Y_W-1:0]    yd_im_r;
+  logic        [              Y_W-1:0]    y_abs_re_r;
+  logic        [              Y_W-1:0]    y_abs_im_r;
+  logic        [            MAG_W-1:0]    y_mag_r;
+  logic        [    TIMING_GAIN_W-1:0]    gain_r;
+  logic        [           TIME_W-1:0]    origin_r;
+  logic        [       BANK_TAP_W-1:0]    window_r;
+  logic        [   SAMPLE_INDEX_W-1:0]    start_r;
+  logic                                   norm_fits;
 
   // CORDIC, the angle of y and then y_d turned by minus that angle
-  logic                                      cordic_start;
-  logic                                      cordic_vector;
-  logic signed [             XY_W-1:0]       cordic_x;
-  logic signed [             XY_W-1:0]       cordic_y;
-  logic signed [          ANGLE_W-1:0]       cordic_angle;
-  logic                                      cordic_busy;
-  logic                                      cordic_done;
-  logic signed [     CORDIC_OUT_W-1:0]       cordic_x_out;
-  logic signed [     CORDIC_OUT_W-1:0]       unused_cordic_y;
-  logic signed [          ANGLE_W-1:0]       cordic_angle_out;
-  logic signed [          ANGLE_W-1:0]       y_angle_r;
-  logic        [     CORDIC_OUT_W-1:0]       y_gain_r;
-  logic                                      projection_negative_r;
-  logic        [     CORDIC_OUT_W-1:0]       projection_size;
+  logic                                   cordic_start;
+  logic                                   cordic_vector;
+  logic signed [             XY_W-1:0]    cordic_x;
+  logic signed [             XY_W-1:0]    cordic_y;
+  logic signed [          ANGLE_W-1:0]    cordic_angle;
+  logic                                   cordic_busy;
+  logic                                   cordic_done;
+  logic signed [     CORDIC_OUT_W-1:0]    cordic_x_out;
+  logic signed [     CORDIC_OUT_W-1:0]    unused_cordic_y;
+  logic signed [          ANGLE_W-1:0]    cordic_angle_out;
+  logic signed [          ANGLE_W-1:0]    y_angle_r;
+  logic                                   angle_ready_r;
+  logic        [     CORDIC_OUT_W-1:0]    y_gain_r;
+  logic                                   projection_negative_r;
+  logic        [     CORDIC_OUT_W-1:0]    projection_size;
 
-  // Ratio of the projection to |y|
-  logic                                      div_start;
-  logic                                      div_busy;
-  logic                                      div_done;
-  logic        [          RATIO_W-1:0]       div_quotient;
-  logic                                      div_saturated;
-  logic        [          RATIO_W-1:0]       ratio_r;
-  logic                                      ratio_saturated_r;
+  // Ratio of the projection to |y| and the timing detector
+  logic                                   div_start;
+  logic                                   div_busy;
+  logic                                   div_done;
+  logic        [          RATIO_W-1:0]    div_quotient;
+  logic                                   div_saturated;
+  logic        [          RATIO_W-1:0]    ratio_r;
+  logic                                   ratio_saturated_r;
+  logic        [         SCALED_W-1:0]    scaled_r;
+  logic        [         SCALED_W-1:0]    scale_low_r;
+  logic        [         SCALED_W-1:0]    scale_high_r;
+  logic signed [         DETECT_W-1:0]    detect;
 
-  // Detectors
-  logic        [         SCALED_W-1:0]       scaled_r;
-  logic        [         SCALED_W-1:0]       scale_low_r;
-  logic        [         SCALED_W-1:0]       scale_high_r;
-  logic signed [         DETECT_W-1:0]       detect;
-  logic signed [         DETECT_W-1:0]       detect_r;
-  logic signed [          ANGLE_W-1:0]       phase_error_r;
-  logic                                      positive;
-  logic signed [         OFFSET_W-1:0]       offset_r;
-
-  // Phase loop
-  logic signed [      PHASE_ACC_W-1:0]       phase_acc_r;
-  logic signed [      PHASE_ACC_W-1:0]       step_acc_r;
+  // Loops
+  logic                                   sum_phase_valid;
+  logic signed [          ANGLE_W-1:0]    sum_phase;
+  logic                                   positive;
+  logic                                   opening;
+  logic signed [          ANGLE_W-1:0]    predicted;
+  logic signed [     SUM_OFFSET_W-1:0]    symbol_offset;
+  logic signed [            TAU_W-1:0]    tau;
+  logic signed [         OFFSET_W-1:0]    planned;
+  logic signed [          ANGLE_W-1:0]    unused_step;
+  logic signed [      PHASE_ACC_W-1:0]    phase_acc;
+  logic signed [      PHASE_ACC_W-1:0]    step_acc;
+  logic                                   cand_valid;
+  logic        [   SAMPLE_INDEX_W-1:0]    cand_start;
 
   // Window accumulation and its weights
-  logic        [RAKE_TAPS-1:0][H_W-1:0]      weight_h_re;
-  logic        [RAKE_TAPS-1:0][H_W-1:0]      weight_h_im;
-  logic        [RAKE_TAPS-1:0][D_W-1:0]      weight_d_re;
-  logic        [RAKE_TAPS-1:0][D_W-1:0]      weight_d_im;
-  logic        [    TIMING_GAIN_W-1:0]       weight_gain;
-  logic        [    TIMING_GAIN_W-1:0]       group_gain_r;
-  logic                                      group_open_r;
-  logic                                      reloading;
-  logic                                      final_done;
-  logic        [           RAKE_W-1:0]       final_fp_rake;
-  logic signed [           FRAC_W-1:0]       final_fp_frac;
-  logic        [           PEAK_W-1:0]       final_fp_peak;
-  logic signed [    SUM_OFFSET_W-1:0]        final_mean;
-  logic signed [    SUM_OFFSET_W-1:0]        symbol_offset;
-  logic signed [          ERROR_W-1:0]       symbol_offset_wide;
-  logic        [     WINDOW_COUNT_W-1:0]     unused_count;
-  logic        [     WINDOW_COUNT_W-1:0]     unused_reloads;
+  logic        [RAKE_TAPS-1:0][H_W-1:0]   weight_h_re;
+  logic        [RAKE_TAPS-1:0][H_W-1:0]   weight_h_im;
+  logic        [RAKE_TAPS-1:0][D_W-1:0]   weight_d_re;
+  logic        [RAKE_TAPS-1:0][D_W-1:0]   weight_d_im;
+  logic        [    TIMING_GAIN_W-1:0]    weight_gain;
+  logic        [    TIMING_GAIN_W-1:0]    group_gain_r;
+  logic                                   group_open_r;
+  logic                                   reloading;
+  logic                                   reference_valid;
+  logic        [          POWER_W-1:0]    reference_power;
+  logic        [          SHIFT_W-1:0]    reference_shift;
+  logic                                   final_done;
+  logic        [           RAKE_W-1:0]    final_fp_rake;
+  logic signed [           FRAC_W-1:0]    final_fp_frac;
+  logic        [           PEAK_W-1:0]    final_fp_peak;
+  logic signed [     SUM_OFFSET_W-1:0]    final_mean;
+  logic        [   WINDOW_COUNT_W-1:0]    window_count;
+  logic        [   WINDOW_COUNT_W-1:0]    unused_reloads;
 
-  // Timing loop
-  logic signed [          ERROR_W-1:0]       timing_error_r;
-  logic signed [            TAU_W-1:0]       tau_r;
-  logic signed [          DRIFT_W-1:0]       drift_r;
-  logic signed [         OFFSET_W-1:0]       target_r;
-  logic signed [         OFFSET_W-1:0]       planned_r;
-  logic signed [         OFFSET_W-1:0]       planned_nxt;
-  logic                                      step_valid_r;
-  logic                                      step_late_r;
-  logic                                      cand_pending_r;
-  logic                                      cand_valid_r;
-  logic        [   SAMPLE_INDEX_W-1:0]       cand_start_r;
-
-  // Soft values on the predicted phase, scaled to the first rake symbol's normalisation
-  logic        [           NORM_W-1:0]       norm_count_r;
-  logic        [           NORM_W-1:0]       norm_ref_r;
-  logic                                      norm_ref_valid_r;
-  logic signed [     CORDIC_OUT_W-1:0]       projection_r;
-  logic signed [     SHIFT_SPAN_W-1:0]       projection_wide;
-  logic        [           NORM_W-1:0]       norm_reference;
-  logic                                      shift_up_r;
-  logic        [           NORM_W-1:0]       shift_size_r;
-  logic signed [     SHIFT_SPAN_W-1:0]       soft_wide_r;
-  logic signed [    SYMBOL_SOFT_W-1:0]       soft_value;
-  logic signed [    SYMBOL_SOFT_W-1:0]       soft_value_r;
-  logic signed [    SYMBOL_SOFT_W-1:0]       soft_r         [HISTORY];
-  logic        [    SYMBOL_SOFT_W-1:0]       size_value;
-  logic        [    SYMBOL_SOFT_W-1:0]       size_value_r;
-  logic        [    SYMBOL_SOFT_W-1:0]       size_r         [HISTORY];
-  logic        [    SYMBOL_SOFT_W-1:0]       soft_mean_r;
-  logic        [    SYMBOL_SOFT_W-1:0]       soft_abs;
-  logic signed [      SYMBOL_SOFT_W:0]       mean_step;
+  // Soft values
+  logic        [           NORM_W-1:0]    norm_count_r;
+  logic        [           NORM_W-1:0]    norm_ref_r;
+  logic                                   norm_ref_valid_r;
+  logic signed [     CORDIC_OUT_W-1:0]    projection_r;
+  logic signed [     SHIFT_SPAN_W-1:0]    projection_wide;
+  logic        [           NORM_W-1:0]    norm_reference;
+  logic                                   shift_up_r;
+  logic        [           NORM_W-1:0]    shift_size_r;
+  logic signed [     SHIFT_SPAN_W-1:0]    soft_wide_r;
+  logic signed [    SYMBOL_SOFT_W-1:0]    soft_value;
+  logic signed [    SYMBOL_SOFT_W-1:0]    soft_value_r;
 
   // SFD pattern and lost preamble
-  logic        [           SEEN_W-1:0]       seen_r;
-  logic        [          HISTORY-1:0]       template_r;
-  logic        [          HISTORY-1:0]       alt_mask_r     [ALTERNATIVES];
-  logic        [          INDEX_W-1:0]       corr_index_r;
-  logic                                      corr_term_valid_r;
-  logic signed [    SYMBOL_SOFT_W-1:0]       corr_term_r;
-  logic        [     ALTERNATIVES-1:0]       corr_select_r;
-  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_delta_r;
-  logic        [     ALTERNATIVES-1:0]       corr_add_r;
-  logic                                      corr_flush_r;
-  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_sum_r     [ALTERNATIVES];
-  logic        [    SYMBOL_SOFT_W-1:0]       corr_size_r;
-  logic signed [SYMBOL_SOFT_SUM_W-1:0]       corr_total_r;
-  logic        [SYMBOL_SOFT_SUM_W-1:0]       corr_energy_r;
-  logic        [SYMBOL_SOFT_SUM_W-1:0]       energy_limit;
-  logic                                      corr_last;
-  logic                                      corr_done_r;
-  logic                                      match;
-  logic        [     LOST_COUNT_W-1:0]       block_count_r;
-  logic        [       LOST_SUM_W-1:0]       block_sum_r;
-  logic        [       LOST_SUM_W-1:0]       block_ref_r;
-  logic                                      block_first_r;
-  logic                                      block_end;
-  logic                                      lost_now;
-  logic                                      lost_low_r;
-  logic        [       LOST_SUM_W-1:0]       block_total_r;
-  logic        [       LOST_SUM_W-1:0]       y_mag_wide;
-  logic        [        TOTAL_LOW_W:0]       total_low;
-  logic        [      TOTAL_LOW_W-1:0]       total_low_r;
-  logic                                      total_carry_r;
-  logic        [     TOTAL_HIGH_W-1:0]       total_high_r;
-  logic                                      carry_on;
+  logic                                   corr_done;
+  logic                                   match;
+  logic                                   lost;
+  logic                                   lost_ready;
+  logic                                   lost_now;
+  logic                                   carry_on;
 
   // Reports
-  logic                                      sfd_r;
-  logic                                      lost_r;
-  logic                                      grid_stop_r;
-  logic        [           TIME_W-1:0]       arrival_r;
-  logic        [           TIME_W-1:0]       position_r;
-  logic signed [          ERROR_W-1:0]       residual_r;
-  logic signed [          ERROR_W-1:0]       residual_units_r;
-  logic        [TIME_W-1:0]                  small_terms;
-  logic        [HALF_W+1:0]                  low_sum_r;
-  logic        [TIME_W-HALF_W-1:0]           small_high_r;
-  logic signed [         TIMING_W-1:0]       timing_r;
-  logic signed [          ANGLE_W-1:0]       sfd_phase_r;
+  logic                                   sfd_r;
+  logic                                   lost_r;
+  logic                                   grid_stop_r;
+  logic        [           RAKE_W-1:0]    fp_rake_r;
+  logic        [       BANK_TAP_W-1:0]    fp_index_r;
+  logic        [           TIME_W-1:0]    arrival_r;
+  logic        [           TIME_W-1:0]    position_r;
+  logic signed [          ERROR_W-1:0]    residual_r;
+  logic signed [          ERROR_W-1:0]    residual_units_r;
+  logic        [           TIME_W-1:0]    small_terms;
+  logic        [         HALF_W+1:0]      low_sum_r;
+  logic        [  TIME_W-HALF_W-1:0]      small_high_r;
+  logic signed [         TIMING_W-1:0]    timing_r;
+  logic signed [          ANGLE_W-1:0]    sfd_phase_r;
 
   // Cheap magnitude from the parts' sizes, larger part plus half the smaller
   function automatic logic [MAG_W-1:0] magnitude(logic [Y_W-1:0] a, logic [Y_W-1:0] b);
@@ -356,6 +287,8 @@ module al_rx_sfd
       clamp = XY_W'(value);
     end
   endfunction
+
+  assign start = seq_r == SQ_IDLE && i_est_done;
 
   // Rake groups from the first rake symbol on
   assign accept = i_bank_valid && i_bank_result.kind == BANK_PREAMBLE
@@ -382,11 +315,6 @@ module al_rx_sfd
       .o_start (rake_start)
   );
 
-  // Offset of this symbol's path on its own grid, for the mean over the summed symbols
-  assign symbol_offset_wide = ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(offset_r) <<< DETECT_FRAC);
-  assign symbol_offset = (symbol_offset_wide > SUM_OFFSET_MAX) ? SUM_OFFSET_W'(SUM_OFFSET_MAX)
-      : (symbol_offset_wide < -SUM_OFFSET_MAX) ? -SUM_OFFSET_W'(SUM_OFFSET_MAX) : SUM_OFFSET_W'(symbol_offset_wide);
-
   // Window sum over every rake symbol, the weights in use and the final first path
   al_rx_sfd_window #(
       .H_W(H_W)
@@ -396,7 +324,7 @@ module al_rx_sfd
       .i_abort         (i_abort),
       .i_fp_threshold  (i_fp_threshold),
       .i_noise_multiple(i_noise_multiple),
-      .i_load          (seq_r == SQ_IDLE && i_est_done),
+      .i_load          (start),
       .i_h_re          (i_rake_h_re),
       .i_h_im          (i_rake_h_im),
       .i_d_re          (i_rake_d_re),
@@ -406,8 +334,8 @@ module al_rx_sfd
       .i_beat_tap      (RAKE_W'(i_bank_result.tap)),
       .i_beat_re       (i_bank_result.re),
       .i_beat_im       (i_bank_result.im),
-      .i_phase_valid   (seq_r == SQ_WAIT && rake_valid),
-      .i_phase         (ANGLE_W'(phase_acc_r >>> PHASE_EXTRA)),
+      .i_phase_valid   (sum_phase_valid),
+      .i_phase         (sum_phase),
       .i_add           (seq_r == SQ_ERROR),
       .i_add_negative  (!positive),
       .i_add_offset    (symbol_offset),
@@ -418,6 +346,9 @@ module al_rx_sfd
       .o_d_im          (weight_d_im),
       .o_gain          (weight_gain),
       .o_reloading     (reloading),
+      .o_reference     (reference_valid),
+      .o_power         (reference_power),
+      .o_shift         (reference_shift),
       .o_cir_valid     (o_cir_valid),
       .o_cir_final     (o_cir_final),
       .o_cir_tap       (o_cir_tap),
@@ -428,7 +359,7 @@ module al_rx_sfd
       .o_fp_frac       (final_fp_frac),
       .o_fp_peak       (final_fp_peak),
       .o_mean_offset   (final_mean),
-      .o_count         (unused_count),
+      .o_count         (window_count),
       .o_reloads       (unused_reloads)
   );
 
@@ -467,7 +398,7 @@ module al_rx_sfd
       SQ_ERROR:     seq_nxt = SQ_LOOPS;
       SQ_LOOPS:     seq_nxt = SQ_TARGET;
       SQ_TARGET:    seq_nxt = SQ_CORRELATE;
-      SQ_CORRELATE: if (corr_done_r) seq_nxt = SQ_DECIDE;
+      SQ_CORRELATE: if (corr_done && lost_ready) seq_nxt = SQ_DECIDE;
       SQ_DECIDE:    seq_nxt = lost_now ? SQ_DONE : (match ? SQ_FINAL : SQ_WAIT);
       SQ_FINAL:     if (final_done) seq_nxt = SQ_TIME;
       SQ_TIME:      seq_nxt = SQ_UNITS;
@@ -491,13 +422,13 @@ module al_rx_sfd
 
   always_ff @(posedge i_clk) begin
     if (seq_r == SQ_WAIT && rake_valid) begin
-      y_re_r  <= rake_y_re;
-      y_im_r  <= rake_y_im;
-      yd_re_r <= rake_yd_re;
-      yd_im_r <= rake_yd_im;
+      y_re_r     <= rake_y_re;
+      y_im_r     <= rake_y_im;
+      yd_re_r    <= rake_yd_re;
+      yd_im_r    <= rake_yd_im;
       y_abs_re_r <= size_of(rake_y_re);
       y_abs_im_r <= size_of(rake_y_im);
-      start_r <= rake_start;
+      start_r    <= rake_start;
     end else if (seq_r == SQ_NORM && !norm_fits) begin
       y_re_r  <= y_re_r >>> 1;
       y_im_r  <= y_im_r >>> 1;
@@ -522,7 +453,7 @@ module al_rx_sfd
     end
   end
 
-  // Angle of y, then the slope sum turned by minus that angle
+  // Angle of y, then the slope sum turned by minus that angle, then y turned by the prediction
   always_comb begin
     cordic_start  = 1'b0;
     cordic_vector = 1'b1;
@@ -540,7 +471,7 @@ module al_rx_sfd
     end else if (seq_r == SQ_ROTATE && cordic_done) begin
       cordic_start  = 1'b1;
       cordic_vector = 1'b0;
-      cordic_angle  = -ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
+      cordic_angle  = -predicted;
     end
   end
 
@@ -575,6 +506,14 @@ module al_rx_sfd
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      angle_ready_r <= 1'b0;
+    end else begin
+      angle_ready_r <= seq_r == SQ_VECTOR && cordic_done;
+    end
+  end
+
   // Undo this symbol's halving against the first rake symbol's, saturating to the soft width. The
   // shift is set up while the projection is formed and the value is shifted in the scale step, so
   // the detect step only saturates. The reference can change at the scale step, but only to the
@@ -599,9 +538,25 @@ module al_rx_sfd
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_IDLE) begin
+      norm_ref_valid_r <= 1'b0;
+    end else if (seq_r == SQ_SCALE && !norm_ref_valid_r) begin
+      norm_ref_valid_r <= 1'b1;
+      norm_ref_r <= norm_count_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (seq_r == SQ_DETECT) begin
+      soft_value_r <= soft_value;
+    end
+  end
+
   // Ratio of the projection to |y|, both with the CORDIC gain
   assign div_start = seq_r == SQ_ROTATE && cordic_done;
-  assign projection_size = cordic_x_out[CORDIC_OUT_W-1] ? CORDIC_OUT_W'(-cordic_x_out) : CORDIC_OUT_W'(cordic_x_out);
+  assign projection_size = cordic_x_out[CORDIC_OUT_W-1] ? CORDIC_OUT_W'(-cordic_x_out)
+      : CORDIC_OUT_W'(cordic_x_out);
 
   al_rx_chest_divider #(
       .NUM_W(CORDIC_OUT_W + DETECT_FRAC),
@@ -647,306 +602,92 @@ module al_rx_sfd
     detect = projection_negative_r ? DETECT_W'(size) : -DETECT_W'(size);
   end
 
-  // Phase detector on the decided polarity, and the grid offset of the symbol
+  // Phase and timing loops, grid steps and candidates
+  al_rx_sfd_loops u_loops (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_abort          (i_abort),
+      .i_start          (start),
+      .i_cfo            (i_cfo),
+      .i_rake_phase     (i_rake_phase),
+      .i_rake_symbol    (i_rake_symbol),
+      .i_rake_base      (i_rake_base),
+      .i_angle_ready    (angle_ready_r),
+      .i_detect         (seq_r == SQ_DETECT),
+      .i_error          (seq_r == SQ_ERROR),
+      .i_loops          (seq_r == SQ_LOOPS),
+      .i_target         (seq_r == SQ_TARGET),
+      .i_decide         (seq_r == SQ_DECIDE),
+      .i_carry_on       (carry_on),
+      .i_y_angle        (y_angle_r),
+      .i_detect_value   (detect),
+      .i_detect_zero    (y_gain_r == '0),
+      .i_start_index    (start_r),
+      .o_sum_phase_valid(sum_phase_valid),
+      .o_sum_phase      (sum_phase),
+      .o_positive       (positive),
+      .o_opening        (opening),
+      .o_phase          (predicted),
+      .o_step_valid     (o_step_valid),
+      .o_step_late      (o_step_late),
+      .o_cand_valid     (cand_valid),
+      .o_cand_start     (cand_start),
+      .o_symbol_offset  (symbol_offset),
+      .o_tau            (tau),
+      .o_planned        (planned),
+      .o_drift          (o_sfd_drift),
+      .o_step           (unused_step),
+      .o_phase_acc      (phase_acc),
+      .o_step_acc       (step_acc)
+  );
+
+  // SFD pattern on the soft values after the loop's opening symbols
+  al_rx_sfd_rule #(
+      .VALUE_W(SYMBOL_SOFT_W)
+  ) u_rule (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (i_abort),
+      .i_clear    (seq_r == SQ_IDLE),
+      .i_sfd_pol  (i_sfd_pol),
+      .i_push     (seq_r == SQ_ERROR && !opening),
+      .i_soft     (soft_value_r),
+      .i_target   (seq_r == SQ_TARGET),
+      .i_correlate(seq_r == SQ_CORRELATE),
+      .i_decide   (seq_r == SQ_DECIDE),
+      .o_done     (corr_done),
+      .o_match    (match)
+  );
+
+  // Lost preamble on the last 32 rake magnitudes
+  al_rx_sfd_lost #(
+      .MAG_W  (MAG_W),
+      .POWER_W(POWER_W),
+      .SHIFT_W(SHIFT_W),
+      .COUNT_W(WINDOW_COUNT_W)
+  ) u_lost (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_abort  (i_abort),
+      .i_clear  (seq_r == SQ_IDLE),
+      .i_reload (reference_valid),
+      .i_power  (reference_power),
+      .i_shift  (reference_shift),
+      .i_count  (window_count),
+      .i_measure(div_start),
+      .i_mag    (y_mag_r),
+      .i_push   (seq_r == SQ_ERROR),
+      .o_ready  (lost_ready),
+      .o_lost   (lost)
+  );
+
+  assign lost_now = seq_r == SQ_DECIDE && lost;
+
+  // Take the first path a cycle after the decision, so that its index reaches the position through
+  // a register of this unit
   always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_DETECT) begin
-      detect_r      <= y_gain_r == '0 ? '0 : detect;
-      phase_error_r <= y_angle_r - ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
-      offset_r      <= OFFSET_W'(start_r - grid_ref_r);
-    end
-  end
-
-  assign positive = phase_error_r >= -QUARTER && phase_error_r < QUARTER;
-
-  // Phase loop, updated on symbols decided +1 and run on at the step otherwise
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE && i_est_done) begin
-      phase_acc_r <= PHASE_ACC_W'(i_rake_phase) <<< PHASE_EXTRA;
-      step_acc_r  <= PHASE_ACC_W'(i_cfo) <<< PHASE_EXTRA;
-    end else if (seq_r == SQ_ERROR) begin
-      if (positive) begin
-        phase_acc_r <= phase_acc_r + step_acc_r
-            + ((PHASE_ACC_W'(phase_error_r) <<< PHASE_EXTRA) >>> PHASE_P_SHIFT);
-        step_acc_r <= step_acc_r + ((PHASE_ACC_W'(phase_error_r) <<< PHASE_EXTRA) >>> PHASE_I_SHIFT);
-      end else begin
-        phase_acc_r <= phase_acc_r + step_acc_r;
-      end
-    end
-  end
-
-  // Timing loop on the path's offset from the estimate, in 2^-20 samples
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_ERROR) begin
-      timing_error_r <= (ERROR_W'(offset_r) <<< DETECT_FRAC) + ERROR_W'(detect_r) - ERROR_W'(tau_r >>> TAU_EXTRA);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE && i_est_done) begin
-      tau_r      <= '0;
-      drift_r    <= -(DRIFT_W'(i_cfo) <<< DRIFT_PER_TURN_SHIFT);
-    end else if (seq_r == SQ_LOOPS) begin
-      tau_r      <= tau_r + ((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_P_SHIFT) + TAU_W'(drift_r);
-      drift_r    <= drift_r + DRIFT_W'((TAU_W'(timing_error_r) <<< TAU_EXTRA) >>> TIMING_I_SHIFT);
-    end
-  end
-
-  // Move the grid by a sample when the predicted offset two symbols on differs from the plan
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_TARGET) begin
-      target_r <= OFFSET_W'((tau_r + TAU_W'(drift_r) + TAU_HALF) >>> TAU_FRAC);
-    end
-  end
-
-  always_comb begin
-    planned_nxt = planned_r;
-    if (target_r > planned_r) begin
-      planned_nxt = planned_r + 1'b1;
-    end else if (target_r < planned_r) begin
-      planned_nxt = planned_r - 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      step_valid_r <= 1'b0;
-    end else begin
-      step_valid_r <= seq_r == SQ_DECIDE && carry_on && target_r != planned_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE && i_est_done) begin
-      planned_r <= '0;
-    end else if (seq_r == SQ_DECIDE && carry_on) begin
-      step_late_r <= target_r > planned_r;
-      planned_r   <= planned_nxt;
-    end
-  end
-
-  // Give the start of the symbol after the one in flight, formed from the advanced grid and plan
-  // a cycle after the decision
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      cand_pending_r <= 1'b0;
-      cand_valid_r   <= 1'b0;
-    end else begin
-      cand_pending_r <= seq_r == SQ_DECIDE && carry_on;
-      cand_valid_r   <= cand_pending_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cand_pending_r) begin
-      cand_start_r <= grid_next_r + SAMPLE_INDEX_W'(planned_r);
-    end
-  end
-
-  // Expected grid of each rake symbol before any step
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE && i_est_done) begin
-      window_r      <= i_window;
-      rake_symbol_r <= i_rake_symbol;
-      expect_r      <= i_rake_symbol;
-      grid_ref_r    <= i_rake_base;
-      grid_next_r   <= i_rake_base + SYMBOL_STEP;
-    end else if (seq_r == SQ_DECIDE) begin
-      expect_r    <= expect_r + 1'b1;
-      grid_ref_r  <= grid_ref_r + SYMBOL_STEP;
-      grid_next_r <= grid_next_r + SYMBOL_STEP;
-    end
-  end
-
-  // Template of the last nine symbols, newest in bit 0 and set where the symbol is -1. SFD symbol i
-  // is negated where bit i of the polarity byte is set, and the symbol before the SFD is +1.
-  // Alternative 0 is the preamble, alternative a for 1 to 8 the pattern ending a symbols later and
-  // the last one the negated preamble. Each mask marks where an alternative differs from the template.
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE) begin
-      for (int j = 0; j < HISTORY; j++) begin
-        template_r[j] <= j < SFD_SYMBOLS ? i_sfd_pol[SFD_SYMBOLS-1-j] : 1'b0;
-      end
-    end
-    for (int a = 0; a < ALTERNATIVES; a++) begin
-      for (int j = 0; j < HISTORY; j++) begin
-        if (a == SLIPPED) begin
-          alt_mask_r[a][j] <= !template_r[j];
-        end else begin
-          alt_mask_r[a][j] <= template_r[j] ^ (a != 0 && j + a < HISTORY && template_r[(j+a)%HISTORY]);
-        end
-      end
-    end
-  end
-
-  // Keep the soft values, newest in entry 0
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE) begin
-      norm_ref_valid_r <= 1'b0;
-    end else if (seq_r == SQ_SCALE && !norm_ref_valid_r) begin
-      norm_ref_valid_r <= 1'b1;
-      norm_ref_r <= norm_count_r;
-    end
-  end
-
-  // Magnitude of y on the soft values' scale, without the CORDIC gain
-  always_comb begin
-    logic [MAG_W-1:0] shifted;
-    shifted = y_mag_r >> (norm_ref_valid_r ? norm_ref_r : norm_count_r);
-    size_value = (shifted > MAG_W'(SOFT_LIMIT)) ? SYMBOL_SOFT_W'(SOFT_LIMIT) : SYMBOL_SOFT_W'(shifted);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_DETECT) begin
-      soft_value_r <= soft_value;
-      size_value_r <= size_value;
-    end
-  end
-
-  // Mean size of the soft values, from the first rake symbol's on
-  assign soft_abs = soft_value_r[SYMBOL_SOFT_W-1] ? SYMBOL_SOFT_W'(-soft_value_r)
-      : SYMBOL_SOFT_W'(soft_value_r);
-
-  assign mean_step = $signed({1'b0, soft_abs}) - $signed({1'b0, soft_mean_r});
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_ERROR) begin
-      if (seen_r == '0) begin
-        soft_mean_r <= soft_abs;
-      end else begin
-        soft_mean_r <= SYMBOL_SOFT_W'($signed({1'b0, soft_mean_r}) + (mean_step >>> MEAN_SHIFT));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_ERROR) begin
-      soft_r[0] <= soft_value_r;
-      size_r[0] <= size_value_r;
-      for (int j = 1; j < HISTORY; j++) begin
-        soft_r[j] <= soft_r[j-1];
-        size_r[j] <= size_r[j-1];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE) begin
-      seen_r <= '0;
-    end else if (seq_r == SQ_ERROR && seen_r != ALL_SEEN) begin
-      seen_r <= seen_r + 1'b1;
-    end
-  end
-
-  // Correlate against every alternative, one symbol a cycle: the term is the soft value signed by
-  // the template, a cycle later it loses the margin, and then it adds to the alternatives that
-  // differ there. The terms start in the target step, when the history and the mean are already
-  // steady, and the sums settle a cycle after the last term.
-  assign corr_last = corr_index_r == INDEX_W'(HISTORY - 1);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort) begin
-      corr_term_valid_r <= 1'b0;
-      corr_add_r <= '0;
-      corr_flush_r <= 1'b0;
-      corr_done_r <= 1'b0;
-    end else begin
-      corr_term_valid_r <= seq_r == SQ_TARGET || corr_term_valid_r && !corr_last;
-      corr_add_r <= corr_term_valid_r ? corr_select_r : '0;
-      corr_flush_r <= corr_term_valid_r && corr_last;
-      corr_done_r <= corr_flush_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r != SQ_CORRELATE) begin
-      corr_index_r <= '0;
-    end else if (corr_term_valid_r) begin
-      corr_index_r <= corr_index_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    logic [INDEX_W-1:0] j;
-    j = corr_term_valid_r ? corr_index_r + 1'b1 : '0;
-    if (j < INDEX_W'(HISTORY)) begin
-      corr_term_r <= template_r[j] ? -soft_r[j] : soft_r[j];
-      corr_size_r <= size_r[j];
-      for (int a = 0; a < ALTERNATIVES; a++) begin
-        corr_select_r[a] <= alt_mask_r[a][j];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    corr_delta_r <= SYMBOL_SOFT_SUM_W'(corr_term_r) - SYMBOL_SOFT_SUM_W'(soft_mean_r >> MARGIN_SHIFT);
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int a = 0; a < ALTERNATIVES; a++) begin
-      if (seq_r != SQ_CORRELATE) begin
-        corr_sum_r[a] <= '0;
-      end else if (corr_add_r[a]) begin
-        corr_sum_r[a] <= corr_sum_r[a] + corr_delta_r;
-      end
-    end
-    if (seq_r != SQ_CORRELATE) begin
-      corr_total_r  <= '0;
-      corr_energy_r <= '0;
-    end else if (corr_term_valid_r) begin
-      corr_total_r  <= corr_total_r + SYMBOL_SOFT_SUM_W'(corr_term_r);
-      corr_energy_r <= corr_energy_r + SYMBOL_SOFT_SUM_W'(corr_size_r);
-    end
-  end
-
-  // The whole template must also hold most of the nine symbols' energy, which a rake output of
-  // noise alone rarely does. The CORDIC gain of the soft values is folded into the limit.
-  assign energy_limit = corr_energy_r + (corr_energy_r >> ENERGY_SHIFT);
-
-  // The SFD ends at this symbol when the template beats every alternative by its margin
-  always_comb begin
-    match = seen_r == ALL_SEEN && seq_r == SQ_DECIDE && !corr_total_r[SYMBOL_SOFT_SUM_W-1]
-        && SYMBOL_SOFT_SUM_W'(corr_total_r) >= energy_limit;
-    for (int a = 0; a < ALTERNATIVES; a++) begin
-      if (alt_mask_r[a] != '0 && corr_sum_r[a] <= 0) begin
-        match = 1'b0;
-      end
-    end
-  end
-
-  // Magnitude in blocks of 16 symbols, the first block as reference
-  assign block_end = block_count_r == LOST_COUNT_W'(LOST_BLOCK - 1);
-
-  // Add in two halves, the high half a cycle after the low half with its carry, and compare a cycle
-  // after the sum. All are steady long before the decision.
-  assign y_mag_wide = LOST_SUM_W'(y_mag_r);
-  assign total_low = {1'b0, block_sum_r[TOTAL_LOW_W-1:0]} + {1'b0, y_mag_wide[TOTAL_LOW_W-1:0]};
-
-  always_ff @(posedge i_clk) begin
-    total_low_r   <= total_low[TOTAL_LOW_W-1:0];
-    total_carry_r <= total_low[TOTAL_LOW_W];
-    total_high_r  <= block_sum_r[LOST_SUM_W-1:TOTAL_LOW_W] + y_mag_wide[LOST_SUM_W-1:TOTAL_LOW_W];
-    block_total_r <= {total_high_r + TOTAL_HIGH_W'(total_carry_r), total_low_r};
-    lost_low_r    <= block_total_r < (block_ref_r >> 1);
-  end
-
-  assign lost_now = seq_r == SQ_DECIDE && !block_first_r && block_end && lost_low_r;
-
-  always_ff @(posedge i_clk) begin
-    if (seq_r == SQ_IDLE) begin
-      block_count_r <= '0;
-      block_sum_r   <= '0;
-      block_first_r <= 1'b1;
-    end else if (seq_r == SQ_DECIDE) begin
-      block_count_r <= block_count_r + 1'b1;
-      if (block_end) begin
-        block_sum_r   <= '0;
-        block_first_r <= 1'b0;
-        if (block_first_r) begin
-          block_ref_r <= block_total_r;
-        end
-      end else begin
-        block_sum_r <= block_total_r;
-      end
+    if (seq_r == SQ_FINAL && final_done) begin
+      fp_rake_r <= final_fp_rake;
     end
   end
 
@@ -957,10 +698,11 @@ module al_rx_sfd
   // The residual reads values that are steady from the decision to the report, so it is formed
   // every cycle and read in SQ_UNITS.
   always_ff @(posedge i_clk) begin
-    residual_r <= ERROR_W'(tau_r >>> TAU_EXTRA) - (ERROR_W'(planned_r) <<< DETECT_FRAC) - ERROR_W'(final_mean);
+    residual_r <= ERROR_W'(tau >>> TAU_EXTRA) - (ERROR_W'(planned) <<< DETECT_FRAC) - ERROR_W'(final_mean);
     if (seq_r == SQ_TIME) begin
-      position_r  <= (TIME_W'(cand_start_r) + TIME_W'(final_fp_rake)) << 5;
-      sfd_phase_r <= ANGLE_W'((phase_acc_r - (step_acc_r >>> 1)) >>> PHASE_EXTRA);
+      position_r  <= (TIME_W'(cand_start) + TIME_W'(fp_rake_r)) << 5;
+      fp_index_r  <= window_r + BANK_TAP_W'(fp_rake_r);
+      sfd_phase_r <= ANGLE_W'((phase_acc - (step_acc >>> 1)) >>> PHASE_EXTRA);
     end
     if (seq_r == SQ_UNITS) begin
       residual_units_r <= ((residual_r + UNITS_HALF) >>> UNITS_SHIFT) + ERROR_W'(final_fp_frac) - PEAK_UNITS;
@@ -979,6 +721,13 @@ module al_rx_sfd
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      window_r      <= i_window;
+      rake_symbol_r <= i_rake_symbol;
+    end
+  end
+
   // Events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -992,29 +741,21 @@ module al_rx_sfd
     end
   end
 
-  assign o_step_valid = step_valid_r;
-  assign o_step_late = step_late_r;
   assign o_grid_stop = grid_stop_r;
   assign o_sfd = sfd_r;
   assign o_sfd_arrival = arrival_r;
-  assign o_sfd_fp_index = window_r + BANK_TAP_W'(final_fp_rake);
+  assign o_sfd_fp_index = fp_index_r;
   assign o_sfd_peak = final_fp_peak;
-  assign o_sfd_cfo = CARRIER_PHASE_W'((step_acc_r + CFO_HALF) >>> CFO_DROP);
+  assign o_sfd_cfo = CARRIER_PHASE_W'((step_acc + CFO_HALF) >>> CFO_DROP);
   assign o_lost = lost_r;
-  assign o_cand_valid = cand_valid_r;
-  assign o_cand_start = cand_start_r;
-  assign o_sfd_start = cand_start_r;
-  assign o_sfd_fp_rake = final_fp_rake;
+  assign o_cand_valid = cand_valid;
+  assign o_cand_start = cand_start;
+  assign o_sfd_start = cand_start;
+  assign o_sfd_fp_rake = fp_rake_r;
   assign o_sfd_phase = sfd_phase_r;
   assign o_sfd_timing = timing_r;
-  assign o_sfd_drift = drift_r;
 
 `ifndef SYNTHESIS
-  // The next symbol's grid is kept beside the grid of the symbol in flight
-  a_grid_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   cand_pending_r |-> grid_next_r == grid_ref_r + SYMBOL_STEP);
-
   // The scale step adds the products of the quotient it took
   a_scale_products :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
@@ -1027,7 +768,7 @@ module al_rx_sfd
                    rake_valid |-> seq_r == SQ_WAIT);
   a_symbol_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   seq_r == SQ_WAIT && rake_valid |-> rake_symbol == expect_r);
+                   seq_r == SQ_WAIT && rake_valid |-> rake_symbol == u_loops.expect_r);
 
   // Weights change only between rake groups
   a_weights_steady :
@@ -1036,10 +777,6 @@ module al_rx_sfd
   // The estimate is taken once per window
   a_est_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_est_done |-> seq_r == SQ_IDLE);
-
-  // Steps never exceed one sample a symbol
-  a_step_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) step_valid_r |=> !step_valid_r);
 
   // One event per window
   a_one_event :
@@ -1055,20 +792,9 @@ module al_rx_sfd
   a_projection_after_division :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) seq_r == SQ_DIVIDE |-> !cordic_done);
 
-  // Every correlation takes the nine soft values in order
-  a_correlation_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   corr_done_r |-> seq_r == SQ_CORRELATE && corr_index_r == INDEX_W'(HISTORY));
-
-  // Terms start only as the correlation step begins
-  a_correlation_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   corr_term_valid_r && corr_index_r == '0 |-> seq_r == SQ_CORRELATE);
-
-  // The margin is taken from the mean of this symbol
-  a_margin_steady :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   corr_add_r != '0 |-> $stable(soft_mean_r));
+  // The first path is taken before it is timed
+  a_fp_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) seq_r == SQ_TIME |-> fp_rake_r == final_fp_rake);
 
   // The detect step saturates the value it would have shifted itself
   function automatic logic signed [SHIFT_SPAN_W-1:0] rescaled(

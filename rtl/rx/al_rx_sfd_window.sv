@@ -57,6 +57,11 @@ module al_rx_sfd_window
     output logic [     GAIN_W-1:0]        o_gain,
     output logic                          o_reloading,
 
+    // Power and scale of reloaded weights, for the predicted rake response
+    output logic                          o_reference,
+    output logic [2*H_W+RAKE_W:0]         o_power,
+    output logic [                   4:0] o_shift,
+
     // Every weight load once more as a stream, the final one flagged
     output logic                       o_cir_valid,
     output logic                       o_cir_final,
@@ -729,6 +734,9 @@ module al_rx_sfd_window
 
   assign o_gain = gain_r;
   assign o_reloading = q_run_r || q1_valid_r || q2_valid_r || q3_valid_r || q4_valid_r;
+  assign o_reference = state_r == ST_PREP;
+  assign o_power = power_h_r;
+  assign o_shift = shift_r;
   assign o_cir_valid = stream_r;
   assign o_cir_final = stream_final_r;
   assign o_cir_tap = stream_tap_r;
