@@ -84,6 +84,7 @@
 #define AL_RX_W_PHY_CODE_SHIFT       8
 #define AL_RX_W_PHY_SFD_MASK         0x00FF0000u
 #define AL_RX_W_PHY_SFD_SHIFT        16
+#define AL_RX_W_PHY_RESET            0x00170000u /* SFD 0x17, a byte of distance 4 */
 
 /* W_SCRAMBLER and W_ANTD */
 #define AL_RX_W_SCRAMBLER_MASK       0x00007FFFu

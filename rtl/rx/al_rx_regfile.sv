@@ -142,6 +142,7 @@ module al_rx_regfile
       cir_symbols: ACQ_SYMBOLS_W'(unsigned'(CIR_SYMBOLS_RESET)),
       fp_threshold: FP_THRESHOLD_RESET,
       noise_multiple: NOISE_MULTIPLE_RESET,
+      sfd_pol: SFD_SYMBOLS'(8'h17),
       sym_len: SYM_512,
       burst_mode: BURST_PRF62,
       default: '0
