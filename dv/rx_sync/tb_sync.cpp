@@ -1,6 +1,7 @@
 // Preamble datapath testbench
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -525,6 +526,8 @@ struct Outcome {
   bool estimated = false;
   double cfo_error = 0.0;
   double floor_ratio = -1.0;  // largest tap of the sum 4 or more taps from a single path, against the noise floor
+  bool lost = false;
+  bool room = false;  // estimated with room for the loop's opening and the pattern before the SFD
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -723,6 +726,8 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     outcome.eligible = obs.estimated && std::fabs(cfo_error) < 1.0 / 128 && rake_symbols + 10.0 <= k.preamble;
     outcome.estimated = obs.estimated;
     outcome.cfo_error = cfo_error;
+    outcome.lost = obs.lost_count > 0;
+    outcome.room = obs.estimated && rake_symbols + 10.0 <= k.preamble;
     if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
       const double first = std::abs(obs.cir[obs.fp_rake]);
       for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
@@ -765,6 +770,102 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   return {ok, obs.sfd_count == 1, arrival_error};
 }
 
+
+// Least number of the nine symbols (the preamble symbol before the SFD and the SFD) in which a polarity
+// byte's pattern differs from an alternative: the bare preamble, the negated preamble, or the pattern
+// ending one to eight symbols later. SFD symbol i is negated where bit i is set.
+int polarity_distance(uint8_t byte) {
+  std::array<int, 9> pattern{};
+  pattern[0] = 1;
+  for (int i = 0; i < 8; i++) pattern[i + 1] = ((byte >> i) & 1) ? -1 : 1;
+  int least = 9;
+  for (int sign : {1, -1}) {
+    int differ = 0;
+    for (int value : pattern) differ += value != sign;
+    least = std::min(least, differ);
+  }
+  for (int later = 1; later <= 8; later++) {
+    int differ = 0;
+    for (int j = 0; j < 9; j++) {
+      const int shifted = j - later;
+      const int value = shifted <= 0 ? 1 : pattern[shifted];
+      differ += value != pattern[j];
+    }
+    least = std::min(least, differ);
+  }
+  return least;
+}
+
+// SFD rule rates per polarity-byte distance over noisy windows, each byte drawn among those of its distance
+struct RateRow {
+  int windows = 0;
+  int locked = 0;
+  int found = 0;
+  int missed = 0;
+  int misplaced = 0;
+  int early = 0;
+  int lost = 0;
+};
+
+void measure_rates(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                   int least_distance, int fp_threshold) {
+  std::array<std::vector<uint8_t>, 5> bytes;
+  for (int b = 1; b < 256; b++) bytes[polarity_distance(static_cast<uint8_t>(b))].push_back(static_cast<uint8_t>(b));
+  printf("polarity bytes of distance 1 to 4: %zu, %zu, %zu, %zu\n", bytes[1].size(), bytes[2].size(),
+         bytes[3].size(), bytes[4].size());
+  tally.record("distance counts of the 255 polarity bytes",
+               bytes[1].size() == 36 && bytes[2].size() == 91 && bytes[3].size() == 105 && bytes[4].size() == 23);
+
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  std::array<RateRow, 5> rows;
+  const int spread = 5 - least_distance;
+  for (int i = 0; i < windows; i++) {
+    const int distance = least_distance + i % spread;
+    Case k;
+    k.name = "rates " + std::to_string(i) + ", distance " + std::to_string(distance);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = bytes[distance][bench.rng()() % bytes[distance].size()];
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = ppm(bench.rng());
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.preamble = preamble;
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    RateRow& row = rows[distance];
+    row.windows++;
+    if (!outcome.room) continue;
+    row.locked++;
+    if (outcome.lost) {
+      row.lost++;
+    } else if (!outcome.sfd) {
+      row.missed++;
+    } else if (outcome.arrival_error <= -kSymbolUnits / 2) {
+      row.early++;
+    } else if (outcome.arrival_error >= kSymbolUnits / 2) {
+      row.misplaced++;
+    } else {
+      row.found++;
+    }
+  }
+  printf("SFD rule at Eb/N0 %.1f dB, %d-symbol preambles, per polarity-byte distance "
+         "(windows, locked with room, at its symbol, missed, late, early, declared lost):\n",
+         ebn0, preamble);
+  for (int d = least_distance; d <= 4; d++) {
+    const RateRow& r = rows[d];
+    const double base = r.locked > 0 ? 100.0 / r.locked : 0.0;
+    printf("  distance %d: %d windows, %d locked, %d at its symbol, %d missed, %d late, %d early, %d lost "
+           "(missed or misplaced %.2f%%, early %.2f%%, lost %.2f%%)\n",
+           d, r.windows, r.locked, r.found, r.missed, r.misplaced, r.early, r.lost,
+           base * (r.missed + r.misplaced), base * r.early, base * r.lost);
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -780,7 +881,19 @@ int main(int argc, char** argv) {
   bool one_crystal = false;
   int edge_draws = 1;
   bool last_tap_edge = false;
+  int rate_windows = 0;
+  double rate_ebn0 = 8.0;
+  int rate_distance = 1;
+  uint32_t rate_seed = 0;
   for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--rates") == 0 && a + 2 < argc) {
+      rate_windows = std::atoi(argv[a + 1]);
+      rate_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--least-distance") == 0 && a + 1 < argc)
+      rate_distance = std::min(4, std::max(1, std::atoi(argv[a + 1])));
+    if (std::strcmp(argv[a], "--rates-seed") == 0 && a + 1 < argc)
+      rate_seed = static_cast<uint32_t>(std::strtoul(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
       noisy_windows = std::atoi(argv[a + 1]);
@@ -798,6 +911,17 @@ int main(int argc, char** argv) {
   Summary summary;
   Bench bench(context.get(), 4711);
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+
+  // The rate measurement runs on its own, without the directed cases
+  if (rate_windows > 0) {
+    if (rate_seed != 0) bench.rng().seed(rate_seed);
+    measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
+    int assertion_failures = context->errorCount();
+    tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+    tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+    printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+  }
   const double offsets[3] = {0.0, 40.0, -40.0};
 
   // Every 1/16 sample fraction at every sample phase, SFD patterns with a single inverted symbol and more
