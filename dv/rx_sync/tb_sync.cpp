@@ -866,6 +866,45 @@ void measure_rates(Bench& bench, Tally& tally, Summary& summary, int windows, do
   }
 }
 
+// First-path timing in a two-path channel, the first path at half the later one and 5 to 25 samples
+// before it, for one first-path fraction and noise multiple
+void measure_two_path(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                      int fp_threshold, int noise_multiple) {
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  int found = 0;
+  int within_two = 0;
+  int later_path = 0;
+  for (int i = 0; i < windows; i++) {
+    Case k;
+    const int spacing = 5 + static_cast<int>(bench.rng()() % 21);
+    k.name = "two-path " + std::to_string(i) + ", spacing " + std::to_string(spacing);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = 0x17;
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = k.carrier_ppm;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.noise_multiple = noise_multiple;
+    k.preamble = preamble;
+    k.paths = {al_channel::Path{0.0, std::polar(0.5, phase(bench.rng()))},
+               al_channel::Path{32.0 * spacing, std::polar(1.0, phase(bench.rng()))}};
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    if (!outcome.sfd) continue;
+    found++;
+    if (std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+    if (std::fabs(outcome.arrival_error - 32.0 * spacing) <= 64.0) later_path++;
+  }
+  printf("two paths at Eb/N0 %.1f dB, FP 0x%02x, NOISE 0x%02x: SFD in %d of %d windows, first path within two "
+         "samples in %d, the later path taken in %d\n",
+         ebn0, fp_threshold, noise_multiple, found, windows, within_two, later_path);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -885,7 +924,16 @@ int main(int argc, char** argv) {
   double rate_ebn0 = 8.0;
   int rate_distance = 1;
   uint32_t rate_seed = 0;
+  int two_path_windows = 0;
+  double two_path_ebn0 = 10.0;
+  int noise_multiple = 0x30;
   for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--two-path") == 0 && a + 2 < argc) {
+      two_path_windows = std::atoi(argv[a + 1]);
+      two_path_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--noise-multiple") == 0 && a + 1 < argc)
+      noise_multiple = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--rates") == 0 && a + 2 < argc) {
       rate_windows = std::atoi(argv[a + 1]);
       rate_ebn0 = std::atof(argv[a + 2]);
@@ -912,10 +960,14 @@ int main(int argc, char** argv) {
   Bench bench(context.get(), 4711);
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
 
-  // The rate measurement runs on its own, without the directed cases
-  if (rate_windows > 0) {
+  // The measurements run on their own, without the directed cases
+  if (rate_windows > 0 || two_path_windows > 0) {
     if (rate_seed != 0) bench.rng().seed(rate_seed);
-    measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
+    if (rate_windows > 0)
+      measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
+    if (two_path_windows > 0)
+      measure_two_path(bench, tally, summary, two_path_windows, two_path_ebn0, noise_preamble, noise_fp,
+                       noise_multiple);
     int assertion_failures = context->errorCount();
     tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
     tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());

@@ -50,6 +50,7 @@ module al_rx_sfd_lost #(
   logic                judged_r;
   logic [ MAG_W-1:0]   reference_r;
   logic                reference_valid_r;
+  logic                first_done_r;
   logic [FIRST_SUM_W-1:0] first_sum_r;
   logic                ratio_ready_r;
   logic [ RATIO_W-1:0] ratio_hold_r;
@@ -96,12 +97,15 @@ module al_rx_sfd_lost #(
     end
   end
 
+  // Take the first block's mean a cycle after its last push, to keep the sum's carry chain short
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_clear) begin
+      first_done_r      <= 1'b0;
       reference_valid_r <= 1'b0;
       judged_r          <= 1'b0;
     end else begin
-      if (i_push && seen_r == SEEN_W'(FIRST_BLOCK - 1)) begin
+      first_done_r <= i_push && seen_r == SEEN_W'(FIRST_BLOCK - 1);
+      if (first_done_r) begin
         reference_valid_r <= 1'b1;
       end
       if (predict_done) begin
@@ -111,8 +115,8 @@ module al_rx_sfd_lost #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_push && seen_r == SEEN_W'(FIRST_BLOCK - 1)) begin
-      reference_r <= MAG_W'((first_sum_r + FIRST_SUM_W'(i_mag)) >> $clog2(FIRST_BLOCK));
+    if (first_done_r) begin
+      reference_r <= MAG_W'(first_sum_r >> $clog2(FIRST_BLOCK));
     end else if (predict_done) begin
       reference_r <= predict_saturated ? '1 : predict_quotient;
     end
