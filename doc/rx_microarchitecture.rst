@@ -1046,10 +1046,14 @@ the pattern it decides the first path on the whole sum, computes the RMARKER
 arrival and hands the window control its event and the demodulator the
 tracking state. It steers the bank's grid by one sample whenever the path has
 moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
-and it reports a lost preamble when the rake output fades. ``al_rx_sfd_rake``
-forms the rake sums, ``al_rx_sfd_window_sum`` keeps the window sum and forms
-its magnitudes, and ``al_rx_sfd_window`` holds the weights in use and
-decides the final first path.
+and it reports a lost preamble when the rake output fades. ``al_rx_sfd``
+runs the symbol sequence, the rake output's detectors and the RMARKER
+arithmetic. ``al_rx_sfd_rake`` forms the rake sums, ``al_rx_sfd_loops`` keeps
+the phase and timing loops and the grid, ``al_rx_sfd_rule`` searches the
+polarity pattern, ``al_rx_sfd_lost`` judges a lost preamble,
+``al_rx_sfd_window_sum`` keeps the window sum and forms its magnitudes, and
+``al_rx_sfd_window`` holds the weights in use and decides the final first
+path.
 
 .. list-table::
    :header-rows: 1
@@ -1121,16 +1125,36 @@ loop holds the phase within a quarter turn.
 Loops and grid steps
 ~~~~~~~~~~~~~~~~~~~~
 
-The phase ``phi`` and the step ``D`` are kept in turns x 2^-24, starting from
-the estimate's phase of the first rake symbol and its offset. After a symbol
-decided +1,
+The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
+from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
+the first rake symbol. A phase carried over from the estimate's symbols is off
+by the estimate's error times the symbols between them, up to about 0.3 turns
+in the hardest mode, so the first four rake symbols (the opening) set the
+phase instead. They are preamble symbols and are never judged. Opening symbol
+``k`` (0 to 3) is taken as +1 whatever its angle, and
 
-``phi <- phi + D + (e_p 2^8) >>> 2`` and ``D <- D + (e_p 2^8) >>> 6``,
+``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1, 2, 2,
 
-and after a symbol decided -1, ``phi <- phi + D``. The loop is updated on the
-preamble's +1 symbols and coasts over the SFD's -1 symbols. The gains 1/4 and
-1/64 give a critically damped second-order loop with a natural frequency of
-1/8 rad a symbol.
+so the first symbol's angle replaces the start phase and the next three
+average into it, while ``D`` is left alone. After the opening, a symbol decided
++1 updates the loop as
+
+``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
+
+and a symbol decided -1 gives ``phi <- phi + D``, so the loop coasts over the
+SFD's -1 symbols. With ``i`` the symbols decided since the opening, ``a`` is
+1 while ``i < 32`` and 2 from then on, and ``b`` is 3 while ``i < 8``, 4
+while ``i < 32`` and 6 from then on. The wide gains pull in a residual
+offset of 0.06 turns a symbol, twice the estimate's bound, while the window
+sum is still short. The narrow gains that follow, once the window sum holds
+the opening and 32 symbols, give a critically damped loop with a natural
+frequency of 1/8 rad a symbol.
+
+The phase that each symbol adds into the window sum with is the prediction
+``phi``, except for an opening symbol, which adds with its own estimate
+``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
+demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
+estimate's offset after the start.
 
 Symbol ``m``'s grid offset is ``o = B_m - (B_r + 1016 (m - m_r))``, from the
 base ``B_m`` of its group, the rake base ``B_r`` and the first rake symbol
@@ -1206,10 +1230,10 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The size
-``s = sat24(floor(mag(y) / 2^n_0))`` is kept beside it, and the mean
-``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)`` from ``V = |v|`` at
-the first rake symbol, each symbol's own value included.
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The soft
+values of the opening symbols are not kept. From the first symbol after the
+opening, the mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+from ``V = |v|``, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
 where ``j`` counts back from the newest symbol. For ``j <= 7``, ``t[j]`` is -1
@@ -1224,68 +1248,30 @@ here:
 * ``u_9[j] = -1``, the preamble seen through a loop that slipped by half a
   turn.
 
-For each alternative, with ``v[j]`` and ``s[j]`` of symbol ``m - j``,
+For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 ``S_a = sum over j with t[j] != u_a[j] of (t[j] v[j] - floor(V / 4))``,
 
-and over the whole template ``C = sum over j of t[j] v[j]`` and
-``P = sum over j of s[j]``, all exact in 29 bits. The SFD is found at symbol
-``m`` when at least nine symbols have been decided, ``S_a > 0`` for every
-``a``, and ``C >= P + floor(P / 16)``. Symbol ``m`` is then the SFD's last.
+and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
+bits. The SFD is found at symbol ``m`` when at least nine symbols have been
+kept after the opening, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol
+``m`` is then the SFD's last.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,
-so no alignment that could explain the same nine symbols is nearer. The last
-condition asks the template to hold at least 0.65 of the nine symbols'
-magnitude (the factor 1.0625 over ``K``), which a rake output of noise alone
-seldom does. In a clean channel the SFD's last symbol gives
+so no alignment that could explain the same nine symbols is nearer. No share
+of the symbols' magnitude is asked of the template, because at the hardest
+mode's operating point any such limit rejects the true SFD in a few percent
+of windows. In a clean channel the SFD's last symbol gives
 ``S_a = 3/4 d_a K A > 0`` for the ``d_a`` symbols where ``u_a`` differs and
 ``C`` near ``9 K A``, and every earlier symbol leaves one ``S_a`` below 0, so
 the position is exact, a single negated symbol is found and the preamble
 never matches. A polarity byte of 0 cannot be told from the preamble and is
 refused at the start.
 
-At Eb/N0 8 dB in the 512-chip, 124.8 MHz mode a preamble symbol's rake output
-is near 4 dB. A model of independent symbols with an ideal loop phase and
-random polarity bytes gives the rates below, against those of the rule that
-asked the signs of the nine symbols to match.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rake output a symbol
-     - Rule
-     - SFD missed
-     - SFD found early
-     - Noise only, fired within 60 symbols
-   * - 4 dB
-     - soft values
-     - 1.8%
-     - 0.3%
-     - 7.8%
-   * - 4 dB
-     - signs
-     - 10.9%
-     - 1.4%
-     - 9.8%
-   * - 5 dB
-     - soft values
-     - 0.8%
-     - 0.1%
-     - 7.8%
-   * - 5 dB
-     - signs
-     - 5.4%
-     - 0.8%
-     - 9.8%
-
-Most of the remaining errors come from polarity bytes whose nearest
-alternative differs in a single symbol, which at this SNR cannot be decided
-more reliably. The loop's own phase errors add many more. In the preamble
-testbench at Eb/N0 8 dB in that mode, with 256-symbol preambles and ``FP`` of
-0x80, 240 of 600 windows locked with room for the search. The rule missed the
-SFD in 20 of them and found it at another symbol in 7, against 34 and 11 with
-the sign rule on the same windows.
+How often the rule misses the SFD, finds it early or late, at the hardest
+mode's operating point and for each polarity-byte distance, is given in the
+specification (Signal processing, SFD rule).
 
 After a decision that does not end the search, the unit gives a candidate,
 ``o_cand_start = B_r + 1016 (m + 2 - m_r) + P``, the base of the symbol after
@@ -1343,14 +1329,34 @@ control records this less ``W_ANTD``.
 The phase is relative to the CIR. The demodulator removes it together with
 ``conj(h)``, and their product follows the carrier.
 
-The magnitude ``mag(y)`` of each rake output is summed in blocks of 16 symbols
-from the first rake symbol, and the first block's sum is the reference ``R``.
-A later block whose sum is below ``floor(R / 2)`` ends the search with
-``o_lost`` at its 16th symbol, together with ``o_grid_stop``. The SFD limit
-itself is counted by the window control. Note that ``R`` is not taken again
-when the weights are reloaded. A reload scales the weights up, so in release
-1.2 the check misses a fade after the reloads unless the beacon is strong
-(Known issues, Lost-preamble check after a weight reload).
+Lost preamble
+~~~~~~~~~~~~~
+
+The lost-preamble check (``al_rx_sfd_lost``) judges every rake symbol's
+magnitude ``mag(y)`` against a reference ``R`` for the weights that raked it,
+so that a reload, which scales the weights, never shifts the judgement. At
+each reload the window unit hands over ``P_h``, the sum of ``|h[j]|^2`` of
+the new weights, their scale ``s`` and the count ``n``. The new weights'
+response to the summed path is then predicted without a further symbol as
+
+``R = floor(P_h 2^s / n)``,
+
+because ``h[j]`` is ``S[j] / 2^s`` on every kept tap and ``S[j] / n`` is the
+mean of a symbol's correlation. For the estimate's weights, before the first
+reload, ``R`` is the mean ``mag(y)`` of the first 16 rake symbols. Each
+symbol's ratio ``mag(y) 2^4 / R``, saturated to 6 bits, enters a line of the
+last 32 ratios, and a symbol of the first 16 enters as 2^4. When the line is
+full and the first reload has been predicted, a running sum of the 32 ratios
+below 384 (three quarters of the predicted response on average) ends the
+search with ``o_lost`` at that symbol's decision, together with
+``o_grid_stop``. The SFD limit itself is counted by the window control.
+
+After a cut the ratios fall to the share of the response that noise alone
+gives, which is largest at the lowest level, so a cut is judged once somewhat
+more than half of the line holds symbols after it. Note that a
+cut before the first reload dilutes the window sum, so ``R`` predicts less
+than the path's true response, and the noise after such a cut can stay above
+the limit until later reloads lower it further.
 
 Symbol schedule
 ~~~~~~~~~~~~~~~
@@ -1364,12 +1370,19 @@ that synthesis does not merge it with the channel estimate's register of the
 same result, which drives that unit's own products. The rest of a symbol is
 serial: up to 16 normalising shifts, three CORDIC passes of 35 cycles (the
 third, for the soft value, runs beside the 28-cycle division), 10 cycles of
-correlation, one symbol a cycle into the ten sums ``S_a``, ``C`` and ``P`` at
+correlation, one symbol a cycle into the sums ``S_a`` and ``C`` at
 once, and 10 steps of
 detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
-SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
-halves with the carry registered between them, as is the arrival. The product ``rho G`` is formed from the quotient's
+SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The
+lost check divides each magnitude by ``R`` on a serial divider that starts
+with the timing ratio's division and ends before the correlation, and it
+predicts ``R`` on a second one that starts at a reload's gain step and ends
+well before the next symbol's magnitude. The arrival is added in two halves
+with the carry registered between them. The first path's rake tap is taken
+into a register of the SFD unit a cycle after the final decision, and the
+position and the record's first-path index are formed from that copy, so the
+window unit's priority choice of the tap never ends in the time arithmetic. The product ``rho G`` is formed from the quotient's
 two halves in the cycle after the division, and the residual ``res`` every
 cycle from its steady inputs. The soft value's shift is set up while the
 projection is formed and applied in the scale step, so the detect step only
@@ -1407,8 +1420,11 @@ beats, that the window sum cannot overflow, that a rake group is taps 0 to 31 on
 the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
-saturates the shift of its own projection, and that every correlation takes
-nine soft values, from its first cycle on, with a steady margin.
+saturates the shift of its own projection, that every correlation takes
+nine soft values, from its first cycle on, with a steady margin, that an
+opening symbol's phase for the window sum is formed before the loop moves
+on, that the lost check's dividers are free when started and its ratio is
+ready at each push, and that a reload's scale fits the prediction.
 
 Demodulator (``al_rx_demod``)
 -----------------------------
@@ -1512,7 +1528,8 @@ the one that the SFD claims.
      - carrier phase to remove from a burst centred at ``S_0``
    * - ``i_sfd_cfo``
      - signed, turns x 2^-12 per preamble symbol
-     - carrier-offset step over 1,016 samples
+     - carrier-offset step over 1,016 samples, the SFD unit's loop frequency
+       at the SFD (not the channel estimate's first offset)
    * - ``i_sfd_fp_tap``
      - rake tap
      - tap ``p`` of the first path's peak
