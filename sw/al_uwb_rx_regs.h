@@ -106,7 +106,7 @@
 #define AL_RX_W_CIR_FP_SHIFT         8
 #define AL_RX_W_CIR_NOISE_MASK       0x00FF0000u
 #define AL_RX_W_CIR_NOISE_SHIFT      16
-#define AL_RX_W_CIR_RESET            0x00308010u
+#define AL_RX_W_CIR_RESET            0x00305010u
 
 /* W_LEAD, in cycles */
 #define AL_RX_W_LEAD_MASK            0x00000FFFu

@@ -132,7 +132,7 @@ module al_rx_regfile
   localparam int CIR_FP_LSB = 8;
   localparam int CIR_NOISE_LSB = 16;
   localparam logic [THRESHOLD_W-1:0] ACQ_THRESHOLD_RESET = 8'h18;
-  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h80;
+  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h50;
   localparam logic [NOISE_W-1:0] NOISE_MULTIPLE_RESET = 8'h30;
   localparam logic [CODE_INDEX_W-1:0] CODE_LIMIT = CODE_INDEX_W'(unsigned'(CODE_COUNT));
   localparam rx_cfg_t CFG_RESET = '{
