@@ -208,7 +208,7 @@ registers are ignored.
    * - 0x10C
      - ``W_PHY``
      - RW
-     - 0
+     - 0x00170000
      - 1:0 ``SYMLEN`` (0: 512, 1: 128 chips), 4 ``BURST`` (0: 62.4 MHz,
        1: 124.8 MHz), 12:8 ``CODE``, 23:16 ``SFD``
    * - 0x110
@@ -230,7 +230,7 @@ registers are ignored.
    * - 0x11C
      - ``W_CIR``
      - RW
-     - 0x00308010
+     - 0x00305010
      - 5:0 ``SYMBOLS`` (``E``), 15:8 ``FP`` (first-path fraction in units
        of 1/256), 23:16 ``NOISE`` (noise multiple in units of 1/16)
    * - 0x120
@@ -319,15 +319,28 @@ A start is refused with ``CONFIG_INVALID`` when ``CODE`` is above 17,
 or ``E`` is 0. How the acquisition, channel-estimate and first-path fields
 are used is given in the receiver's microarchitecture document.
 
+``FP`` resets to 0x50, a first path of 0.31 times the strongest tap. In a
+two-path channel whose first path is half as strong as the later one and 5
+to 25 samples earlier, at Eb/N0 10 dB in the 512-chip, 124.8 MHz mode, the
+first path was timed within two samples in 198 of 200 windows with ``FP`` of
+0x50, and the later path was taken in none. The other two windows found the
+SFD at the wrong symbol. With the former reset value 0x80, which sits at the
+first path's own amplitude, the later path was taken in 83 of the same 200
+windows, and 0x60 still took it in 2. These figures come from ``make
+test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --two-path 200 10 --fp 0x50 --rates-seed 21"``, with the
+``--fp`` value changed for each.
+
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
-magnitude of a noise tap of the window sum. In the preamble testbench at
-Eb/N0 8 dB in the 512-chip, 124.8 MHz mode, the largest tap of the sum at
-least 4 taps from a single path reached 2.20 times the floor in half of 53
-windows, 2.53 times in one of ten and 3.97 times at most. A noise tap of
-Rayleigh magnitude passes three times its mean with a chance of about 1 in
-1,200, so one of the 27 taps before a path does so in about 2% of windows,
-and must then also beat ``FP`` times the strongest tap. A higher value costs
-weak first paths, which must reach it too.
+magnitude of a noise tap of the window sum. With a single path at Eb/N0 8 dB
+in the same mode and ``FP`` of 0x50, the largest tap of the sum at least 4
+taps from the path reached 2.21 times the floor in half of 295 windows that
+found the SFD, 2.75 times in one of ten and 3.92 times at most (``make
+test-rx-sync`` with ``--noise 300 8 --fp 0x50`` in ``RX_SYNC_RUN_ARGS``).
+The timestamps of those windows were as good as with ``FP`` of 0x80 (268
+and 267 within two samples), because such a noise tap must also reach ``FP``
+times the strongest tap, and the path of an 8 dB window sum stands far above
+it. A higher ``NOISE`` costs weak first paths, which must reach it too.
 
 Commands
 --------
