@@ -28,6 +28,7 @@ rtl/rx/al_rx_chest_cfo.sv
 rtl/rx/al_rx_chest_cir.sv
 rtl/rx/al_rx_chest_taps.sv
 rtl/rx/al_rx_chest_grid.sv
+rtl/rx/al_rx_chest_store.sv
 rtl/rx/al_rx_chest.sv
 rtl/rx/al_rx_sfd_rake.sv
 rtl/rx/al_rx_sfd_window_sum.sv

@@ -5,15 +5,15 @@ module al_rx_chest
   import al_rx_pkg::*;
   import al_rx_corr_bank_pkg::*;
 #(
-    parameter  int H_W      = 12,
-    localparam int D_W      = H_W + 1,
-    localparam int SYMBOL_W = SAMPLE_INDEX_W - 9,
-    localparam int ANGLE_W  = 16,
-    localparam int FRAC_W   = 6,
+    parameter  int H_W           = 12,
+    localparam int D_W           = H_W + 1,
+    localparam int SYMBOL_W      = SAMPLE_INDEX_W - 9,
+    localparam int ANGLE_W       = 16,
+    localparam int FRAC_W        = 6,
     localparam int TIMING_GAIN_W = 16,
-    localparam int PEAK_W   = 16,
-    localparam int RAKE_W   = $clog2(RAKE_TAPS),
-    localparam int CIR_STREAM_W = 16
+    localparam int PEAK_W        = 16,
+    localparam int RAKE_W        = $clog2(RAKE_TAPS),
+    localparam int CIR_STREAM_W  = 16
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -34,13 +34,13 @@ module al_rx_chest
     input logic [SYMBOL_W-1:0] i_lock_symbol,
 
     // Preamble engine of the correlator bank
-    output logic                      o_pre_start,
-    output logic [SAMPLE_INDEX_W-1:0] o_pre_base,
-    output logic                      o_pre_wide,
-    output logic [  CODE_INDEX_W-1:0] o_pre_code,
-    output logic                      o_pre_stop,
-    input  logic                      i_bank_valid,
-    input  bank_result_t              i_bank_result,
+    output logic                              o_pre_start,
+    output logic         [SAMPLE_INDEX_W-1:0] o_pre_base,
+    output logic                              o_pre_wide,
+    output logic         [  CODE_INDEX_W-1:0] o_pre_code,
+    output logic                              o_pre_stop,
+    input  logic                              i_bank_valid,
+    input  bank_result_t                      i_bank_result,
 
     // Grid steps and stop from the SFD unit
     input logic i_step_valid,
@@ -48,31 +48,31 @@ module al_rx_chest
     input logic i_grid_stop,
 
     // Estimate, held from o_est_done until the next lock or abort
-    output logic                                     o_est_valid,
-    output logic                                     o_est_done,
-    output logic signed [       ANGLE_W-1:0]         o_cfo,
-    output logic        [ BANK_SYMBOL_W-1:0]         o_phase_symbol,
-    output logic        [ BANK_SYMBOL_W-1:0]         o_rake_symbol,
-    output logic signed [       ANGLE_W-1:0]         o_rake_phase,
-    output logic        [SAMPLE_INDEX_W-1:0]         o_rake_base,
-    output logic        [    BANK_TAP_W-1:0]         o_fp_tap,
-    output logic        [        RAKE_W-1:0]         o_fp_rake,
-    output logic signed [        FRAC_W-1:0]         o_fp_frac,
-    output logic        [    BANK_TAP_W-1:0]         o_window,
-    output logic        [        PEAK_W-1:0]         o_peak,
-    output logic        [    BANK_TAP_W-1:0]         o_peak_tap,
-    output logic        [        PEAK_W-1:0]         o_fp_peak,
+    output logic                                      o_est_valid,
+    output logic                                      o_est_done,
+    output logic signed [       ANGLE_W-1:0]          o_cfo,
+    output logic        [ BANK_SYMBOL_W-1:0]          o_phase_symbol,
+    output logic        [ BANK_SYMBOL_W-1:0]          o_rake_symbol,
+    output logic signed [       ANGLE_W-1:0]          o_rake_phase,
+    output logic        [SAMPLE_INDEX_W-1:0]          o_rake_base,
+    output logic        [    BANK_TAP_W-1:0]          o_fp_tap,
+    output logic        [        RAKE_W-1:0]          o_fp_rake,
+    output logic signed [        FRAC_W-1:0]          o_fp_frac,
+    output logic        [    BANK_TAP_W-1:0]          o_window,
+    output logic        [        PEAK_W-1:0]          o_peak,
+    output logic        [    BANK_TAP_W-1:0]          o_peak_tap,
+    output logic        [        PEAK_W-1:0]          o_fp_peak,
     output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_re,
     output logic        [     RAKE_TAPS-1:0][H_W-1:0] o_rake_h_im,
     output logic        [     RAKE_TAPS-1:0][D_W-1:0] o_rake_d_re,
     output logic        [     RAKE_TAPS-1:0][D_W-1:0] o_rake_d_im,
-    output logic        [ TIMING_GAIN_W-1:0]         o_gain,
+    output logic        [ TIMING_GAIN_W-1:0]          o_gain,
 
     // Rake taps once more as a stream for the demodulator, after o_est_done
-    output logic                             o_cir_valid,
-    output logic        [        RAKE_W-1:0] o_cir_tap,
-    output logic signed [ CIR_STREAM_W-1:0]  o_cir_re,
-    output logic signed [ CIR_STREAM_W-1:0]  o_cir_im
+    output logic                           o_cir_valid,
+    output logic        [      RAKE_W-1:0] o_cir_tap,
+    output logic signed [CIR_STREAM_W-1:0] o_cir_re,
+    output logic signed [CIR_STREAM_W-1:0] o_cir_im
 );
 
   // Acquired chip at tap 32, rake window from 4 taps before the first path. The first path may lie
@@ -81,11 +81,22 @@ module al_rx_chest
   localparam int RAKE_LEAD = 4;
   localparam int FP_SPAN = RAKE_TAPS - RAKE_LEAD - 1;
 
-  // Carrier-offset products over a span around the acquired chip
-  localparam int CFO_PAIRS = 8;
+  // Carrier-offset products on the path's taps of a span around the acquired chip
+  localparam int CFO_PAIRS = 24;
   localparam int CFO_FIRST_TAP = ACQ_TAP - 16;
   localparam int CFO_TAPS = 32;
   localparam int Z_W = 2 * BANK_ACC_W + 1 + $clog2(CFO_TAPS * CFO_PAIRS) + 1;
+
+  // The last estimate symbols are kept for the CIR, which takes up to 16 of them. The CIR is
+  // formed over both tap parities at once, with a gap between symbols for the next phasor's count.
+  localparam int STORE_SLOTS = 16;
+  localparam int SLOT_W = $clog2(STORE_SLOTS);
+  localparam int PAIR_TAPS = BANK_TAPS / 2;
+  localparam int PAIR_W = BANK_TAP_W - 1;
+  localparam int REPLAY_GAP = 4;
+  localparam int GAP_W = $clog2(REPLAY_GAP + 1);
+  localparam int PARITY_FIRST = CFO_FIRST_TAP / 2;
+  localparam int PARITY_TAPS = CFO_TAPS / 2;
 
   // Refinement of the carrier offset after the first half of the CIR symbols
   localparam int HALF_W = ACQ_SYMBOLS_W;
@@ -105,136 +116,173 @@ module al_rx_chest
   localparam int UNIT_SHIFT = XY_W - 2;
   localparam int TRIG_DROP = UNIT_SHIFT - TRIG_FRAC;
   localparam int CFO_GROUPS = CFO_PAIRS + 1;
-  localparam int PAIR_W = $clog2(CFO_GROUPS + 1);
+  localparam int GROUP_COUNT_W = $clog2(CFO_GROUPS + 1);
 
-  localparam logic [PAIR_W-1:0] ALL_GROUPS = PAIR_W'(CFO_GROUPS);
+  localparam logic [GROUP_COUNT_W-1:0] ALL_GROUPS = GROUP_COUNT_W'(CFO_GROUPS);
+  localparam logic [ACQ_SYMBOLS_W-1:0] STORED = ACQ_SYMBOLS_W'(STORE_SLOTS);
+  localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(PAIR_TAPS - 1);
   localparam logic signed [XY_W-1:0] UNIT_X = XY_W'(159188);
   localparam logic signed [XY_W-1:0] XY_LIMIT = XY_W'(1 << (XY_W - 2));
   localparam logic signed [CORDIC_OUT_W-1:0] TRIG_HALF = CORDIC_OUT_W'(1 << (TRIG_DROP - 1));
   localparam logic signed [TRIG_W-1:0] TRIG_ONE = TRIG_W'(1 << TRIG_FRAC);
 
-  typedef enum logic [3:0] {
-    ST_IDLE    = 4'd0,
-    ST_PLACE   = 4'd1,
-    ST_CFO     = 4'd2,
-    ST_NORM    = 4'd3,
-    ST_ANGLE   = 4'd4,
-    ST_CIR     = 4'd5,
-    ST_R_NORM  = 4'd6,
-    ST_R_ANGLE = 4'd7,
-    ST_R_SCALE = 4'd8,
-    ST_R_PHASE = 4'd9,
-    ST_R_TRIG  = 4'd10,
-    ST_DRAIN   = 4'd11,
-    ST_TAPS    = 4'd12,
-    ST_SWITCH  = 4'd13,
-    ST_CATCH   = 4'd14,
-    ST_TRACK   = 4'd15
+  typedef enum logic [4:0] {
+    ST_IDLE    = 5'd0,
+    ST_PLACE   = 5'd1,
+    ST_CFO     = 5'd2,
+    ST_SELECT  = 5'd3,
+    ST_NORM    = 5'd4,
+    ST_ANGLE   = 5'd5,
+    ST_CIR     = 5'd6,
+    ST_R_NORM  = 5'd7,
+    ST_R_ANGLE = 5'd8,
+    ST_R_SCALE = 5'd9,
+    ST_R_PHASE = 5'd10,
+    ST_R_TRIG  = 5'd11,
+    ST_DRAIN   = 5'd12,
+    ST_TAPS    = 5'd13,
+    ST_SWITCH  = 5'd14,
+    ST_CATCH   = 5'd15,
+    ST_TRACK   = 5'd16
   } state_e;
 
-  state_e                              state_r;
-  state_e                              state_nxt;
+  state_e                                             state_r;
+  state_e                                             state_nxt;
 
   // Settings latched at lock
-  logic         [ ACQ_SYMBOLS_W-1:0]   cir_symbols_r;
-  logic         [   THRESHOLD_W-1:0]   fp_threshold_r;
+  logic         [ ACQ_SYMBOLS_W-1:0]                  cir_symbols_r;
+  logic         [   THRESHOLD_W-1:0]                  fp_threshold_r;
 
   // Symbol grid of the preamble engine
-  logic                                placed;
-  logic                                switched;
-  logic         [SAMPLE_INDEX_W-1:0]   cur_base;
+  logic                                               placed;
+  logic                                               switched;
+  logic         [SAMPLE_INDEX_W-1:0]                  cur_base;
 
   // Preamble groups of the bank
-  logic                                bank_valid_r;
-  bank_result_t                        result_r;
-  logic                                beat;
-  logic                                group_first;
-  logic                                group_last;
-  logic         [ BANK_SYMBOL_W-1:0]   last_symbol_r;
-  logic         [        PAIR_W-1:0]   pairs_r;
-  logic         [ ACQ_SYMBOLS_W-1:0]   cir_count_r;
+  logic                                               bank_valid_r;
+  bank_result_t                                       result_r;
+  logic                                               beat;
+  logic                                               group_first;
+  logic                                               group_last;
+  logic         [ BANK_SYMBOL_W-1:0]                  last_symbol_r;
+  logic         [ GROUP_COUNT_W-1:0]                  pairs_r;
+  logic         [ ACQ_SYMBOLS_W-1:0]                  cir_count_r;
+  logic         [ BANK_SYMBOL_W-1:0]                  cfo_first_symbol_r;
+  logic                                               cfo_valid;
+
+  // Replay of the stored symbols into the CIR, two taps a cycle
+  logic                                               replay_issue;
+  logic         [ ACQ_SYMBOLS_W-1:0]                  replay_count_r;
+  logic         [        PAIR_W-1:0]                  replay_pair_r;
+  logic         [        SLOT_W-1:0]                  replay_slot_r;
+  logic         [ BANK_SYMBOL_W-1:0]                  replay_symbol_r;
+  logic         [         GAP_W-1:0]                  replay_gap_r;
+  logic                                               beat_valid_r;
+  logic         [        PAIR_W-1:0]                  beat_pair_r;
+  logic         [ BANK_SYMBOL_W-1:0]                  beat_symbol_r;
+  logic                                               beat_first;
+  logic                                               beat_last;
+  logic signed  [               1:0][ BANK_ACC_W-1:0] stored_re;
+  logic signed  [               1:0][ BANK_ACC_W-1:0] stored_im;
 
   // Carrier offset
-  logic                                cfo_idle;
-  logic signed  [           Z_W-1:0]   z_re;
-  logic signed  [           Z_W-1:0]   z_im;
-  logic signed  [           Z_W-1:0]   norm_re_r;
-  logic signed  [           Z_W-1:0]   norm_im_r;
-  logic                                norm_fits;
-  logic                                norm_fits_r;
-  logic signed  [       ANGLE_W-1:0]   cfo_r;
+  logic                                               cfo_idle;
+  logic                                               cfo_select;
+  logic                                               cfo_done;
+  logic         [      CFO_TAPS-1:0]                  cfo_chosen;
+  logic signed  [           Z_W-1:0]                  z_re;
+  logic signed  [           Z_W-1:0]                  z_im;
+  logic signed  [           Z_W-1:0]                  norm_re_r;
+  logic signed  [           Z_W-1:0]                  norm_im_r;
+  logic                                               norm_fits;
+  logic                                               norm_fits_r;
+  logic signed  [       ANGLE_W-1:0]                  cfo_r;
 
   // Phase of each estimate symbol
-  logic signed  [       ANGLE_W-1:0]   phase_r;
-  logic         [ BANK_SYMBOL_W-1:0]   phase_symbol_r;
-  logic         [ BANK_SYMBOL_W-1:0]   phase_origin_r;
-  logic signed  [        TRIG_W-1:0]   cos_cur_r;
-  logic signed  [        TRIG_W-1:0]   sin_cur_r;
-  logic signed  [        TRIG_W-1:0]   cos_next_r;
-  logic signed  [        TRIG_W-1:0]   sin_next_r;
+  logic signed  [       ANGLE_W-1:0]                  phase_r;
+  logic         [ BANK_SYMBOL_W-1:0]                  phase_symbol_r;
+  logic         [ BANK_SYMBOL_W-1:0]                  phase_origin_r;
+  logic signed  [        TRIG_W-1:0]                  cos_cur_r;
+  logic signed  [        TRIG_W-1:0]                  sin_cur_r;
+  logic signed  [        TRIG_W-1:0]                  cos_next_r;
+  logic signed  [        TRIG_W-1:0]                  sin_next_r;
 
   // CORDIC, shared by the angle and the phasors
-  logic                                cordic_start;
-  logic                                cordic_vector;
-  logic signed  [          XY_W-1:0]   cordic_x;
-  logic signed  [          XY_W-1:0]   cordic_y;
-  logic signed  [       ANGLE_W-1:0]   cordic_angle;
-  logic                                cordic_busy;
-  logic                                cordic_done;
-  logic signed  [  CORDIC_OUT_W-1:0]   cordic_x_out;
-  logic signed  [  CORDIC_OUT_W-1:0]   cordic_y_out;
-  logic signed  [       ANGLE_W-1:0]   cordic_angle_out;
-  logic                                cordic_started_r;
-  logic                                phasor_next_r;
+  logic                                               cordic_start;
+  logic                                               cordic_vector;
+  logic signed  [          XY_W-1:0]                  cordic_x;
+  logic signed  [          XY_W-1:0]                  cordic_y;
+  logic signed  [       ANGLE_W-1:0]                  cordic_angle;
+  logic                                               cordic_busy;
+  logic                                               cordic_done;
+  logic signed  [  CORDIC_OUT_W-1:0]                  cordic_x_out;
+  logic signed  [  CORDIC_OUT_W-1:0]                  cordic_y_out;
+  logic signed  [       ANGLE_W-1:0]                  cordic_angle_out;
+  logic                                               cordic_started_r;
+  logic                                               phasor_next_r;
 
   // Refinement
-  logic         [        HALF_W-1:0]   half_r;
-  logic                                refine;
-  logic                                refine_now;
-  logic                                measure;
-  logic signed  [           W_W-1:0]   w_re;
-  logic signed  [           W_W-1:0]   w_im;
-  logic signed  [           W_W-1:0]   wn_re_r;
-  logic signed  [           W_W-1:0]   wn_im_r;
-  logic                                wn_loaded_r;
-  logic                                wn_fits;
-  logic                                wn_fits_r;
-  logic                                w_angle_negative_r;
-  logic                                scale_start;
-  logic                                scale_busy;
-  logic                                scale_done;
-  logic         [     SCALE_Q_W-1:0]   scale_quotient;
-  logic                                scale_saturated;
-  logic signed  [       ANGLE_W-1:0]   cfo_fine_r;
-  logic signed  [        SPAN_W-1:0]   span_old_r;
-  logic signed  [        SPAN_W-1:0]   span_new_r;
-  logic signed  [       ANGLE_W-1:0]   centre_phase;
-  logic         [     SCALE_NUM_W-1:0] scale_num;
-  logic                                refined_r;
-  logic         [       ANGLE_W-1:0]   w_angle_abs;
-  logic signed  [       ANGLE_W-1:0]   angle_now;
+  logic         [        HALF_W-1:0]                  half_r;
+  logic                                               refine;
+  logic                                               refine_now;
+  logic                                               measure;
+  logic signed  [           W_W-1:0]                  w_re_r;
+  logic signed  [           W_W-1:0]                  w_im_r;
+  logic signed  [           W_W-1:0]                  wn_re_r;
+  logic signed  [           W_W-1:0]                  wn_im_r;
+  logic                                               wn_loaded_r;
+  logic                                               wn_fits;
+  logic                                               wn_fits_r;
+  logic                                               w_angle_negative_r;
+  logic                                               scale_start;
+  logic                                               scale_busy;
+  logic                                               scale_done;
+  logic         [     SCALE_Q_W-1:0]                  scale_quotient;
+  logic                                               scale_saturated;
+  logic signed  [       ANGLE_W-1:0]                  cfo_fine_r;
+  logic         [        HALF_W-1:0]                  half_less_r;
+  logic         [        HALF_W-1:0]                  half_more_r;
+  logic         [               1:0]                  span_wait_r;
+  logic signed  [        SPAN_W-1:0]                  span_old;
+  logic signed  [        SPAN_W-1:0]                  span_new;
+  logic signed  [       ANGLE_W-1:0]                  centre_r;
+  logic         [   SCALE_NUM_W-1:0]                  scale_num;
+  logic                                               refined_r;
+  logic         [       ANGLE_W-1:0]                  w_angle_abs;
+  logic signed  [       ANGLE_W-1:0]                  angle_now;
 
-  // CIR accumulation and taps
-  logic                                cir_valid;
-  logic                                cir_idle;
-  logic         [         CIR_W-1:0]   cir_max;
-  logic         [    BANK_TAP_W-1:0]   cir_max_tap;
-  logic                                cir_rd_valid;
-  logic         [    BANK_TAP_W-1:0]   cir_rd_tap;
-  logic                                cir_rd_ready;
-  logic signed  [         CIR_W-1:0]   cir_rd_re;
-  logic signed  [         CIR_W-1:0]   cir_rd_im;
-  logic                                taps_start;
-  logic                                taps_busy;
-  logic                                taps_done;
-  logic         [    BANK_TAP_W-1:0]   taps_window;
+  // CIR accumulation by tap parity, and taps
+  logic                                               cir_valid;
+  logic         [               1:0]                  cir_idle;
+  logic                                               cir_idle_r;
+  logic                                               cir_idle_late_r;
+  logic         [               1:0][      CIR_W-1:0] cir_max;
+  logic         [               1:0][     PAIR_W-1:0] cir_max_pair;
+  logic         [         CIR_W-1:0]                  cir_max_r;
+  logic         [    BANK_TAP_W-1:0]                  cir_max_tap_r;
+  logic         [               1:0][PARITY_TAPS-1:0] parity_chosen;
+  logic signed  [               1:0][        W_W-1:0] parity_w_re;
+  logic signed  [               1:0][        W_W-1:0] parity_w_im;
+  logic                                               cir_rd_valid;
+  logic         [    BANK_TAP_W-1:0]                  cir_rd_tap;
+  logic         [               1:0]                  parity_rd_ready;
+  logic signed  [               1:0][      CIR_W-1:0] parity_rd_re;
+  logic signed  [               1:0][      CIR_W-1:0] parity_rd_im;
+  logic                                               cir_rd_parity_r;
+  logic                                               cir_rd_ready;
+  logic signed  [         CIR_W-1:0]                  cir_rd_re;
+  logic signed  [         CIR_W-1:0]                  cir_rd_im;
+  logic                                               taps_start;
+  logic                                               taps_busy;
+  logic                                               taps_done;
+  logic         [    BANK_TAP_W-1:0]                  taps_window;
 
   // Estimate outputs
-  logic                                est_done_r;
-  logic         [        PEAK_W-1:0]   peak_r;
-  logic         [    BANK_TAP_W-1:0]   peak_tap_r;
-  logic                                cir_out_r;
-  logic         [        RAKE_W-1:0]   cir_out_tap_r;
+  logic                                               est_done_r;
+  logic         [        PEAK_W-1:0]                  peak_r;
+  logic         [    BANK_TAP_W-1:0]                  peak_tap_r;
+  logic                                               cir_out_r;
+  logic         [        RAKE_W-1:0]                  cir_out_tap_r;
 
   // Preamble groups of the bank, one beat a cycle in tap order, registered on entry
   always_ff @(posedge i_clk) begin
@@ -259,11 +307,12 @@ module al_rx_chest
     case (state_r)
       ST_IDLE:   if (i_lock) state_nxt = ST_PLACE;
       ST_PLACE:  if (placed) state_nxt = ST_CFO;
-      ST_CFO:    if (pairs_r == ALL_GROUPS && !beat && cfo_idle) state_nxt = ST_NORM;
+      ST_CFO:    if (pairs_r == ALL_GROUPS && cfo_idle) state_nxt = ST_SELECT;
+      ST_SELECT: if (cfo_done) state_nxt = ST_NORM;
       ST_NORM:   if (norm_fits) state_nxt = ST_ANGLE;
       ST_ANGLE:  if (cordic_done) state_nxt = ST_CIR;
       ST_CIR: begin
-        if (cir_count_r == cir_symbols_r && !beat) begin
+        if (cir_count_r == cir_symbols_r && !beat_valid_r) begin
           state_nxt = ST_DRAIN;
         end else if (refine_now) begin
           state_nxt = ST_R_NORM;
@@ -272,9 +321,9 @@ module al_rx_chest
       ST_R_NORM:  if (wn_loaded_r && wn_fits) state_nxt = ST_R_ANGLE;
       ST_R_ANGLE: if (cordic_done) state_nxt = ST_R_SCALE;
       ST_R_SCALE: if (scale_done) state_nxt = ST_R_PHASE;
-      ST_R_PHASE: state_nxt = ST_R_TRIG;
+      ST_R_PHASE: if (span_wait_r == 2'd2) state_nxt = ST_R_TRIG;
       ST_R_TRIG:  if (cordic_done) state_nxt = ST_CIR;
-      ST_DRAIN:  if (cir_idle && !cordic_busy) state_nxt = ST_TAPS;
+      ST_DRAIN:  if (cir_idle_late_r && !cordic_busy) state_nxt = ST_TAPS;
       ST_TAPS:   if (taps_done) state_nxt = ST_SWITCH;
       ST_SWITCH: if (switched) state_nxt = ST_CATCH;
       ST_CATCH:  if (phase_symbol_r == o_rake_symbol) state_nxt = ST_TRACK;
@@ -291,13 +340,18 @@ module al_rx_chest
     end
   end
 
-  // Latch the settings at lock
+  // Latch the settings at lock. The CIR takes at most the stored symbols.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_IDLE && i_lock) begin
-      cir_symbols_r  <= i_cir_symbols;
-      half_r         <= i_cir_symbols >> 1;
+      cir_symbols_r  <= (i_cir_symbols > STORED) ? STORED : i_cir_symbols;
+      half_r         <= ((i_cir_symbols > STORED) ? STORED : i_cir_symbols) >> 1;
       fp_threshold_r <= i_fp_threshold;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    half_less_r <= half_r - 1'b1;
+    half_more_r <= half_r + 1'b1;
   end
 
   // Grid of the preamble engine: first symbol, rake window, steps and stop
@@ -332,20 +386,20 @@ module al_rx_chest
       .o_rake_base   (o_rake_base)
   );
 
-  // Count the symbols of the carrier-offset and CIR phases
+  // Count the estimate symbols and keep the first one's number
+  assign cfo_valid = beat && state_r == ST_CFO && pairs_r != ALL_GROUPS;
+
   always_ff @(posedge i_clk) begin
     if (state_r == ST_PLACE) begin
       pairs_r <= '0;
-    end else if (state_r == ST_CFO && group_last && pairs_r != ALL_GROUPS) begin
+    end else if (cfo_valid && group_last) begin
       pairs_r <= pairs_r + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_ANGLE) begin
-      cir_count_r <= '0;
-    end else if (cir_valid && result_r.last) begin
-      cir_count_r <= cir_count_r + 1'b1;
+    if (cfo_valid && group_first && pairs_r == '0) begin
+      cfo_first_symbol_r <= result_r.symbol;
     end
   end
 
@@ -355,7 +409,9 @@ module al_rx_chest
     end
   end
 
-  // Products of successive symbols, the first one only stored
+  // Products of successive symbols on the path's taps, the first symbol only stored
+  assign cfo_select = state_r == ST_CFO && state_nxt == ST_SELECT;
+
   al_rx_chest_cfo #(
       .FIRST_TAP(CFO_FIRST_TAP),
       .TAPS     (CFO_TAPS),
@@ -365,14 +421,35 @@ module al_rx_chest
       .i_rst_n     (i_rst_n),
       .i_abort     (i_abort),
       .i_clear     (state_r == ST_PLACE),
-      .i_valid     (beat && state_r == ST_CFO && pairs_r != ALL_GROUPS),
+      .i_valid     (cfo_valid),
       .i_tap       (result_r.tap),
       .i_re        (result_r.re),
       .i_im        (result_r.im),
       .i_store_only(pairs_r == '0),
+      .i_select    (cfo_select),
+      .o_done      (cfo_done),
+      .o_chosen    (cfo_chosen),
       .o_z_re      (z_re),
       .o_z_im      (z_im),
       .o_idle      (cfo_idle)
+  );
+
+  // Keep every estimate symbol's correlations, the last 16 of them surviving
+  al_rx_chest_store #(
+      .SLOTS(STORE_SLOTS)
+  ) u_store (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_wr_valid(cfo_valid),
+      .i_wr_slot (SLOT_W'(pairs_r)),
+      .i_wr_tap  (result_r.tap),
+      .i_wr_re   (result_r.re),
+      .i_wr_im   (result_r.im),
+      .i_rd_valid(replay_issue),
+      .i_rd_slot (replay_slot_r),
+      .i_rd_pair (replay_pair_r),
+      .o_rd_re   (stored_re),
+      .o_rd_im   (stored_im)
   );
 
   // Halve the sum until it fits the CORDIC, judging each value as it is registered
@@ -383,18 +460,18 @@ module al_rx_chest
   assign norm_fits = norm_fits_r;
 
   always_ff @(posedge i_clk) begin
-    if (state_r == ST_CFO) begin
-      norm_re_r <= z_re;
-      norm_im_r <= z_im;
+    if (state_r == ST_SELECT) begin
+      norm_re_r   <= z_re;
+      norm_im_r   <= z_im;
       norm_fits_r <= z_fits(z_re, z_im);
     end else if (state_r == ST_NORM && !norm_fits) begin
-      norm_re_r <= norm_re_r >>> 1;
-      norm_im_r <= norm_im_r >>> 1;
+      norm_re_r   <= norm_re_r >>> 1;
+      norm_im_r   <= norm_im_r >>> 1;
       norm_fits_r <= z_fits(norm_re_r >>> 1, norm_im_r >>> 1);
     end
   end
 
-  // Angle of the sum, then the phasor of every estimate symbol after the first
+  // Angle of the sum, then the phasor of every CIR symbol after the first
   always_comb begin
     cordic_start  = 1'b0;
     cordic_vector = 1'b0;
@@ -406,7 +483,7 @@ module al_rx_chest
       cordic_vector = 1'b1;
       cordic_x      = XY_W'(norm_re_r);
       cordic_y      = XY_W'(norm_im_r);
-    end else if (state_r == ST_CIR && cir_valid && result_r.tap == '0 && phasor_next_r) begin
+    end else if (state_r == ST_CIR && cir_valid && beat_first && phasor_next_r) begin
       cordic_start = 1'b1;
     end else if (state_r == ST_R_NORM && wn_loaded_r && wn_fits) begin
       cordic_start  = 1'b1;
@@ -415,7 +492,7 @@ module al_rx_chest
       cordic_y      = XY_W'(wn_im_r);
     end else if (state_r == ST_R_TRIG && !cordic_started_r) begin
       cordic_start = 1'b1;
-      cordic_angle = centre_phase;
+      cordic_angle = centre_r;
     end
   end
 
@@ -445,33 +522,86 @@ module al_rx_chest
     end
   end
 
+  // Read the stored symbols back, oldest first, a tap pair a cycle. Reads stop at the first
+  // half while the offset is refined.
+  assign replay_issue = state_r == ST_CIR && replay_count_r != cir_symbols_r && replay_gap_r == '0
+      && !(refine && replay_count_r == half_r && !refined_r);
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE) begin
+      replay_count_r <= '0;
+      replay_pair_r <= '0;
+      replay_slot_r <= SLOT_W'(ACQ_SYMBOLS_W'(CFO_GROUPS) - cir_symbols_r);
+      replay_symbol_r <= cfo_first_symbol_r + BANK_SYMBOL_W'(ACQ_SYMBOLS_W'(CFO_GROUPS) - cir_symbols_r);
+      replay_gap_r <= '0;
+    end else if (replay_issue) begin
+      replay_pair_r <= replay_pair_r + 1'b1;
+      if (replay_pair_r == LAST_PAIR) begin
+        replay_count_r  <= replay_count_r + 1'b1;
+        replay_slot_r   <= replay_slot_r + 1'b1;
+        replay_symbol_r <= replay_symbol_r + 1'b1;
+        replay_gap_r    <= GAP_W'(REPLAY_GAP);
+      end
+    end else if (replay_gap_r != '0) begin
+      replay_gap_r <= replay_gap_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      beat_valid_r <= 1'b0;
+    end else begin
+      beat_valid_r <= replay_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    beat_pair_r   <= replay_pair_r;
+    beat_symbol_r <= replay_symbol_r;
+  end
+
+  assign beat_first = beat_pair_r == '0;
+  assign beat_last  = beat_pair_r == LAST_PAIR;
+
+  // Count the CIR symbols
+  assign cir_valid  = beat_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_ANGLE) begin
+      cir_count_r <= '0;
+    end else if (cir_valid && beat_last) begin
+      cir_count_r <= cir_count_r + 1'b1;
+    end
+  end
+
+  // Phase and phasor of each CIR symbol, and the catch-up to the first rake symbol
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ANGLE) begin
       phase_r    <= '0;
       cos_next_r <= TRIG_ONE;
       sin_next_r <= '0;
-    end else if (cir_valid && result_r.tap == '0) begin
+    end else if (cir_valid && beat_first) begin
       phase_r <= phase_r + cfo_r;
     end else if (state_r == ST_CATCH && phase_symbol_r != o_rake_symbol) begin
       phase_r <= phase_r + cfo_r;
     end else if (state_r == ST_R_TRIG && !cordic_started_r) begin
-      phase_r <= centre_phase;
+      phase_r <= centre_r;
     end
     if ((state_r == ST_CIR || state_r == ST_R_TRIG) && cordic_done) begin
       cos_next_r <= TRIG_W'((cordic_x_out + TRIG_HALF) >>> TRIG_DROP);
       sin_next_r <= TRIG_W'((cordic_y_out + TRIG_HALF) >>> TRIG_DROP);
     end
-    if (cir_valid && result_r.tap == '0) begin
+    if (cir_valid && beat_first) begin
       cos_cur_r <= cos_next_r;
       sin_cur_r <= sin_next_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (cir_valid && result_r.tap == '0) begin
-      phase_symbol_r <= result_r.symbol + 1'b1;
+    if (cir_valid && beat_first) begin
+      phase_symbol_r <= beat_symbol_r + 1'b1;
       if (cir_count_r == '0) begin
-        phase_origin_r <= result_r.symbol;
+        phase_origin_r <= beat_symbol_r;
       end
     end else if (state_r == ST_CATCH && phase_symbol_r != o_rake_symbol) begin
       phase_symbol_r <= phase_symbol_r + 1'b1;
@@ -489,19 +619,16 @@ module al_rx_chest
   end
 
   // A symbol after the current one takes a phasor, unless it is the last or the refinement
-  // forms it. The count moves at a group's last beat, long before the next group's first.
+  // forms it. The count moves at a symbol's last beat, before the replay gap ends.
   always_ff @(posedge i_clk) begin
     phasor_next_r <= cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1);
   end
 
-  // Accumulate the derotated symbols
-  assign cir_valid = beat && state_r == ST_CIR && cir_count_r != cir_symbols_r;
-
-  // Refine the offset once the first half is in, from each symbol against the sum before it.
-  // The angle of that sum is the residual step times the mean lag (half + 1) / 3.
+  // Refine the offset once the first half is in, from each symbol against the sum before it,
+  // on the chosen taps. The angle of that sum is the residual step times the mean lag (half + 1) / 3.
   assign refine = half_r >= HALF_W'(2);
   assign measure = refine && cir_count_r != '0 && cir_count_r < half_r;
-  assign refine_now = state_r == ST_CIR && refine && cir_count_r == half_r && !refined_r && !beat;
+  assign refine_now = state_r == ST_CIR && refine && cir_count_r == half_r && !refined_r && !beat_valid_r;
 
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ANGLE) begin
@@ -517,17 +644,33 @@ module al_rx_chest
 
   assign wn_fits = wn_fits_r;
 
+  // Both parities' sums, added a cycle after the accumulation is idle
+  always_ff @(posedge i_clk) begin
+    w_re_r <= parity_w_re[0] + parity_w_re[1];
+    w_im_r <= parity_w_im[0] + parity_w_im[1];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      cir_idle_r      <= 1'b0;
+      cir_idle_late_r <= 1'b0;
+    end else begin
+      cir_idle_r      <= &cir_idle;
+      cir_idle_late_r <= cir_idle_r && &cir_idle;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (state_r != ST_R_NORM) begin
       wn_loaded_r <= 1'b0;
     end else if (!wn_loaded_r) begin
-      wn_loaded_r <= cir_idle;
-      wn_re_r <= w_re;
-      wn_im_r <= w_im;
-      wn_fits_r <= w_fits(w_re, w_im);
+      wn_loaded_r <= cir_idle_late_r;
+      wn_re_r <= w_re_r;
+      wn_im_r <= w_im_r;
+      wn_fits_r <= w_fits(w_re_r, w_im_r);
     end else if (!wn_fits) begin
-      wn_re_r <= wn_re_r >>> 1;
-      wn_im_r <= wn_im_r >>> 1;
+      wn_re_r   <= wn_re_r >>> 1;
+      wn_im_r   <= wn_im_r >>> 1;
       wn_fits_r <= w_fits(wn_re_r >>> 1, wn_im_r >>> 1);
     end
   end
@@ -563,54 +706,117 @@ module al_rx_chest
       .o_saturated(scale_saturated)
   );
 
-  // New step, and the phase of the next symbol taken from the first half's centre (half - 1) / 2
+  // New step, and the phase of the next symbol taken from the first half's centre (half - 1) / 2.
+  // Both products take two cycles, and the sum is registered before the CORDIC takes it.
   always_ff @(posedge i_clk) begin
     if (state_r == ST_R_SCALE && scale_done) begin
       cfo_fine_r <= cfo_r + (w_angle_negative_r ? -ANGLE_W'(scale_quotient) : ANGLE_W'(scale_quotient));
     end
-    if (state_r == ST_R_PHASE) begin
-      span_old_r <= SPAN_W'(cfo_r) * SPAN_W'(half_r - 1'b1);
-      span_new_r <= SPAN_W'(cfo_fine_r) * SPAN_W'({1'b0, half_r} + 1'b1);
+  end
+
+  al_rx_mul_split #(
+      .A_W    (ANGLE_W),
+      .B_W    (HALF_W + 1),
+      .B_LOW_W(0)
+  ) u_span_old (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (cfo_r),
+      .i_b      ({1'b0, half_less_r}),
+      .o_product(span_old)
+  );
+
+  al_rx_mul_split #(
+      .A_W    (ANGLE_W),
+      .B_W    (HALF_W + 1),
+      .B_LOW_W(0)
+  ) u_span_new (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (cfo_fine_r),
+      .i_b      ({1'b0, half_more_r}),
+      .o_product(span_new)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (state_r != ST_R_PHASE) begin
+      span_wait_r <= '0;
+    end else begin
+      span_wait_r <= span_wait_r + 1'b1;
     end
   end
 
-  assign centre_phase = ANGLE_W'((span_old_r + span_new_r) >>> 1);
+  always_ff @(posedge i_clk) begin
+    if (state_r == ST_R_PHASE && span_wait_r == 2'd2) begin
+      centre_r <= ANGLE_W'((span_old + span_new) >>> 1);
+    end
+  end
 
-  al_rx_chest_cir #(
-      .TRIG_W    (TRIG_W),
-      .TRIG_FRAC (TRIG_FRAC),
-      .CIR_W     (CIR_W),
-      .TERM_SHIFT(TERM_SHIFT),
-      .MEASURE_FIRST(CFO_FIRST_TAP),
-      .MEASURE_TAPS(CFO_TAPS)
-  ) u_cir (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_abort       (i_abort),
-      .i_valid       (cir_valid),
-      .i_tap         (result_r.tap),
-      .i_re          (result_r.re),
-      .i_im          (result_r.im),
-      .i_first_symbol(cir_count_r == '0),
-      .i_last_symbol (cir_count_r == cir_symbols_r - 1'b1),
-      .i_cos         (cos_cur_r),
-      .i_sin         (sin_cur_r),
-      .i_measure     (measure),
-      .i_measure_clear(state_r == ST_ANGLE),
-      .o_w_re        (w_re),
-      .o_w_im        (w_im),
-      .o_max         (cir_max),
-      .o_max_tap     (cir_max_tap),
-      .o_idle        (cir_idle),
-      .i_rd_valid    (cir_rd_valid),
-      .i_rd_tap      (cir_rd_tap),
-      .o_rd_valid    (cir_rd_ready),
-      .o_rd_re       (cir_rd_re),
-      .o_rd_im       (cir_rd_im)
-  );
+  // Accumulate the derotated symbols, even taps in one unit and odd taps in the other
+  for (genvar p = 0; p < 2; p++) begin : g_parity
+    for (genvar i = 0; i < PARITY_TAPS; i++) begin : g_chosen
+      assign parity_chosen[p][i] = cfo_chosen[2*i+p];
+    end
+
+    al_rx_chest_cir #(
+        .TRIG_W       (TRIG_W),
+        .TRIG_FRAC    (TRIG_FRAC),
+        .CIR_W        (CIR_W),
+        .TERM_SHIFT   (TERM_SHIFT),
+        .TAPS         (PAIR_TAPS),
+        .MEASURE_FIRST(PARITY_FIRST),
+        .MEASURE_TAPS (PARITY_TAPS)
+    ) u_cir (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_abort        (i_abort),
+        .i_valid        (cir_valid),
+        .i_tap          (beat_pair_r),
+        .i_re           (stored_re[p]),
+        .i_im           (stored_im[p]),
+        .i_first_symbol (cir_count_r == '0),
+        .i_last_symbol  (cir_count_r == cir_symbols_r - 1'b1),
+        .i_cos          (cos_cur_r),
+        .i_sin          (sin_cur_r),
+        .i_measure      (measure),
+        .i_measure_mask (parity_chosen[p]),
+        .i_measure_clear(state_r == ST_ANGLE),
+        .o_w_re         (parity_w_re[p]),
+        .o_w_im         (parity_w_im[p]),
+        .o_max          (cir_max[p]),
+        .o_max_tap      (cir_max_pair[p]),
+        .o_idle         (cir_idle[p]),
+        .i_rd_valid     (cir_rd_valid && cir_rd_tap[0] == 1'(p)),
+        .i_rd_tap       (cir_rd_tap[BANK_TAP_W-1:1]),
+        .o_rd_valid     (parity_rd_ready[p]),
+        .o_rd_re        (parity_rd_re[p]),
+        .o_rd_im        (parity_rd_im[p])
+    );
+  end
+
+  // Strongest tap of both parities, the earliest on equal magnitudes
+  always_ff @(posedge i_clk) begin
+    if (cir_max[1] > cir_max[0] || (cir_max[1] == cir_max[0] && cir_max_pair[1] < cir_max_pair[0])) begin
+      cir_max_r     <= cir_max[1];
+      cir_max_tap_r <= {cir_max_pair[1], 1'b1};
+    end else begin
+      cir_max_r     <= cir_max[0];
+      cir_max_tap_r <= {cir_max_pair[0], 1'b0};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cir_rd_valid) begin
+      cir_rd_parity_r <= cir_rd_tap[0];
+    end
+  end
+
+  assign cir_rd_ready = |parity_rd_ready;
+  assign cir_rd_re = parity_rd_re[cir_rd_parity_r];
+  assign cir_rd_im = parity_rd_im[cir_rd_parity_r];
 
   // First path, rake window and timing gain
-  assign taps_start = state_r == ST_DRAIN && cir_idle && !cordic_busy;
+  assign taps_start = state_r == ST_DRAIN && cir_idle_late_r && !cordic_busy;
 
   al_rx_chest_taps #(
       .CIR_W    (CIR_W),
@@ -624,8 +830,8 @@ module al_rx_chest
       .i_rst_n       (i_rst_n),
       .i_abort       (i_abort),
       .i_start       (taps_start),
-      .i_max         (cir_max),
-      .i_max_tap     (cir_max_tap),
+      .i_max         (cir_max_r),
+      .i_max_tap     (cir_max_tap_r),
       .i_fp_threshold(fp_threshold_r),
       .o_rd_valid    (cir_rd_valid),
       .o_rd_tap      (cir_rd_tap),
@@ -648,8 +854,8 @@ module al_rx_chest
 
   always_ff @(posedge i_clk) begin
     if (taps_start) begin
-      peak_r     <= PEAK_W'(cir_max);
-      peak_tap_r <= cir_max_tap;
+      peak_r     <= PEAK_W'(cir_max_r);
+      peak_tap_r <= cir_max_tap_r;
     end
   end
 
@@ -702,16 +908,19 @@ module al_rx_chest
   a_cir_symbols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_IDLE && i_lock |-> i_cir_symbols != '0);
 
-  // Estimate symbols follow one another
+  // Estimate symbols follow one another, and the CIR symbols are the last of them
   a_symbol_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   group_first && (state_r == ST_CFO && pairs_r != '0 || state_r == ST_CIR && cir_count_r != '0)
-                   |-> result_r.symbol == last_symbol_r + 1'b1);
-
-  // No group arrives while the angle is formed, and each phasor is ready before its symbol
-  a_angle_quiet :
+                   cfo_valid && group_first && pairs_r != '0 |-> result_r.symbol == last_symbol_r + 1'b1);
+  a_replay_symbols :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   state_r inside {ST_NORM, ST_ANGLE, ST_R_NORM, ST_R_ANGLE, ST_R_SCALE, ST_R_PHASE, ST_R_TRIG} |-> !beat);
+                   cir_valid && beat_last && cir_count_r == cir_symbols_r - 1'b1
+                   |-> beat_symbol_r == cfo_first_symbol_r + BANK_SYMBOL_W'(CFO_GROUPS - 1));
+
+  // Replayed beats come only while the CIR is formed, and each phasor is ready before its symbol
+  a_replay_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   cir_valid |-> state_r == ST_CIR);
 
   // The refinement's quotient never saturates
   a_scale_exact :
@@ -720,11 +929,11 @@ module al_rx_chest
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scale_start |-> !scale_busy);
   a_phasor_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   cir_valid && result_r.tap == '0 |-> phasor_next_r
+                   cir_valid && beat_first |-> phasor_next_r
                    == (cir_count_r != cir_symbols_r - 1'b1 && !(refine && cir_count_r == half_r - 1'b1)));
   a_phasor_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   cir_valid && result_r.tap == '0 |-> !cordic_started_r && !cordic_busy);
+                   cir_valid && beat_first |-> !cordic_started_r && !cordic_busy);
 
   // The engine's symbols start where the grid says
   a_grid :
@@ -734,10 +943,21 @@ module al_rx_chest
   // Each fit flag judges the value it was registered with
   a_norm_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   state_r == ST_NORM |-> norm_fits_r == z_fits(norm_re_r, norm_im_r));
+                   state_r == ST_NORM |-> norm_fits_r == z_fits(
+      norm_re_r, norm_im_r
+  ));
   a_wn_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   state_r == ST_R_NORM && wn_loaded_r |-> wn_fits_r == w_fits(wn_re_r, wn_im_r));
+                   state_r == ST_R_NORM && wn_loaded_r |-> wn_fits_r == w_fits(
+      wn_re_r, wn_im_r
+  ));
+
+  // The centre phase is the whole sum of both products
+  a_centre :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   state_r == ST_R_TRIG && !cordic_started_r
+                   |-> centre_r == ANGLE_W'(((SPAN_W'(cfo_r) * SPAN_W'(half_less_r))
+                                             + (SPAN_W'(cfo_fine_r) * SPAN_W'(half_more_r))) >>> 1));
 
   // The taps unit is started once per estimate
   a_taps_idle :

@@ -3,44 +3,47 @@
 module al_rx_chest_cir
   import al_rx_pkg::*;
 #(
-    parameter  int TRIG_W    = 14,
-    parameter  int TRIG_FRAC = 12,
-    parameter  int CIR_W     = 16,
-    parameter  int TERM_SHIFT = 4,
+    parameter  int TRIG_W        = 14,
+    parameter  int TRIG_FRAC     = 12,
+    parameter  int CIR_W         = 16,
+    parameter  int TERM_SHIFT    = 4,
+    parameter  int TAPS          = BANK_TAPS,
     parameter  int MEASURE_FIRST = 16,
-    parameter  int MEASURE_TAPS = 32,
-    localparam int MAG_W     = CIR_W,
+    parameter  int MEASURE_TAPS  = 32,
+    localparam int TAP_W         = $clog2(TAPS),
+    localparam int MAG_W         = CIR_W,
     // Up to 30 earlier symbols of 32 products below 2^23 each
-    localparam int W_W       = 2 * CIR_W + 4
+    localparam int W_W           = 2 * CIR_W + 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_abort,
 
     // Bank results of one estimate symbol, derotated by the given phasor
-    input logic                            i_valid,
-    input logic        [   BANK_TAP_W-1:0] i_tap,
-    input logic signed [   BANK_ACC_W-1:0] i_re,
-    input logic signed [   BANK_ACC_W-1:0] i_im,
-    input logic                            i_first_symbol,
-    input logic                            i_last_symbol,
-    input logic signed [       TRIG_W-1:0] i_cos,
-    input logic signed [       TRIG_W-1:0] i_sin,
+    input logic                         i_valid,
+    input logic        [     TAP_W-1:0] i_tap,
+    input logic signed [BANK_ACC_W-1:0] i_re,
+    input logic signed [BANK_ACC_W-1:0] i_im,
+    input logic                         i_first_symbol,
+    input logic                         i_last_symbol,
+    input logic signed [    TRIG_W-1:0] i_cos,
+    input logic signed [    TRIG_W-1:0] i_sin,
 
-    // Sum over a span of taps of each term times the conjugate of the sum before it
-    input  logic                  i_measure,
-    input  logic                  i_measure_clear,
-    output logic signed [W_W-1:0] o_w_re,
-    output logic signed [W_W-1:0] o_w_im,
+    // Sum over the chosen taps of a span of each term times the conjugate of the sum before it
+    input  logic                           i_measure,
+    input  logic        [MEASURE_TAPS-1:0] i_measure_mask,
+    input  logic                           i_measure_clear,
+    output logic signed [         W_W-1:0] o_w_re,
+    output logic signed [         W_W-1:0] o_w_im,
 
     // Strongest tap of the last symbol
-    output logic [     MAG_W-1:0] o_max,
-    output logic [BANK_TAP_W-1:0] o_max_tap,
-    output logic                  o_idle,
+    output logic [MAG_W-1:0] o_max,
+    output logic [TAP_W-1:0] o_max_tap,
+    output logic             o_idle,
 
     // Read port for the taps unit
     input  logic                    i_rd_valid,
-    input  logic [  BANK_TAP_W-1:0] i_rd_tap,
+    input  logic        [TAP_W-1:0] i_rd_tap,
     output logic                    o_rd_valid,
     output logic signed [CIR_W-1:0] o_rd_re,
     output logic signed [CIR_W-1:0] o_rd_im
@@ -48,7 +51,7 @@ module al_rx_chest_cir
 
   localparam int BANKS = 4;
   localparam int BANK_SEL_W = $clog2(BANKS);
-  localparam int DEPTH = BANK_TAPS / BANKS;
+  localparam int DEPTH = TAPS / BANKS;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int WORD_W = 2 * CIR_W;
   localparam int PRODUCT_W = BANK_ACC_W + TRIG_W;
@@ -59,6 +62,7 @@ module al_rx_chest_cir
   localparam logic signed [SUM_W-1:0] ROUND_HALF = SUM_W'(1) <<< (DROP - 1);
 
   localparam int OLD_LOW_W = CIR_W / 2;
+  localparam int MEASURE_INDEX_W = $clog2(MEASURE_TAPS);
   localparam int MEASURE_W = CIR_W + TERM_W;
 
   typedef logic signed [PRODUCT_W-1:0] product_t;
@@ -76,100 +80,101 @@ module al_rx_chest_cir
   // 7/8 L + S/2. The first-path threshold compares paths of different phase, so the estimate must
   // not favour one phase. The blend exceeds L exactly when S/2 exceeds L/8, so that test needs no
   // sum.
-  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] larger, logic [CIR_W-1:0] smaller);
+  function automatic logic [MAG_W-1:0] magnitude(logic [CIR_W-1:0] larger,
+                                                 logic [CIR_W-1:0] smaller);
     logic [MAG_W-1:0] blend;
     blend = MAG_W'(larger) - MAG_W'(larger >> 3) + MAG_W'(smaller >> 1);
     magnitude = ((smaller >> 1) > (larger >> 3)) ? blend : MAG_W'(larger);
   endfunction
 
   // Stage a, the beat and its memory read
-  logic                                         a_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    a_tap_r;
-  logic                                         a_measure_r;
-  logic signed          [    BANK_ACC_W-1:0]    a_re_r;
-  logic signed          [    BANK_ACC_W-1:0]    a_im_r;
-  logic                                         a_first_r;
-  logic                                         a_last_r;
+  logic                         a_valid_r;
+  logic        [     TAP_W-1:0] a_tap_r;
+  logic                         a_measure_r;
+  logic signed [BANK_ACC_W-1:0] a_re_r;
+  logic signed [BANK_ACC_W-1:0] a_im_r;
+  logic                         a_first_r;
+  logic                         a_last_r;
 
   // Stage b, partial products
-  logic                                         b_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    b_tap_r;
-  logic                                         b_first_r;
-  logic                                         b_last_r;
-  logic                                         b_measure_r;
+  logic                         b_valid_r;
+  logic        [     TAP_W-1:0] b_tap_r;
+  logic                         b_first_r;
+  logic                         b_last_r;
+  logic                         b_measure_r;
 
   // Stage p, whole products
-  logic                                         p_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    p_tap_r;
-  logic                                         p_first_r;
-  logic                                         p_last_r;
-  logic                                         p_measure_r;
-  product_t                                     p_rc;
-  product_t                                     p_is;
-  product_t                                     p_ic;
-  product_t                                     p_rs;
+  logic                         p_valid_r;
+  logic        [     TAP_W-1:0] p_tap_r;
+  logic                         p_first_r;
+  logic                         p_last_r;
+  logic                         p_measure_r;
+  product_t                     p_rc;
+  product_t                     p_is;
+  product_t                     p_ic;
+  product_t                     p_rs;
 
   // Stage c, derotated term, added and written back
-  logic                                         c_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    c_tap_r;
-  logic                                         c_first_r;
-  logic                                         c_last_r;
-  logic                                         c_measure_r;
-  logic signed          [        TERM_W-1:0]    c_term_re_r;
-  logic signed          [        TERM_W-1:0]    c_term_im_r;
-  cir_t                                         c_sum_re;
-  cir_t                                         c_sum_im;
+  logic                         c_valid_r;
+  logic        [     TAP_W-1:0] c_tap_r;
+  logic                         c_first_r;
+  logic                         c_last_r;
+  logic                         c_measure_r;
+  logic signed [    TERM_W-1:0] c_term_re_r;
+  logic signed [    TERM_W-1:0] c_term_im_r;
+  cir_t                         c_sum_re;
+  cir_t                         c_sum_im;
 
   // Stage d, the new value, stage e, its larger and smaller part sizes, and stage f, its magnitude
-  logic                                         d_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    d_tap_r;
-  cir_t                                         d_sum_re_r;
-  cir_t                                         d_sum_im_r;
-  logic                                         d_first_tap_r;
-  logic                                         e_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    e_tap_r;
-  logic                 [         CIR_W-1:0]    d_abs_re;
-  logic                 [         CIR_W-1:0]    d_abs_im;
-  logic                 [         CIR_W-1:0]    e_larger_r;
-  logic                 [         CIR_W-1:0]    e_smaller_r;
-  logic                                         e_first_tap_r;
-  logic                                         f_valid_r;
-  logic                 [    BANK_TAP_W-1:0]    f_tap_r;
-  logic                 [         MAG_W-1:0]    f_mag_r;
-  logic                                         f_first_tap_r;
+  logic                         d_valid_r;
+  logic        [     TAP_W-1:0] d_tap_r;
+  cir_t                         d_sum_re_r;
+  cir_t                         d_sum_im_r;
+  logic                         d_first_tap_r;
+  logic                         e_valid_r;
+  logic        [     TAP_W-1:0] e_tap_r;
+  logic        [     CIR_W-1:0] d_abs_re;
+  logic        [     CIR_W-1:0] d_abs_im;
+  logic        [     CIR_W-1:0] e_larger_r;
+  logic        [     CIR_W-1:0] e_smaller_r;
+  logic                         e_first_tap_r;
+  logic                         f_valid_r;
+  logic        [     TAP_W-1:0] f_tap_r;
+  logic        [     MAG_W-1:0] f_mag_r;
+  logic                         f_first_tap_r;
 
-  logic                 [         MAG_W-1:0]    max_r;
+  logic        [     MAG_W-1:0] max_r;
 
   // Products of the measure in two stages, d and e, and their sum in stage f
-  logic                                         c_in_span;
-  logic                                         dw_valid_r;
-  logic                                         pw_valid_r;
-  measure_t                                     pw_rr;
-  measure_t                                     pw_ii;
-  measure_t                                     pw_ri;
-  measure_t                                     pw_ir;
-  logic                                         ew_valid_r;
-  logic signed          [           W_W-1:0]    ew_re_r;
-  logic signed          [           W_W-1:0]    ew_im_r;
-  logic signed          [           W_W-1:0]    w_re_r;
-  logic signed          [           W_W-1:0]    w_im_r;
-  logic signed          [           W_W-1:0]    w_next_re;
-  logic signed          [           W_W-1:0]    w_next_im;
-  logic                 [    BANK_TAP_W-1:0]    max_tap_r;
+  logic                         c_in_span;
+  logic                         dw_valid_r;
+  logic                         pw_valid_r;
+  measure_t                     pw_rr;
+  measure_t                     pw_ii;
+  measure_t                     pw_ri;
+  measure_t                     pw_ir;
+  logic                         ew_valid_r;
+  logic signed [       W_W-1:0] ew_re_r;
+  logic signed [       W_W-1:0] ew_im_r;
+  logic signed [       W_W-1:0] w_re_r;
+  logic signed [       W_W-1:0] w_im_r;
+  logic signed [       W_W-1:0] w_next_re;
+  logic signed [       W_W-1:0] w_next_im;
+  logic        [     TAP_W-1:0] max_tap_r;
 
   // Memory banks by tap modulo 4
-  logic                 [         BANKS-1:0]    ram_en;
-  logic                 [         BANKS-1:0]    ram_we;
-  logic                 [        ADDR_W-1:0]    ram_addr           [BANKS];
-  logic                 [        WORD_W-1:0]    ram_wdata;
-  logic                 [        WORD_W-1:0]    ram_rdata          [BANKS];
-  logic                 [         BANKS-1:0]    old_select_r;
-  cir_t                                         old_re;
-  cir_t                                         old_im;
-  logic                                         rd_valid_r;
-  logic                 [    BANK_SEL_W-1:0]    rd_bank_r;
-  logic signed          [         SUM_W-1:0]    sum_re;
-  logic signed          [         SUM_W-1:0]    sum_im;
+  logic        [     BANKS-1:0] ram_en;
+  logic        [     BANKS-1:0] ram_we;
+  logic        [    ADDR_W-1:0] ram_addr      [BANKS];
+  logic        [    WORD_W-1:0] ram_wdata;
+  logic        [    WORD_W-1:0] ram_rdata     [BANKS];
+  logic        [     BANKS-1:0] old_select_r;
+  cir_t                         old_re;
+  cir_t                         old_im;
+  logic                         rd_valid_r;
+  logic        [BANK_SEL_W-1:0] rd_bank_r;
+  logic signed [     SUM_W-1:0] sum_re;
+  logic signed [     SUM_W-1:0] sum_im;
 
   // Register the beat
   always_ff @(posedge i_clk) begin
@@ -203,9 +208,9 @@ module al_rx_chest_cir
 
   // Multiply by the phasor cos - j sin, by the sample's low and high halves and then their sum
   always_ff @(posedge i_clk) begin
-    b_tap_r   <= a_tap_r;
+    b_tap_r <= a_tap_r;
     b_first_r <= a_first_r;
-    b_last_r  <= a_last_r;
+    b_last_r <= a_last_r;
     b_measure_r <= a_measure_r;
   end
 
@@ -269,7 +274,7 @@ module al_rx_chest_cir
   assign sum_im = SUM_W'(p_ic) - SUM_W'(p_rs) + ROUND_HALF;
 
   always_ff @(posedge i_clk) begin
-    c_tap_r     <= p_tap_r;
+    c_tap_r <= p_tap_r;
     for (int b = 0; b < BANKS; b++) begin
       old_select_r[b] <= p_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b);
     end
@@ -292,8 +297,8 @@ module al_rx_chest_cir
     end
   end
 
-  assign c_sum_re = (c_first_r ? '0 : old_re) + CIR_W'(c_term_re_r);
-  assign c_sum_im = (c_first_r ? '0 : old_im) + CIR_W'(c_term_im_r);
+  assign c_sum_re  = (c_first_r ? '0 : old_re) + CIR_W'(c_term_re_r);
+  assign c_sum_im  = (c_first_r ? '0 : old_im) + CIR_W'(c_term_im_r);
   assign ram_wdata = {c_sum_re, c_sum_im};
 
   always_comb begin
@@ -304,13 +309,13 @@ module al_rx_chest_cir
       if (c_valid_r && c_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
         ram_en[b]   = 1'b1;
         ram_we[b]   = 1'b1;
-        ram_addr[b] = c_tap_r[BANK_TAP_W-1:BANK_SEL_W];
+        ram_addr[b] = c_tap_r[TAP_W-1:BANK_SEL_W];
       end else if (a_valid_r && a_tap_r[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
         ram_en[b]   = 1'b1;
-        ram_addr[b] = a_tap_r[BANK_TAP_W-1:BANK_SEL_W];
+        ram_addr[b] = a_tap_r[TAP_W-1:BANK_SEL_W];
       end else if (i_rd_valid && i_rd_tap[BANK_SEL_W-1:0] == BANK_SEL_W'(b)) begin
         ram_en[b]   = 1'b1;
-        ram_addr[b] = i_rd_tap[BANK_TAP_W-1:BANK_SEL_W];
+        ram_addr[b] = i_rd_tap[TAP_W-1:BANK_SEL_W];
       end
     end
   end
@@ -359,7 +364,8 @@ module al_rx_chest_cir
   end
 
   // Measure the term against the sum of the earlier symbols over the span
-  assign c_in_span = c_tap_r >= BANK_TAP_W'(MEASURE_FIRST) && c_tap_r < BANK_TAP_W'(MEASURE_FIRST + MEASURE_TAPS);
+  assign c_in_span = c_tap_r >= TAP_W'(MEASURE_FIRST) && c_tap_r < TAP_W'(MEASURE_FIRST + MEASURE_TAPS)
+      && i_measure_mask[MEASURE_INDEX_W'(c_tap_r - TAP_W'(MEASURE_FIRST))];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -467,7 +473,9 @@ module al_rx_chest_cir
   // Beats of a symbol come on consecutive cycles in tap order
   a_tap_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   a_valid_r && a_tap_r != BANK_TAP_W'(BANK_TAPS - 1) |=> a_valid_r && a_tap_r == $past(a_tap_r) + 1'b1);
+                   a_valid_r && a_tap_r != TAP_W'(TAPS - 1) |=> a_valid_r && a_tap_r == $past(
+      a_tap_r
+  ) + 1'b1);
 
   // No bank is read and written in one cycle
   a_bank_conflict :
