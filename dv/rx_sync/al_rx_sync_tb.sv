@@ -105,6 +105,9 @@ module al_rx_sync_tb
     output logic [               25:0] o_probe_mag,
     output logic [               25:0] o_probe_floor,
 
+    // First carrier estimate, before its refinement
+    output logic [               15:0] o_probe_cfo_first,
+
     // Per-symbol trace of the SFD unit
     output logic        o_trace_valid,
     output logic [15:0] o_trace_symbol,
@@ -378,5 +381,12 @@ module al_rx_sync_tb
   assign o_final_count = u_sfd.u_window.count_r;
   assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];
   assign o_probe_floor = u_sfd.u_window.floor_r;
+
+  // Keep the channel estimate's first offset, which the refinement replaces, read at the first CIR beat
+  always_ff @(posedge i_clk) begin
+    if (u_chest.cir_valid && u_chest.beat_first && u_chest.cir_count_r == '0) begin
+      o_probe_cfo_first <= u_chest.cfo_r;
+    end
+  end
 
 endmodule

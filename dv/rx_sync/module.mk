@@ -21,7 +21,7 @@ $(RX_SYNC_BIN): $(RX_SYNC_RTL) $(RX_SYNC_BENCH) dv/rx_sync/waivers.vlt dv/cov/co
 	  --top-module al_rx_sync_tb --Mdir $(RX_SYNC_DIR) -o Val_rx_sync_tb \
 	  dv/rx_sync/waivers.vlt $(RX_SYNC_RTL) $(RX_SYNC_BENCH)
 
-.PHONY: test-rx-sync test-rx-sync-sweep test-rx-sync-edges
+.PHONY: test-rx-sync test-rx-sync-sweep test-rx-sync-edges test-rx-sync-estimate test-rx-sync-budget
 test-rx-sync: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS)
 
@@ -32,6 +32,14 @@ test-rx-sync-sweep: $(RX_SYNC_BIN)
 # The rake window's edge cases at eight arrival draws, the tap-31 case among them; listed as a known failure
 test-rx-sync-edges: $(RX_SYNC_BIN)
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --edges 8
+
+# Carrier estimate's error over 1,000 windows in the hardest mode at Eb/N0 8 dB, outside the test list
+test-rx-sync-estimate: $(RX_SYNC_BIN)
+	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --estimate 1000 8
+
+# Lock to first rake symbol in each payload mode at Eb/N0 8 dB, outside the test list
+test-rx-sync-budget: $(RX_SYNC_BIN)
+	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --budget 100 8
 
 TESTS += test-rx-sync test-rx-sync-edges
 

@@ -65,6 +65,9 @@ struct Case {
   size_t first_path = 0;            // path that the final first-path rule must find
   double estimate_strongest = 0.0;  // strongest gain in the first estimate, when a later path clears after it
   double ebn0_db = -1.0;       // noise at this Eb/N0 when not negative
+  int sym_len = al::kSym512;   // payload mode, which sets the preamble's share of Eb/N0
+  int burst_mode = al::kPrf124;
+  bool estimate_only = false;  // end the window at the channel estimate
   enum class Stop { kNone, kAbortInEstimate, kResetInEstimate, kAbortInSearch, kResetInSearch } stop = Stop::kNone;
 };
 
@@ -86,6 +89,7 @@ struct Observed {
   bool estimated = false;
   int64_t est_time = 0;
   int cfo = 0;
+  int cfo_first = 0;
   int phase_symbol = 0;
   int rake_symbol = 0;
   int fp_tap = 0;
@@ -247,6 +251,7 @@ class Bench {
       step(&obs, stopped);
       advance_time();
       if (tail < 0 && (obs.sfd_count > 0 || obs.lost_count > 0)) tail = m + 400;
+      if (tail < 0 && k.estimate_only && obs.estimated) tail = m + 8;
       if (tail >= 0 && m >= tail) break;
     }
     dut_->i_arm = 0;
@@ -334,6 +339,7 @@ class Bench {
       obs.estimated = true;
       obs.est_time = now;
       obs.cfo = static_cast<int>(sign_extend(dut_->o_cfo, 16));
+      obs.cfo_first = static_cast<int>(sign_extend(dut_->o_probe_cfo_first, 16));
       obs.phase_symbol = dut_->o_phase_symbol;
       obs.rake_symbol = dut_->o_rake_symbol;
       obs.fp_tap = dut_->o_fp_tap;
@@ -420,8 +426,8 @@ Config make_config(const Case& k, std::mt19937& rng) {
   Config c;
   c.desc.timing = al::kAtTime;
   c.desc.psdu_len = 20;
-  c.desc.sym_len = al::kSym512;
-  c.desc.burst_mode = al::kPrf124;
+  c.desc.sym_len = k.sym_len;
+  c.desc.burst_mode = k.burst_mode;
   c.desc.preamble_len = k.preamble;
   c.desc.code_index = k.code;
   c.desc.sfd = k.sfd;
@@ -765,6 +771,122 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   return {ok, obs.sfd_count == 1, arrival_error};
 }
 
+// Carrier estimate and lock-to-rake budget over many windows, ended at the estimate. Every window whose
+// acquisition locked counts, a false lock included.
+struct EstimateFigures {
+  std::vector<double> first_errors;
+  std::vector<double> errors;
+  std::vector<double> lock_to_rake;
+  std::vector<double> first_to_rake;
+  int windows = 0;
+  int locked = 0;
+};
+
+EstimateFigures measure_estimates(Bench& bench, int windows, double ebn0_db, int sym_len, int burst_mode) {
+  EstimateFigures figures;
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  bench.extend_watchdog(int64_t{windows} * 140 * 450);
+  for (int i = 0; i < windows; i++) {
+    Case k;
+    k.name = "estimate " + std::to_string(i);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = 0x17;
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = ppm(bench.rng());
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0_db;
+    k.sym_len = sym_len;
+    k.burst_mode = burst_mode;
+    k.estimate_only = true;
+
+    Config config = make_config(k, bench.rng());
+    Channel channel(config);
+    const al_channel::Truth& truth = channel.truth();
+    const double eps = k.clock_ppm * 1e-6;
+    const double first_rx = channel.to_rx(static_cast<double>(truth.t_first) + k.tau);
+    const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
+    const int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
+    Observed obs = bench.run(k, channel, open_time, end_time, -1);
+    figures.windows++;
+    if (!obs.locked || !obs.estimated) {
+      printf("%s: %s\n", describe(k).c_str(), obs.locked ? "locked, no estimate" : "no lock");
+      continue;
+    }
+
+    // Errors against the channel's offset, and the symbols from the first one in the window
+    const double period_rx = kSymbolUnits / (1.0 + eps);
+    double first_symbol_rx = first_rx;
+    if (static_cast<double>(open_time) > first_rx)
+      first_symbol_rx = first_rx + std::ceil((static_cast<double>(open_time) - first_rx) / period_rx) * period_rx;
+    auto symbols = [&](int64_t t) { return (static_cast<double>(t) - first_symbol_rx) / period_rx; };
+    const double cfo_true = k.carrier_ppm * 1e-6 * 0.25 * kSymbolUnits;
+    const double first_error = turn_difference(obs.cfo_first / 65536.0, cfo_true);
+    const double error = turn_difference(obs.cfo / 65536.0, cfo_true);
+    figures.locked++;
+    figures.first_errors.push_back(std::fabs(first_error));
+    figures.errors.push_back(std::fabs(error));
+    figures.lock_to_rake.push_back(symbols(obs.est_time) - symbols(obs.lock_time));
+    figures.first_to_rake.push_back(symbols(obs.est_time));
+    printf("%s | lock %.1f, rake %.1f symbols, first estimate %+.4f, refined %+.4f turns\n", describe(k).c_str(),
+           symbols(obs.lock_time), symbols(obs.est_time), first_error, error);
+    fflush(stdout);
+  }
+  return figures;
+}
+
+// Percentiles and largest value of a sample
+std::string spread(std::vector<double> values, const char* format) {
+  if (values.empty()) return "none";
+  std::sort(values.begin(), values.end());
+  auto at = [&](double q) { return values[static_cast<size_t>(std::ceil(q * values.size())) - 1]; };
+  char text[200];
+  std::string f = std::string("median ") + format + ", 90%% " + format + ", 99%% " + format + ", largest " + format;
+  snprintf(text, sizeof text, f.c_str(), at(0.5), at(0.9), at(0.99), values.back());
+  return text;
+}
+
+// The estimate's figures: its error distribution against the specification's bound, and the budget per mode
+void run_estimate_figures(Bench& bench, Tally& tally, int estimate_windows, int budget_windows, double ebn0_db) {
+  constexpr double kEstimateBound = 0.03;  // turns per symbol, in 99% of locked windows
+  if (estimate_windows > 0) {
+    EstimateFigures f = measure_estimates(bench, estimate_windows, ebn0_db, al::kSym512, al::kPrf124);
+    int within = 0;
+    for (double e : f.errors)
+      if (e <= kEstimateBound) within++;
+    printf("carrier estimate, 512 chips at 124.8 MHz, Eb/N0 %.1f dB, %d of %d windows locked\n", ebn0_db, f.locked,
+           f.windows);
+    printf("  first estimate error (turns per symbol): %s\n", spread(f.first_errors, "%.4f").c_str());
+    printf("  refined estimate error (turns per symbol): %s\n", spread(f.errors, "%.4f").c_str());
+    printf("  lock to first rake symbol (symbols): %s\n", spread(f.lock_to_rake, "%.1f").c_str());
+    char text[200];
+    snprintf(text, sizeof text, "carrier estimate within %.2f turns per symbol in %d of %d locked windows", kEstimateBound,
+             within, f.locked);
+    tally.record(text, f.locked > 0 && within >= 0.99 * f.locked);
+  }
+  if (budget_windows > 0) {
+    const struct {
+      int sym_len;
+      int burst_mode;
+      const char* name;
+    } modes[4] = {{al::kSym512, al::kPrf124, "512 chips, 124.8 MHz"},
+                  {al::kSym512, al::kPrf62, "512 chips, 62.4 MHz"},
+                  {al::kSym128, al::kPrf124, "128 chips, 124.8 MHz"},
+                  {al::kSym128, al::kPrf62, "128 chips, 62.4 MHz"}};
+    for (const auto& mode : modes) {
+      EstimateFigures f = measure_estimates(bench, budget_windows, ebn0_db, mode.sym_len, mode.burst_mode);
+      printf("budget, %s, Eb/N0 %.1f dB, %d of %d windows locked\n", mode.name, ebn0_db, f.locked, f.windows);
+      printf("  lock to first rake symbol (symbols): %s\n", spread(f.lock_to_rake, "%.1f").c_str());
+      printf("  first symbol in the window to first rake symbol (symbols): %s\n", spread(f.first_to_rake, "%.1f").c_str());
+      printf("  refined estimate error (turns per symbol): %s\n", spread(f.errors, "%.4f").c_str());
+      tally.record(std::string("budget measured in ") + mode.name, f.locked > 0);
+    }
+  }
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -780,6 +902,9 @@ int main(int argc, char** argv) {
   bool one_crystal = false;
   int edge_draws = 1;
   bool last_tap_edge = false;
+  int estimate_windows = 0;
+  int budget_windows = 0;
+  double estimate_ebn0 = 8.0;
   for (int a = 1; a < argc; a++) {
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
@@ -789,6 +914,14 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--preamble") == 0 && a + 1 < argc) noise_preamble = std::atoi(argv[a + 1]);
     if (std::strcmp(argv[a], "--one-crystal") == 0) one_crystal = true;
+    if (std::strcmp(argv[a], "--estimate") == 0 && a + 2 < argc) {
+      estimate_windows = std::atoi(argv[a + 1]);
+      estimate_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--budget") == 0 && a + 2 < argc) {
+      budget_windows = std::atoi(argv[a + 1]);
+      estimate_ebn0 = std::atof(argv[a + 2]);
+    }
     if (std::strcmp(argv[a], "--edges") == 0 && a + 1 < argc) {
       edge_draws = std::max(1, std::atoi(argv[a + 1]));
       last_tap_edge = true;
@@ -797,6 +930,16 @@ int main(int argc, char** argv) {
   Tally tally;
   Summary summary;
   Bench bench(context.get(), 4711);
+
+  // Carrier estimate's error in the hardest mode, or the lock-to-rake budget of every mode, alone
+  if (estimate_windows > 0 || budget_windows > 0) {
+    run_estimate_figures(bench, tally, estimate_windows, budget_windows, estimate_ebn0);
+    int assertion_failures = context->errorCount();
+    tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+    tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+    printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+  }
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
   const double offsets[3] = {0.0, 40.0, -40.0};
 
