@@ -708,3 +708,79 @@ preamble symbol an Es/N0 of 6.66 dB. The figures assume an ADC gain that is
 fixed for the window, as a settled AGC leaves it, with an rms of 6 LSB in
 each of I and Q over the preamble (signal and noise together), which leaves
 a clean frame of any mode unclamped.
+
+Carrier estimate
+~~~~~~~~~~~~~~~~
+
+After lock the receiver estimates the carrier offset from 24 pairs of
+successive preamble symbols, summed over the taps that carry the path, and
+refines it over the first half of the symbols of its first CIR. The SFD
+unit's phase loop starts its frequency from the refined estimate. Its error
+must stay within 0.03 turns per preamble symbol in 99% of locked windows in
+the 512-chip, 124.8 MHz mode at Eb/N0 8 dB. The table gives the error against
+the channel's offset over 1,000 windows in that mode, with carrier and clock
+offsets drawn across +/-40 ppm, of which 999 locked (``make
+test-rx-sync-estimate``). Every locked window counts. The refined estimate is
+within the bound in 995 of the 999.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate (turns per symbol)
+     - Median
+     - 90%
+     - 99%
+     - Largest
+   * - first, from the products
+     - 0.0067
+     - 0.0172
+     - 0.0290
+     - 0.0573
+   * - refined, as handed on
+     - 0.0069
+     - 0.0174
+     - 0.0263
+     - 0.0369
+
+Lock to the first rake symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After lock the receiver places its symbol grid on the next preamble symbol,
+takes 25 estimate symbols, forms the first CIR from the stored correlations
+of the last 16 of them, and places the rake window. Every step runs on the
+symbol grid, so the time from lock to the hand-over of the estimate is a
+fixed 29.2 symbols in every payload mode. The first rake symbol is the next
+symbol to start after the hand-over, so raking begins about 30 symbols after
+lock. Lock itself comes later where a preamble symbol is weaker, and the
+table gives the time from the first preamble symbol inside the window to the
+hand-over, in symbols, over 100 windows a mode at Eb/N0 8 dB with the window
+opened 4 symbols before the preamble (``make test-rx-sync-budget``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload mode
+     - Lock to hand-over
+     - First symbol to hand-over, median
+     - 99%
+     - Largest
+   * - 512 chips, 124.8 MHz
+     - 29.2
+     - 58.0
+     - 90.0
+     - 106.0
+   * - 512 chips, 62.4 MHz
+     - 29.2
+     - 58.0
+     - 58.1
+     - 58.1
+   * - 128 chips, 124.8 MHz
+     - 29.2
+     - 58.0
+     - 58.1
+     - 58.1
+   * - 128 chips, 62.4 MHz
+     - 29.2
+     - 58.1
+     - 58.1
+     - 58.1

@@ -809,23 +809,29 @@ The channel estimate turns acquisition's lock into what the SFD unit and the
 demodulator need: a symbol grid for the bank, the carrier offset, the channel
 impulse response (CIR) and the placement of the rake window. It starts the
 bank's preamble engine so that the acquired chip lies at tap 32 of a 128-tap
-window, estimates the carrier offset from the products of successive
-symbols, accumulates the CIR coherently over ``E`` symbols with each symbol
-derotated, refines the offset from the first half of those symbols, and reads
-the CIR out once to place the window and load the 32 rake taps. It then
-moves the engine to the rake window and keeps the grid, taking the SFD unit's
-one-sample steps, until the SFD unit stops it. ``al_rx_chest_grid`` keeps the
-engine's grid, ``al_rx_chest_cfo`` forms the products of successive symbols,
-``al_rx_chest_cir`` holds and accumulates the CIR, and ``al_rx_chest_taps``
-places the window and forms the rake taps and the timing gain. The first path
-that the record and the timestamp use is decided later by the SFD unit.
-``al_rx_chest_divider`` is a serial restoring divider that takes two cycles a
-quotient bit (a subtraction, then the choice of the new remainder), and
-``al_rx_chest_cordic`` a serial CORDIC of 16 iterations. The CORDIC registers
-its start and takes two cycles to move the vector into the right half plane
-(the flip is judged and both negations are formed, then the vector is moved)
-and two cycles an iteration (a shift, then the additions), so its ``o_done``
-comes 35 cycles after ``i_start``.
+window and takes the next 25 symbols as estimate symbols. While they arrive,
+it forms the products of successive symbols and the non-coherent energy on
+every tap of a span around the acquired chip, and it keeps all 128
+correlations of every symbol in a RAM macro. After the last one it chooses
+the taps that carry the path by their energy, takes the angle of their
+products as the carrier offset, and then reads the stored symbols back,
+derotated, into the CIR. The offset is refined from the first half of those
+symbols. The CIR is read out once to place the window and load the 32 rake
+taps. The unit then moves the engine to the rake window and keeps the grid,
+taking the SFD unit's one-sample steps, until the SFD unit stops it.
+``al_rx_chest_grid`` keeps the engine's grid, ``al_rx_chest_cfo`` forms the
+products and energies and chooses the taps, ``al_rx_chest_store`` keeps the
+correlations, two ``al_rx_chest_cir`` units (even and odd taps) hold and
+accumulate the CIR, and ``al_rx_chest_taps`` places the window and forms the
+rake taps and the timing gain. The first path that the record and the
+timestamp use is decided later by the SFD unit. ``al_rx_chest_divider`` is a
+serial restoring divider that takes two cycles a quotient bit (a subtraction,
+then the choice of the new remainder), and ``al_rx_chest_cordic`` a serial
+CORDIC of 16 iterations. The CORDIC registers its start and takes two cycles
+to move the vector into the right half plane (the flip is judged and both
+negations are formed, then the vector is moved) and two cycles an iteration
+(a shift, then the additions), so its ``o_done`` comes 35 cycles after
+``i_start``.
 
 .. list-table::
    :header-rows: 1
@@ -833,7 +839,8 @@ comes 35 cycles after ``i_start``.
    * - Port
      - Meaning
    * - ``i_code_index[4:0]``, ``i_cir_symbols[5:0]``, ``i_fp_threshold[7:0]``
-     - code index, ``E`` (1 to 63) and the first-path fraction, taken at lock
+     - code index, ``E`` (1 to 63, of which at most 16 are used) and the
+       first-path fraction, taken at lock
    * - ``i_word_valid``, ``i_word_index[31:0]``
      - window words, for the newest sample index
    * - ``i_lock``, ``i_lock_hyp[8:0]``, ``i_lock_symbol[22:0]``
@@ -887,38 +894,62 @@ least 24 samples past the newest sample. These are the rake window, with base
 Carrier offset
 ~~~~~~~~~~~~~~
 
-The first nine symbols of the engine give eight products over taps 16 to 47,
-the span around the acquired chip:
+The engine's first 25 symbols from ``B`` are the estimate symbols 0 to 24.
+Each tap ``t`` of the span 16 to 47 around the acquired chip keeps its
+products and its energy,
 
-``Z = sum over m = 1..8 and t = 16..47 of r_m[t] conj(r_{m-1}[t])``
+``Z_t = sum over m = 1..24 of r_m[t] conj(r_{m-1}[t])`` (exact in 35 bits),
 
-exact in 38 bits. ``Z`` is halved (arithmetic shift of both parts) until both
-parts lie in ``[-2^18, 2^18)``, and its angle, in turns x 2^-16 rounded half
-up, is the first estimate ``D``. A zero ``Z`` gives ``D = 0``. At 40 ppm the
-phase advances by 0.325 turns a symbol, inside the half turn that the angle
-resolves.
+``P_t = sum over m = 0..24 of cmag(r_m[t])`` (19 bits),
+
+where ``cmag`` is the channel estimate's magnitude. The energy is
+non-coherent, so the carrier offset does not spoil it. After symbol 24 the
+unit reads the 32 energies once for their largest ``P_max`` and smallest
+``P_min`` and sets the level
+
+``P_L = P_min + floor(s / 2) + floor(s / 8)``, with ``s = P_max - P_min``,
+
+5/8 of the way from the floor to the peak. The floor is well above zero
+because a noise tap's magnitude is biased, so a fraction of the peak alone
+would take in noise taps at low SNR. The taps with ``P_t >= P_L`` are the
+chosen taps (at least the strongest), and a second read sums their products:
+
+``Z = sum over the chosen taps of Z_t`` (exact in 40 bits).
+
+``Z`` is halved (arithmetic shift of both parts) until both parts lie in
+``[-2^18, 2^18)``, and its angle, in turns x 2^-16 rounded half up, is the
+first estimate ``D``. A zero ``Z`` gives ``D = 0``. At 40 ppm the phase
+advances by 0.325 turns a symbol, inside the half turn that the angle
+resolves. The receiver's interface specification gives the measured error of
+``D`` and of the refined offset (section Signal processing).
 
 CIR accumulation
 ~~~~~~~~~~~~~~~~
 
-The next ``E`` symbols are accumulated. Symbol ``j`` (0 to ``E - 1``) is
-derotated by the phase ``f_j``, with ``f_0 = 0``. Its phasor ``(c, s)`` has 10
-fractional bits and is the CORDIC rotation of ``(159188, 0)`` by ``f_j``,
-rounded half up from 18 fractional bits. Every tap ``k`` gives the term
+The CIR is formed from the last ``E' = min(E, 16)`` estimate symbols, which
+the store still holds, so a value of ``E`` above 16 acts as 16. They are read
+back oldest first, a tap pair (``2 k`` and ``2 k + 1``) a cycle, into the two
+accumulation units, with 4 idle cycles after each symbol for the next phasor.
+Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol ``25 - E' + j``) is
+derotated by the phase ``f_j``, with ``f_0 = 0`` at ``o_phase_symbol``. Its
+phasor ``(c, s)`` has 10 fractional bits and is the CORDIC rotation of
+``(159188, 0)`` by ``f_j``, rounded half up from 18 fractional bits. Every tap
+``k`` gives the term
 
 ``u_j[k] = ((Re r c + Im r s) + 2^13) >>> 14 + j ((Im r c - Re r s) + 2^13) >>> 14``,
 
 which is ``r_j[k] e^(-j f_j) / 16`` rounded half up, and the accumulator is
 ``a_j[k] = a_{j-1}[k] + u_j[k]`` with ``a_{-1} = 0``, in 16-bit two's
-complement. ``|u|`` is at most 363, and nothing wraps at ``E = 63``.
+complement. ``|u|`` is at most 363, and nothing wraps.
 
-With ``E1 = floor(E / 2)`` of at least 2, the first half also gives
+With ``E1 = floor(E' / 2)`` of at least 2, the first half also gives
 
-``W = sum over j = 1..E1-1 and k = 16..47 of conj(a_{j-1}[k]) u_j[k]``
+``W = sum over j = 1..E1-1 and the chosen taps k of conj(a_{j-1}[k]) u_j[k]``
 
-in 36 bits, whose angle is the residual step times the mean lag
-``(E1 + 1) / 3``. After symbol ``E1 - 1``, ``W`` is normalised as ``Z`` was,
-its angle ``A`` is taken, and
+in 36 bits (each unit sums its own taps, and the two sums are added), whose
+angle is the residual step times the mean lag ``(E1 + 1) / 3``. After stored
+symbol ``E1 - 1`` the read-back pauses, ``W`` is normalised as ``Z`` was, its
+angle ``A`` is taken, and
 
 ``D' = D + sign(A) floor((6 |A| + E1 + 1) / (2 (E1 + 1)))`` (modulo 2^16),
 
@@ -927,20 +958,19 @@ its angle ``A`` is taken, and
 so the second half is derotated from the centre of the first. Before ``E1``,
 ``f_{j+1} = f_j + D``, and after it ``f_{j+1} = f_j + D'``. When ``E1`` is
 below 2, ``f_{j+1} = f_j + D`` throughout and ``D' = D``. ``o_cfo`` is
-``D'``. At a preamble Es/N0 of 9.7 dB the eight products leave about 0.03
-turns of error (rms), enough to smear the CIR over 16 symbols, and the refined
-step is within about 0.007 turns (rms).
+``D'``. After the CIR the phase steps on by ``D'`` for every symbol up to the
+first rake symbol, whose phase is ``o_rake_phase``.
 
 Placement
 ~~~~~~~~~
 
-While the last symbol is added, the unit keeps ``M``, the largest
-``cmag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The
-placement threshold is ``floor(M fp_threshold / 512)``, half the first-path
-fraction, with no noise term. The CIR is then read once in tap order from
-``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to 127
-reading as zero. The placement path ``f`` is the first tap ``t`` of that span
-with ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the
+While the last symbol is added, each unit keeps the largest ``cmag`` of its
+taps, and ``M`` is the larger of the two, with ``p_max`` the earliest tap that
+has it. The placement threshold is ``floor(M fp_threshold / 512)``, half the
+first-path fraction, with no noise term. The CIR is then read once in tap
+order from ``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to
+127 reading as zero. The placement path ``f`` is the first tap ``t`` of that
+span with ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the
 threshold, where ``m`` is ``cmag``, and ``p_max`` when no tap qualifies.
 ``o_fp_peak`` is ``m[f]``.
 
@@ -949,10 +979,11 @@ sees only the window. A window placed early loses taps after the strongest
 path, but one placed late would lose the first path for good. A first path
 can lie up to 27 taps (27 ADC samples, 864 units) before the strongest path.
 The rake window starts 4 taps before the placement path and is 32 taps long,
-so the strongest path always lies in the window. The grid places the acquired chip at tap 32. Acquisition locks on the
-strongest path to within a chip, and the path drifts by at most a sample at
-40 ppm between lock and the end of the estimate, so the strongest path lies at
-tap 29 or later and the whole span stays inside the CIR.
+so the strongest path always lies in the window. The grid places the acquired
+chip at tap 32. Acquisition locks on the strongest path to within a chip, and
+the path drifts by at most a sample at 40 ppm between lock and the last
+estimate symbol, so the strongest path lies at tap 29 or later and the whole
+span stays inside the CIR.
 
 With ``a``, ``b`` and ``c`` the magnitudes at ``f - 1``, ``f`` and ``f + 1``
 and ``D2 = 2 b - a - c``, the fraction is
@@ -968,8 +999,8 @@ Rake window and timing gain
 The window starts 4 taps before the placement path, but no earlier than 27
 taps before the strongest path, so that at least 4 taps follow it:
 ``w = min(max(f - 4, p_max - 27, 0), 96)``. Its taps are scaled so that the
-largest part lies below 2^11. With ``s`` the position of ``M``'s top bit minus 10 when
-``M >= 2^11`` and 0 otherwise,
+largest part lies below 2^11. With ``s`` the position of ``M``'s top bit minus
+10 when ``M >= 2^11`` and 0 otherwise,
 ``h[j] = sat12((a[w + j] + 2^(s-1)) >>> s)`` (no rounding term for ``s = 0``)
 for ``j = -1 .. 32``, zero outside the CIR, and ``d[j] = h[j+1] - h[j-1]`` for
 ``j = 0..31``. With ``P_h`` and ``P_d`` the sums of ``|h[j]|^2`` and
@@ -990,49 +1021,61 @@ Timing and resources
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit takes one bank beat a cycle and registers it on entry. From lock,
-the first symbol starts within one symbol and 20 samples, the offset takes 9
-symbols and the CIR ``E``, and the read-out and the switch to the rake window
-end within the next symbol. ``o_est_done`` comes about ``E + 10`` symbols
-after lock. Each phasor, the angle and the refinement are formed in the gap
-between two groups. The CIR memory is four ``al_ram_sp`` banks of 32 words of
-32 bits, by tap modulo 4, read in one stage and written three cycles later.
-No bank is read and written in one cycle, and an assertion checks that no
-access comes between a read and its write. The products of successive symbols
-keep one symbol of 32 taps in two banks of 16 words.
+the first symbol starts within one symbol and 20 samples and the estimate
+symbols take 25 symbols. After the last of them the choice of taps takes
+about 75 cycles, the angle about 40, the read-back of 16 symbols 1,088, the
+refinement about 120, and the read-out about 200, so the estimate is ready
+about four symbols after its last symbol, and the switch to the rake window
+follows at the next symbol in flight. The interface specification gives the
+measured time from lock to the first rake symbol. Bank groups that arrive
+after the estimate symbols only move the grid.
 
-Every product is formed in two cycles, from one operand's low and high halves
-and then their sum. There are 4 multipliers of 14 x 12 bits for the
-derotation, 4 of 14 x 14 for the offset and 4 of 16 x 13 for ``W``. The
-offset's 38-bit sums and the sums of the powers ``P_h`` and ``P_d`` are added
-in two halves, the high half a cycle after the low half with its carry. The
-threshold's product ``M fp_threshold`` is formed in two cycles from the
-fraction's two 4-bit halves before the first compare. The grid adds the low 12
-bits of each move of the engine's base and takes the high bits kept,
-incremented or decremented, and the tests of a halved sum against the
-CORDIC's range and of the count for the next phasor are registered ahead of
-their use. These steps keep every carry chain within the 2.5 ns clock at the
-slow corner, and because the sums are exact the figures
-above are unchanged.
+The store is eight ``al_ram_sp`` banks of 256 words of 32 bits (section
+Memories). Each accumulation unit keeps its 64 taps in four ``al_ram_sp``
+banks of 16 words of 32 bits, by tap modulo 4, read in one stage and written
+three cycles later. No bank is read and written in one cycle, and an
+assertion checks that no access comes between a read and its write. The
+per-tap state of the offset (the previous symbol, ``Z_t`` and ``P_t``) is
+kept in registers, because every tap is read and written once a symbol in a
+pipeline of seven stages.
+
+Every product is formed in two cycles, from the operands' parts and then
+their sum. The offset's products split both operands into halves and are
+registered whole before the term is added, so they end on a register with a
+wide margin. There are 8 multipliers of 12 x 14 bits for the derotation, 4 of
+14 x 14 for the offset, 8 of 16 x 13 for ``W`` and 2 of 16 x 7 for the
+centre phase. The tap sums ``Z_t``, the sum over the chosen taps and the sums
+of the powers ``P_h`` and ``P_d`` are added in two halves, the high half a
+cycle after the low half with its carry. The threshold's product
+``M fp_threshold`` is formed in two cycles from the fraction's two 4-bit
+halves before the first compare. The grid adds the low 12 bits of each move
+of the engine's base and takes the high bits kept, incremented or
+decremented, and the tests of a halved sum against the CORDIC's range and of
+the count for the next phasor are registered ahead of their use. These steps
+keep every carry chain within the 2.5 ns clock at the slow corner, and
+because the sums are exact the figures above are unchanged.
 
 Each ``cmag`` takes two stages. The first orders the parts' sizes into ``L``
 and ``S``, and the second forms the blend. The blend exceeds ``L`` exactly when
 ``floor(S / 2) > floor(L / 8)``, so that test runs beside the sum. In the
 accumulation the two stages follow the sum, so ``M`` and ``p_max`` are
-complete four cycles after the last tap's sum is written, and the read-out
-starts then. In the read-out a tap's magnitude enters the scan four cycles
-after its read is issued. Together these add two cycles to the estimate,
-which still ends within the next symbol. The bank that holds a tap's stored
-value is picked by a one-hot copy of the tap number, registered beside it,
-because the products of ``W`` follow the pick in the same stage.
+complete four cycles after the last tap's sum is written, and the larger of
+the two units' maxima is registered once more before the read-out starts. In
+the read-out a tap's magnitude enters the scan four cycles after its read is
+issued. The bank that holds a tap's stored value is picked by a one-hot copy
+of the tap number, registered beside it, because the products of ``W`` follow
+the pick in the same stage.
 
 Assertions check that lock comes to an idle unit with ``E`` above 0, that the
-estimate symbols follow one another, that every group starts where the grid
-says, that no group arrives while the angle, the refinement or a phasor is
-formed, that held starts leave their room, that the CIR never wraps and its
-banks never collide, that the one-hot bank pick follows the tap, that the
-fraction stays within half a sample and the
-first path in the window, and that the divider and the CORDIC are free when
-started.
+estimate symbols follow one another and the last stored symbol read back is
+estimate symbol 24, that read-back beats come only while the CIR is formed,
+that every group starts where the grid says, that the store is never read and
+written at once, that a tap's sums are never read while their update is in
+flight, that at least one tap is chosen, that the centre phase is the whole
+sum of its products, that held starts leave their room, that the CIR never
+wraps and its banks never collide, that the one-hot bank pick follows the
+tap, that the fraction stays within half a sample and the first path in the
+window, and that the divider and the CORDIC are free when started.
 
 SFD and timing (``al_rx_sfd``)
 ------------------------------
@@ -2401,7 +2444,7 @@ memory, is built from the platform's one-port ``fakeram7`` macros behind
 wrapper builds the bank from flops only when that total is 4,096 bits or
 less. Otherwise it picks the macro by depth and width (``fakeram7_64x25``,
 ``fakeram7_64x28`` or ``fakeram7_256x32``) and fills unused data bits with
-zeros. The macros have no write mask, so every word is written whole.
+zeros, and a user whose word is narrower than the macro's pads it itself. The macros have no write mask, so every word is written whole.
 
 .. list-table::
    :header-rows: 1
@@ -2435,6 +2478,13 @@ zeros. The macros have no write mask, so every word is written whole.
      - 2 x 8,192
      - one 32-bit word a PSDU word
      - 2 ``fakeram7_256x32``
+   * - correlation store
+     - ``al_rx_chest``
+     - 65,536 (57,344 used)
+     - 16 symbol slots of 128 taps, one complex correlation (two 14-bit
+       parts, padded to 32 bits) a word, a bank per tap parity and group of
+       four slots, so that a tap pair reads two banks
+     - 8 ``fakeram7_256x32``
 
 The project's simulation models of the macros (``dv/models``) give the read
 data in the cycle after the read and hold it until the next access. A write
@@ -2473,6 +2523,11 @@ fastest word rate.
    * - energy memory
      - the row of beat ``s`` in ``b + s + 2``, bank ``s mod 2``
      - the row of beat ``s`` in ``b + s + 1``, bank ``s mod 2``
+   * - correlation store
+     - tap ``t`` of estimate symbol ``m`` (slot ``m mod 16``) in the cycle
+       after its bank beat, one word a cycle
+     - after the carrier angle, one tap pair of one slot a cycle, both
+       parity banks of the slot's group
 
 No access collides, for these reasons:
 
@@ -2486,6 +2541,9 @@ No access collides, for these reasons:
   row of the previous beat. Successive beats have code shifts of opposite
   parity, so the two accesses fall in different banks. The search sends the
   beats of a symbol on consecutive cycles.
+* The correlation store is written only while the estimate symbols arrive
+  and read only after their carrier angle is taken, so no cycle holds both.
+  The last 16 of the 25 estimate symbols survive in their slots.
 
 Every bank has an assertion that it is not read and written in one cycle, and
 the search asserts that a row is written only with all four chips of its
@@ -2504,7 +2562,7 @@ flops. The largest are these.
    * - Memory
      - Unit
      - Bits
-   * - CIR memory, 4 banks of 32 words of 32 bits
+   * - CIR memory, 2 units of 4 banks of 16 words of 32 bits
      - ``al_rx_chest``
      - 4,096
    * - correlation accumulators and holding registers, 128 complex taps each
@@ -2517,9 +2575,10 @@ flops. The largest are these.
        longest 32 complex words of 8-bit parts
      - ``al_rx_search``
      - 2 x 2,244
-   * - products of successive symbols, 2 banks of 16 words
+   * - carrier-offset state of the 32 span taps: the previous symbol, the
+       product sums and the energies, three register arrays
      - ``al_rx_chest``
-     - 896
+     - 896, 2,240 and 608
    * - RS decoder banks
      - ``al_rx_rs_dec``
      - 768
