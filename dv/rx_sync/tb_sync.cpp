@@ -1,6 +1,7 @@
 // Preamble datapath testbench
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -531,6 +532,8 @@ struct Outcome {
   bool estimated = false;
   double cfo_error = 0.0;
   double floor_ratio = -1.0;  // largest tap of the sum 4 or more taps from a single path, against the noise floor
+  bool lost = false;
+  bool room = false;  // estimated with room for the loop's opening and the pattern before the SFD
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -729,6 +732,8 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     outcome.eligible = obs.estimated && std::fabs(cfo_error) < 1.0 / 128 && rake_symbols + 10.0 <= k.preamble;
     outcome.estimated = obs.estimated;
     outcome.cfo_error = cfo_error;
+    outcome.lost = obs.lost_count > 0;
+    outcome.room = obs.estimated && rake_symbols + 10.0 <= k.preamble;
     if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
       const double first = std::abs(obs.cir[obs.fp_rake]);
       for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
@@ -769,6 +774,141 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   summary.least_lead = std::min(summary.least_lead, obs.candidate_lead);
   if (k.open_symbols >= 0) summary.slowest_rake = std::max(summary.slowest_rake, rake_symbols);
   return {ok, obs.sfd_count == 1, arrival_error};
+}
+
+
+// Least number of the nine symbols (the preamble symbol before the SFD and the SFD) in which a polarity
+// byte's pattern differs from an alternative: the bare preamble, the negated preamble, or the pattern
+// ending one to eight symbols later. SFD symbol i is negated where bit i is set.
+int polarity_distance(uint8_t byte) {
+  std::array<int, 9> pattern{};
+  pattern[0] = 1;
+  for (int i = 0; i < 8; i++) pattern[i + 1] = ((byte >> i) & 1) ? -1 : 1;
+  int least = 9;
+  for (int sign : {1, -1}) {
+    int differ = 0;
+    for (int value : pattern) differ += value != sign;
+    least = std::min(least, differ);
+  }
+  for (int later = 1; later <= 8; later++) {
+    int differ = 0;
+    for (int j = 0; j < 9; j++) {
+      const int shifted = j - later;
+      const int value = shifted <= 0 ? 1 : pattern[shifted];
+      differ += value != pattern[j];
+    }
+    least = std::min(least, differ);
+  }
+  return least;
+}
+
+// SFD rule rates per polarity-byte distance over noisy windows, each byte drawn among those of its distance
+struct RateRow {
+  int windows = 0;
+  int locked = 0;
+  int found = 0;
+  int missed = 0;
+  int misplaced = 0;
+  int early = 0;
+  int lost = 0;
+};
+
+void measure_rates(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                   int least_distance, int fp_threshold) {
+  std::array<std::vector<uint8_t>, 5> bytes;
+  for (int b = 1; b < 256; b++) bytes[polarity_distance(static_cast<uint8_t>(b))].push_back(static_cast<uint8_t>(b));
+  printf("polarity bytes of distance 1 to 4: %zu, %zu, %zu, %zu\n", bytes[1].size(), bytes[2].size(),
+         bytes[3].size(), bytes[4].size());
+  tally.record("distance counts of the 255 polarity bytes",
+               bytes[1].size() == 36 && bytes[2].size() == 91 && bytes[3].size() == 105 && bytes[4].size() == 23);
+
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  std::array<RateRow, 5> rows;
+  const int spread = 5 - least_distance;
+  for (int i = 0; i < windows; i++) {
+    const int distance = least_distance + i % spread;
+    Case k;
+    k.name = "rates " + std::to_string(i) + ", distance " + std::to_string(distance);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = bytes[distance][bench.rng()() % bytes[distance].size()];
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = ppm(bench.rng());
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.preamble = preamble;
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    RateRow& row = rows[distance];
+    row.windows++;
+    if (!outcome.room) continue;
+    row.locked++;
+    if (outcome.lost) {
+      row.lost++;
+    } else if (!outcome.sfd) {
+      row.missed++;
+    } else if (outcome.arrival_error <= -kSymbolUnits / 2) {
+      row.early++;
+    } else if (outcome.arrival_error >= kSymbolUnits / 2) {
+      row.misplaced++;
+    } else {
+      row.found++;
+    }
+  }
+  printf("SFD rule at Eb/N0 %.1f dB, %d-symbol preambles, per polarity-byte distance "
+         "(windows, locked with room, at its symbol, missed, late, early, declared lost):\n",
+         ebn0, preamble);
+  for (int d = least_distance; d <= 4; d++) {
+    const RateRow& r = rows[d];
+    const double base = r.locked > 0 ? 100.0 / r.locked : 0.0;
+    printf("  distance %d: %d windows, %d locked, %d at its symbol, %d missed, %d late, %d early, %d lost "
+           "(missed or misplaced %.2f%%, early %.2f%%, lost %.2f%%)\n",
+           d, r.windows, r.locked, r.found, r.missed, r.misplaced, r.early, r.lost,
+           base * (r.missed + r.misplaced), base * r.early, base * r.lost);
+  }
+}
+
+// First-path timing in a two-path channel, the first path at half the later one and 5 to 25 samples
+// before it, for one first-path fraction and noise multiple
+void measure_two_path(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                      int fp_threshold, int noise_multiple) {
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  int found = 0;
+  int within_two = 0;
+  int later_path = 0;
+  for (int i = 0; i < windows; i++) {
+    Case k;
+    const int spacing = 5 + static_cast<int>(bench.rng()() % 21);
+    k.name = "two-path " + std::to_string(i) + ", spacing " + std::to_string(spacing);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = 0x17;
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = k.carrier_ppm;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.noise_multiple = noise_multiple;
+    k.preamble = preamble;
+    k.paths = {al_channel::Path{0.0, std::polar(0.5, phase(bench.rng()))},
+               al_channel::Path{32.0 * spacing, std::polar(1.0, phase(bench.rng()))}};
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    if (!outcome.sfd) continue;
+    found++;
+    if (std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+    if (std::fabs(outcome.arrival_error - 32.0 * spacing) <= 64.0) later_path++;
+  }
+  printf("two paths at Eb/N0 %.1f dB, FP 0x%02x, NOISE 0x%02x: SFD in %d of %d windows, first path within two "
+         "samples in %d, the later path taken in %d\n",
+         ebn0, fp_threshold, noise_multiple, found, windows, within_two, later_path);
 }
 
 // Carrier estimate and lock-to-rake budget over many windows, ended at the estimate. Every window whose
@@ -902,10 +1042,31 @@ int main(int argc, char** argv) {
   bool one_crystal = false;
   int edge_draws = 1;
   bool last_tap_edge = false;
+  int rate_windows = 0;
+  double rate_ebn0 = 8.0;
+  int rate_distance = 1;
+  uint32_t rate_seed = 0;
+  int two_path_windows = 0;
+  double two_path_ebn0 = 10.0;
+  int noise_multiple = 0x30;
   int estimate_windows = 0;
   int budget_windows = 0;
   double estimate_ebn0 = 8.0;
   for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--two-path") == 0 && a + 2 < argc) {
+      two_path_windows = std::atoi(argv[a + 1]);
+      two_path_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--noise-multiple") == 0 && a + 1 < argc)
+      noise_multiple = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
+    if (std::strcmp(argv[a], "--rates") == 0 && a + 2 < argc) {
+      rate_windows = std::atoi(argv[a + 1]);
+      rate_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--least-distance") == 0 && a + 1 < argc)
+      rate_distance = std::min(4, std::max(1, std::atoi(argv[a + 1])));
+    if (std::strcmp(argv[a], "--rates-seed") == 0 && a + 1 < argc)
+      rate_seed = static_cast<uint32_t>(std::strtoul(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
       noisy_windows = std::atoi(argv[a + 1]);
@@ -941,6 +1102,21 @@ int main(int argc, char** argv) {
     return tally.failed == 0 ? 0 : 1;
   }
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+
+  // The measurements run on their own, without the directed cases
+  if (rate_windows > 0 || two_path_windows > 0) {
+    if (rate_seed != 0) bench.rng().seed(rate_seed);
+    if (rate_windows > 0)
+      measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
+    if (two_path_windows > 0)
+      measure_two_path(bench, tally, summary, two_path_windows, two_path_ebn0, noise_preamble, noise_fp,
+                       noise_multiple);
+    int assertion_failures = context->errorCount();
+    tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+    tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+    printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+  }
   const double offsets[3] = {0.0, 40.0, -40.0};
 
   // Every 1/16 sample fraction at every sample phase, SFD patterns with a single inverted symbol and more
