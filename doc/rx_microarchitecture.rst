@@ -1172,14 +1172,17 @@ The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
 from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
 the first rake symbol. A phase carried over from the estimate's symbols is off
 by the estimate's error times the symbols between them, up to about 0.3 turns
-in the hardest mode, so the first four rake symbols (the opening) set the
+in the hardest mode, so the first two rake symbols (the opening) set the
 phase instead. They are preamble symbols and are never judged. Opening symbol
-``k`` (0 to 3) is taken as +1 whatever its angle, and
+``k`` (0 or 1) is taken as +1 whatever its angle, and
 
-``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1, 2, 2,
+``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1,
 
-so the first symbol's angle replaces the start phase and the next three
-average into it, while ``D`` is left alone. After the opening, a symbol decided
+so the first symbol's angle replaces the start phase and the second averages
+into it, while ``D`` is left alone. Two symbols are used rather than four so
+that a window whose rake starts as late as preamble symbol 124 of a
+128-symbol beacon still keeps the preamble symbol before the SFD for the
+rule. After the opening, a symbol decided
 +1 updates the loop as
 
 ``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,

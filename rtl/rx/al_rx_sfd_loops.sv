@@ -66,7 +66,7 @@ module al_rx_sfd_loops
 
   // The loop's phase starts from the first rake outputs, which are taken with falling gains and
   // never judged. The gains then stay wide while the window sum is short.
-  localparam int OPENING = 4;
+  localparam int OPENING = 2;
   localparam int OPENING_W = $clog2(OPENING + 1);
   localparam int WIDE_SYMBOLS = 32;
   localparam int AGE_W = $clog2(WIDE_SYMBOLS + 1);
@@ -92,9 +92,9 @@ module al_rx_sfd_loops
   localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic signed [ERROR_W-1:0] SUM_OFFSET_MAX = ERROR_W'((1 << (SUM_OFFSET_W - 1)) - 1);
 
-  // Opening gain of each start symbol as a shift: 1, 1/2, 1/4 and 1/4
+  // Opening gain of each start symbol as a shift: 1, then 1/2
   function automatic logic [1:0] opening_shift(logic [OPENING_W-1:0] index);
-    opening_shift = (index == '0) ? 2'd0 : (index == OPENING_W'(1)) ? 2'd1 : 2'd2;
+    opening_shift = (index == '0) ? 2'd0 : 2'd1;
   endfunction
 
   // Grid and candidates
