@@ -199,8 +199,6 @@ module al_rx_sfd
   logic                                   sum_phase_valid;
   logic signed [          ANGLE_W-1:0]    sum_phase;
   logic                                   positive;
-  logic                                   opening;
-  logic signed [          ANGLE_W-1:0]    predicted;
   logic signed [     SUM_OFFSET_W-1:0]    symbol_offset;
   logic signed [            TAU_W-1:0]    tau;
   logic signed [         OFFSET_W-1:0]    planned;
@@ -453,7 +451,7 @@ module al_rx_sfd
     end
   end
 
-  // Angle of y, then the slope sum turned by minus that angle, then y turned by the prediction
+  // Angle of y, then the slope sum turned by minus that angle, then y turned by the symbol's phase
   always_comb begin
     cordic_start  = 1'b0;
     cordic_vector = 1'b1;
@@ -471,7 +469,7 @@ module al_rx_sfd
     end else if (seq_r == SQ_ROTATE && cordic_done) begin
       cordic_start  = 1'b1;
       cordic_vector = 1'b0;
-      cordic_angle  = -predicted;
+      cordic_angle  = -sum_phase;
     end
   end
 
@@ -626,8 +624,6 @@ module al_rx_sfd
       .o_sum_phase_valid(sum_phase_valid),
       .o_sum_phase      (sum_phase),
       .o_positive       (positive),
-      .o_opening        (opening),
-      .o_phase          (predicted),
       .o_step_valid     (o_step_valid),
       .o_step_late      (o_step_late),
       .o_cand_valid     (cand_valid),
@@ -641,7 +637,7 @@ module al_rx_sfd
       .o_step_acc       (step_acc)
   );
 
-  // SFD pattern on the soft values after the loop's opening symbols
+  // SFD pattern on the soft values
   al_rx_sfd_rule #(
       .VALUE_W(SYMBOL_SOFT_W)
   ) u_rule (
@@ -650,7 +646,7 @@ module al_rx_sfd
       .i_abort    (i_abort),
       .i_clear    (seq_r == SQ_IDLE),
       .i_sfd_pol  (i_sfd_pol),
-      .i_push     (seq_r == SQ_ERROR && !opening),
+      .i_push     (seq_r == SQ_ERROR),
       .i_soft     (soft_value_r),
       .i_target   (seq_r == SQ_TARGET),
       .i_correlate(seq_r == SQ_CORRELATE),

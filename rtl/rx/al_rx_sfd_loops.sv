@@ -39,14 +39,10 @@ module al_rx_sfd_loops
     input logic                            i_detect_zero,
     input logic        [SAMPLE_INDEX_W-1:0] i_start_index,
 
-    // Phase of the symbol for the window sum, and its sign
+    // Phase of the symbol for the window sum and the soft value, and its sign
     output logic                      o_sum_phase_valid,
     output logic signed [ANGLE_W-1:0] o_sum_phase,
     output logic                      o_positive,
-    output logic                      o_opening,
-
-    // Predicted phase for the projection
-    output logic signed [ANGLE_W-1:0] o_phase,
 
     // Grid steps and candidate starts
     output logic                      o_step_valid,
@@ -136,7 +132,8 @@ module al_rx_sfd_loops
   assign predicted = ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
   assign opening = opened_r != OPENING_W'(OPENING);
 
-  // Phase of the symbol for the window sum: a start symbol's own estimate, else the prediction
+  // Phase of the symbol for the window sum and the soft value: an opening symbol's own estimate,
+  // else the prediction
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       sum_phase_valid_r <= 1'b0;
@@ -301,8 +298,6 @@ module al_rx_sfd_loops
   assign o_sum_phase_valid = sum_phase_valid_r;
   assign o_sum_phase = opening ? predicted + (opening_error_r >>> opening_shift(opened_r)) : predicted;
   assign o_positive = positive;
-  assign o_opening = opening;
-  assign o_phase = predicted;
   assign o_step_valid = step_valid_r;
   assign o_step_late = step_late_r;
   assign o_cand_valid = cand_valid_r;
