@@ -1179,10 +1179,9 @@ phase instead. They are preamble symbols and are never judged. Opening symbol
 ``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1,
 
 so the first symbol's angle replaces the start phase and the second averages
-into it, while ``D`` is left alone. Two symbols are used rather than four so
-that a window whose rake starts as late as preamble symbol 124 of a
-128-symbol beacon still keeps the preamble symbol before the SFD for the
-rule. After the opening, a symbol decided
+into it, while ``D`` is left alone. Two symbols are used rather than four,
+so that the loop is on its own gains as soon as possible in a window whose
+rake starts late in a 128-symbol preamble. After the opening, a symbol decided
 +1 updates the loop as
 
 ``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
@@ -1196,9 +1195,9 @@ sum is still short. The narrow gains that follow, once the window sum holds
 the opening and 32 symbols, give a critically damped loop with a natural
 frequency of 1/8 rad a symbol.
 
-The phase that each symbol adds into the window sum with is the prediction
-``phi``, except for an opening symbol, which adds with its own estimate
-``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
+The phase that each symbol adds into the window sum with, and on which its
+soft value is projected, is the prediction ``phi``, except for an opening
+symbol, which takes its own estimate ``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
 demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
 estimate's offset after the start.
 
@@ -1276,10 +1275,10 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The soft
-values of the opening symbols are not kept. From the first symbol after the
-opening, the mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
-from ``V = |v|``, each symbol's own value included.
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. An opening
+symbol is projected on its own phase estimate, so its soft value is near
+``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+from ``V = |v|`` at the first rake symbol, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
 where ``j`` counts back from the newest symbol. For ``j <= 7``, ``t[j]`` is -1
@@ -1300,8 +1299,9 @@ For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
 bits. The SFD is found at symbol ``m`` when at least nine symbols have been
-kept after the opening, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol
-``m`` is then the SFD's last.
+decided, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol ``m`` is then
+the SFD's last. The rule is thus off for the two opening symbols, which can
+only be the preamble symbol before the SFD or earlier ones.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,
