@@ -59,6 +59,7 @@ struct Case {
   double open_symbols = -4.0;  // window opening against the first chip's arrival, in symbols
   int64_t time_offset = 0;     // added to every time the design sees
   double silent_after = -1.0;  // frame symbols after which the samples are zero, for a lost preamble
+  double cut_after = -1.0;     // frame symbols after which the air stops and the receiver's noise goes on
   int cir_symbols = 16;
   int fp_threshold = 0x40;
   int noise_multiple = 0x30;
@@ -129,6 +130,7 @@ struct Observed {
   std::vector<double> final_magnitudes;
   double noise_floor = 0.0;
   int lost_count = 0;
+  int64_t lost_time = 0;
   bool bank_error = false;
   int events_after_stop = 0;
   int grid_stops = 0;
@@ -196,6 +198,11 @@ class Bench {
             ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
                                                       k.silent_after * kSymbolUnits))
             : -1;
+    const int64_t cut_word =
+        k.cut_after >= 0
+            ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
+                                                      k.cut_after * kSymbolUnits))
+            : -1;
 
     // Settings, restart and arm
     dut_->i_code_index = static_cast<uint8_t>(k.code);
@@ -236,6 +243,9 @@ class Bench {
       if (m >= silent_word && silent_word >= 0) {
         w.i.fill(0);
         w.q.fill(0);
+      }
+      if (m >= cut_word && cut_word >= 0) {
+        for (int l = 0; l < kLanes; l++) channel.quantise(channel.noise(int64_t{kLanes} * m + l), w.i[l], w.q[l]);
       }
       uint32_t re = 0;
       uint32_t im = 0;
@@ -409,7 +419,10 @@ class Bench {
       obs.final_frac = static_cast<int>(sign_extend(dut_->o_final_frac, 6));
       obs.final_count = dut_->o_final_count;
     }
-    if (dut_->o_lost) obs.lost_count++;
+    if (dut_->o_lost) {
+      obs.lost_count++;
+      obs.lost_time = static_cast<int64_t>(dut_->i_time);
+    }
   }
 
   VerilatedContext* context_;
@@ -534,6 +547,8 @@ struct Outcome {
   double floor_ratio = -1.0;  // largest tap of the sum 4 or more taps from a single path, against the noise floor
   bool lost = false;
   bool room = false;  // estimated with room for the loop's opening and the pattern before the SFD
+  double rake_symbols = 0.0;  // first preamble symbol in the window to the first rake symbol
+  double lost_after = -1.0;   // symbols from the air's cut to the lost event
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -547,9 +562,10 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       k.first_path == 0 ? truth.arrival_rx
                         : channel.to_rx(truth.arrival + k.paths[k.first_path].delay - k.paths.front().delay);
   const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
-  const bool expect_sfd = k.silent_after < 0 && k.stop == Case::Stop::kNone;
+  const bool expect_sfd = k.silent_after < 0 && k.cut_after < 0 && k.stop == Case::Stop::kNone;
   int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
   if (k.silent_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.silent_after + 80) * kSymbolUnits);
+  if (k.cut_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.cut_after + 80) * kSymbolUnits);
   int64_t stop_time = -1;
   if (k.stop != Case::Stop::kNone) {
     // A stop in the estimate comes 50 symbols into the preamble, one in the SFD search 90 symbols in,
@@ -734,6 +750,12 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     outcome.cfo_error = cfo_error;
     outcome.lost = obs.lost_count > 0;
     outcome.room = obs.estimated && rake_symbols + 10.0 <= k.preamble;
+    outcome.rake_symbols = rake_symbols;
+    if (k.cut_after >= 0 && obs.lost_count > 0) {
+      const double cut_rx = first_rx + k.cut_after * kSymbolUnits;
+      const double lost_rx = static_cast<double>(time_difference(obs.lost_time - k.time_offset, 0));
+      outcome.lost_after = (lost_rx - cut_rx) / period_rx;
+    }
     if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
       const double first = std::abs(obs.cir[obs.fp_rake]);
       for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
@@ -1027,6 +1049,57 @@ void run_estimate_figures(Bench& bench, Tally& tally, int estimate_windows, int 
   }
 }
 
+// Symbols from a cut of the air to the lost event, with the cut placed against the rake's start so that it
+// falls before, at and after each of the first reloads
+void measure_cuts(Bench& bench, Tally& tally, Summary& summary, int draws, double ebn0) {
+  const std::vector<double> offsets = {8.0, 20.0, 26.0, 30.0, 33.0, 36.0, 40.0, 58.0, 62.0, 65.0, 68.0, 72.0,
+                                       122.0, 126.0, 129.0, 132.0, 136.0};
+  bench.extend_watchdog(int64_t{draws} * static_cast<int64_t>(offsets.size()) * 400 * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  double worst = 0.0;
+  int windows = 0;
+  int judged = 0;
+  int within = 0;
+  int missed = 0;
+  for (int d = 0; d < draws; d++) {
+    for (double offset : offsets) {
+      Case k;
+      k.name = "cut " + std::to_string(d) + " at rake symbol " + std::to_string(static_cast<int>(offset));
+      k.code = static_cast<int>(bench.rng()() % 18);
+      k.sfd = 0x17;
+      k.shape = static_cast<int>(bench.rng()() % 2);
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = ppm(bench.rng());
+      k.carrier_phase = phase(bench.rng());
+      k.open_symbols = -4.0;
+      k.ebn0_db = ebn0;
+      k.preamble = 512;
+
+      // The rake starts about 62 symbols after the first preamble symbol in the window at this level
+      k.cut_after = 62.0 + offset;
+      const Outcome outcome = run_and_check(bench, k, tally, summary);
+      windows++;
+      if (!outcome.estimated) continue;
+      judged++;
+      const double from_rake = k.cut_after - outcome.rake_symbols;
+      if (outcome.lost) {
+        printf("  cut %.1f symbols after the rake's start: lost %.1f symbols after the cut\n", from_rake,
+               outcome.lost_after);
+        worst = std::max(worst, outcome.lost_after);
+        if (outcome.lost_after <= 40.0) within++;
+      } else {
+        printf("  cut %.1f symbols after the rake's start: %s\n", from_rake, outcome.sfd ? "SFD found" : "no event");
+        missed++;
+      }
+    }
+  }
+  printf("cuts at Eb/N0 %.1f dB: %d windows, %d estimated, lost within 40 symbols of the cut in %d, "
+         "no lost event in %d, latest lost event %.1f symbols after the cut\n",
+         ebn0, windows, judged, within, missed, worst);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1049,10 +1122,16 @@ int main(int argc, char** argv) {
   int two_path_windows = 0;
   double two_path_ebn0 = 10.0;
   int noise_multiple = 0x30;
+  int cut_draws = 0;
+  double cut_ebn0 = 8.0;
   int estimate_windows = 0;
   int budget_windows = 0;
   double estimate_ebn0 = 8.0;
   for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--cuts") == 0 && a + 2 < argc) {
+      cut_draws = std::atoi(argv[a + 1]);
+      cut_ebn0 = std::atof(argv[a + 2]);
+    }
     if (std::strcmp(argv[a], "--two-path") == 0 && a + 2 < argc) {
       two_path_windows = std::atoi(argv[a + 1]);
       two_path_ebn0 = std::atof(argv[a + 2]);
@@ -1104,13 +1183,14 @@ int main(int argc, char** argv) {
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
 
   // The measurements run on their own, without the directed cases
-  if (rate_windows > 0 || two_path_windows > 0) {
+  if (rate_windows > 0 || two_path_windows > 0 || cut_draws > 0) {
     if (rate_seed != 0) bench.rng().seed(rate_seed);
     if (rate_windows > 0)
       measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
     if (two_path_windows > 0)
       measure_two_path(bench, tally, summary, two_path_windows, two_path_ebn0, noise_preamble, noise_fp,
                        noise_multiple);
+    if (cut_draws > 0) measure_cuts(bench, tally, summary, cut_draws, cut_ebn0);
     int assertion_failures = context->errorCount();
     tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
     tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
