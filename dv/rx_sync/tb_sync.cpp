@@ -1541,6 +1541,7 @@ int main(int argc, char** argv) {
       k.open_symbols = -4.0;
       k.ebn0_db = noise_ebn0;
       k.fp_threshold = noise_fp;
+      k.noise_multiple = noise_multiple;
       k.preamble = noise_preamble;
       Outcome outcome = run_and_check(bench, k, tally, summary);
       if (outcome.sfd) found++;

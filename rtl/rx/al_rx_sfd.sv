@@ -27,17 +27,17 @@ module al_rx_sfd
     input logic [     TIME_W-1:0] i_origin_time,
 
     // Estimate of the channel unit
-    input logic                                       i_est_done,
-    input logic signed [         ANGLE_W-1:0]         i_cfo,
-    input logic        [   BANK_SYMBOL_W-1:0]         i_rake_symbol,
-    input logic signed [         ANGLE_W-1:0]         i_rake_phase,
-    input logic        [  SAMPLE_INDEX_W-1:0]         i_rake_base,
-    input logic        [      BANK_TAP_W-1:0]         i_window,
-    input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_re,
-    input logic        [       RAKE_TAPS-1:0][H_W-1:0] i_rake_h_im,
-    input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_re,
-    input logic        [       RAKE_TAPS-1:0][D_W-1:0] i_rake_d_im,
-    input logic        [   TIMING_GAIN_W-1:0]         i_gain,
+    input logic                                      i_est_done,
+    input logic signed [       ANGLE_W-1:0]          i_cfo,
+    input logic        [ BANK_SYMBOL_W-1:0]          i_rake_symbol,
+    input logic signed [       ANGLE_W-1:0]          i_rake_phase,
+    input logic        [SAMPLE_INDEX_W-1:0]          i_rake_base,
+    input logic        [    BANK_TAP_W-1:0]          i_window,
+    input logic        [     RAKE_TAPS-1:0][H_W-1:0] i_rake_h_re,
+    input logic        [     RAKE_TAPS-1:0][H_W-1:0] i_rake_h_im,
+    input logic        [     RAKE_TAPS-1:0][D_W-1:0] i_rake_d_re,
+    input logic        [     RAKE_TAPS-1:0][D_W-1:0] i_rake_d_im,
+    input logic        [ TIMING_GAIN_W-1:0]          i_gain,
 
     // Bank results
     input logic         i_bank_valid,
@@ -68,11 +68,11 @@ module al_rx_sfd
     output logic signed [       DRIFT_W-1:0] o_sfd_drift,
 
     // Rake weights at every load, the last one after the SFD flagged final
-    output logic                             o_cir_valid,
-    output logic                             o_cir_final,
-    output logic        [        RAKE_W-1:0] o_cir_tap,
-    output logic signed [  CIR_STREAM_W-1:0] o_cir_re,
-    output logic signed [  CIR_STREAM_W-1:0] o_cir_im
+    output logic                           o_cir_valid,
+    output logic                           o_cir_final,
+    output logic        [      RAKE_W-1:0] o_cir_tap,
+    output logic signed [CIR_STREAM_W-1:0] o_cir_re,
+    output logic signed [CIR_STREAM_W-1:0] o_cir_im
 );
 
   // Fixed-point formats
@@ -138,132 +138,135 @@ module al_rx_sfd
     SQ_DONE      = 5'd19
   } seq_e;
 
-  seq_e                                   seq_r;
-  seq_e                                   seq_nxt;
-  logic                                   start;
-  logic        [    BANK_SYMBOL_W-1:0]    rake_symbol_r;
+  seq_e                                      seq_r;
+  seq_e                                      seq_nxt;
+  logic                                      start;
+  logic        [ BANK_SYMBOL_W-1:0]          rake_symbol_r;
 
   // Rake sums of the symbol in hand
-  logic                                   accept;
-  logic                                   rake_valid;
-  logic signed [              Y_W-1:0]    rake_y_re;
-  logic signed [              Y_W-1:0]    rake_y_im;
-  logic signed [              Y_W-1:0]    rake_yd_re;
-  logic signed [              Y_W-1:0]    rake_yd_im;
-  logic        [    BANK_SYMBOL_W-1:0]    rake_symbol;
-  logic        [   SAMPLE_INDEX_W-1:0]    rake_start;
-  logic signed [              Y_W-1:0]    y_re_r;
-  logic signed [              Y_W-1:0]    y_im_r;
-  logic signed [              Y_W-1:0]    yd_re_r;
-  logic signed [              Y_W-1:0]    yd_im_r;
-  logic        [              Y_W-1:0]    y_abs_re_r;
-  logic        [              Y_W-1:0]    y_abs_im_r;
-  logic        [            MAG_W-1:0]    y_mag_r;
-  logic        [    TIMING_GAIN_W-1:0]    gain_r;
-  logic        [           TIME_W-1:0]    origin_r;
-  logic        [       BANK_TAP_W-1:0]    window_r;
-  logic        [   SAMPLE_INDEX_W-1:0]    start_r;
-  logic                                   norm_fits;
+  logic                                      accept;
+  logic                                      rake_valid;
+  logic signed [           Y_W-1:0]          rake_y_re;
+  logic signed [           Y_W-1:0]          rake_y_im;
+  logic signed [           Y_W-1:0]          rake_yd_re;
+  logic signed [           Y_W-1:0]          rake_yd_im;
+  logic        [ BANK_SYMBOL_W-1:0]          rake_symbol;
+  logic        [SAMPLE_INDEX_W-1:0]          rake_start;
+  logic signed [           Y_W-1:0]          y_re_r;
+  logic signed [           Y_W-1:0]          y_im_r;
+  logic signed [           Y_W-1:0]          yd_re_r;
+  logic signed [           Y_W-1:0]          yd_im_r;
+  logic        [           Y_W-1:0]          y_abs_re_r;
+  logic        [           Y_W-1:0]          y_abs_im_r;
+  logic        [         MAG_W-1:0]          y_mag_r;
+  logic        [ TIMING_GAIN_W-1:0]          gain_r;
+  logic        [        TIME_W-1:0]          origin_r;
+  logic        [    BANK_TAP_W-1:0]          window_r;
+  logic        [SAMPLE_INDEX_W-1:0]          start_r;
+  logic                                      norm_fits;
 
   // CORDIC, the angle of y and then y_d turned by minus that angle
-  logic                                   cordic_start;
-  logic                                   cordic_vector;
-  logic signed [             XY_W-1:0]    cordic_x;
-  logic signed [             XY_W-1:0]    cordic_y;
-  logic signed [          ANGLE_W-1:0]    cordic_angle;
-  logic                                   cordic_busy;
-  logic                                   cordic_done;
-  logic signed [     CORDIC_OUT_W-1:0]    cordic_x_out;
-  logic signed [     CORDIC_OUT_W-1:0]    unused_cordic_y;
-  logic signed [          ANGLE_W-1:0]    cordic_angle_out;
-  logic signed [          ANGLE_W-1:0]    y_angle_r;
-  logic                                   angle_ready_r;
-  logic        [     CORDIC_OUT_W-1:0]    y_gain_r;
-  logic                                   projection_negative_r;
-  logic        [     CORDIC_OUT_W-1:0]    projection_size;
+  logic                                      cordic_start;
+  logic                                      cordic_vector;
+  logic signed [          XY_W-1:0]          cordic_x;
+  logic signed [          XY_W-1:0]          cordic_y;
+  logic signed [       ANGLE_W-1:0]          cordic_angle;
+  logic                                      cordic_busy;
+  logic                                      cordic_done;
+  logic signed [  CORDIC_OUT_W-1:0]          cordic_x_out;
+  logic signed [  CORDIC_OUT_W-1:0]          unused_cordic_y;
+  logic signed [       ANGLE_W-1:0]          cordic_angle_out;
+  logic signed [       ANGLE_W-1:0]          y_angle_r;
+  logic                                      angle_ready_r;
+  logic        [  CORDIC_OUT_W-1:0]          y_gain_r;
+  logic                                      projection_negative_r;
+  logic        [  CORDIC_OUT_W-1:0]          projection_size;
 
   // Ratio of the projection to |y| and the timing detector
-  logic                                   div_start;
-  logic                                   div_busy;
-  logic                                   div_done;
-  logic        [          RATIO_W-1:0]    div_quotient;
-  logic                                   div_saturated;
-  logic        [          RATIO_W-1:0]    ratio_r;
-  logic                                   ratio_saturated_r;
-  logic        [         SCALED_W-1:0]    scaled_r;
-  logic        [         SCALED_W-1:0]    scale_low_r;
-  logic        [         SCALED_W-1:0]    scale_high_r;
-  logic signed [         DETECT_W-1:0]    detect;
+  logic                                      div_start;
+  logic                                      div_busy;
+  logic                                      div_done;
+  logic        [       RATIO_W-1:0]          div_quotient;
+  logic                                      div_saturated;
+  logic        [       RATIO_W-1:0]          ratio_r;
+  logic                                      ratio_saturated_r;
+  logic        [      SCALED_W-1:0]          scaled_r;
+  logic        [      SCALED_W-1:0]          scale_low_r;
+  logic        [      SCALED_W-1:0]          scale_high_r;
+  logic signed [      DETECT_W-1:0]          detect;
 
   // Loops
-  logic                                   sum_phase_valid;
-  logic signed [          ANGLE_W-1:0]    sum_phase;
-  logic                                   positive;
-  logic signed [     SUM_OFFSET_W-1:0]    symbol_offset;
-  logic signed [            TAU_W-1:0]    tau;
-  logic signed [         OFFSET_W-1:0]    planned;
-  logic signed [          ANGLE_W-1:0]    unused_step;
-  logic signed [      PHASE_ACC_W-1:0]    phase_acc;
-  logic signed [      PHASE_ACC_W-1:0]    step_acc;
-  logic                                   cand_valid;
-  logic        [   SAMPLE_INDEX_W-1:0]    cand_start;
+  logic                                      sum_phase_valid;
+  logic signed [       ANGLE_W-1:0]          sum_phase;
+  logic                                      positive;
+  logic signed [  SUM_OFFSET_W-1:0]          symbol_offset;
+  logic signed [         TAU_W-1:0]          tau;
+  logic signed [      OFFSET_W-1:0]          planned;
+  logic signed [       ANGLE_W-1:0]          unused_step;
+  logic signed [   PHASE_ACC_W-1:0]          phase_acc;
+  logic signed [   PHASE_ACC_W-1:0]          step_acc;
+  logic                                      cand_valid;
+  logic        [SAMPLE_INDEX_W-1:0]          cand_start;
 
   // Window accumulation and its weights
-  logic        [RAKE_TAPS-1:0][H_W-1:0]   weight_h_re;
-  logic        [RAKE_TAPS-1:0][H_W-1:0]   weight_h_im;
-  logic        [RAKE_TAPS-1:0][D_W-1:0]   weight_d_re;
-  logic        [RAKE_TAPS-1:0][D_W-1:0]   weight_d_im;
-  logic        [    TIMING_GAIN_W-1:0]    weight_gain;
-  logic        [    TIMING_GAIN_W-1:0]    group_gain_r;
-  logic                                   group_open_r;
-  logic                                   reloading;
-  logic                                   reference_valid;
-  logic        [          POWER_W-1:0]    reference_power;
-  logic        [          SHIFT_W-1:0]    reference_shift;
-  logic                                   final_done;
-  logic        [           RAKE_W-1:0]    final_fp_rake;
-  logic signed [           FRAC_W-1:0]    final_fp_frac;
-  logic        [           PEAK_W-1:0]    final_fp_peak;
-  logic signed [     SUM_OFFSET_W-1:0]    final_mean;
-  logic        [   WINDOW_COUNT_W-1:0]    window_count;
-  logic        [   WINDOW_COUNT_W-1:0]    unused_reloads;
+  logic        [     RAKE_TAPS-1:0][H_W-1:0] weight_h_re;
+  logic        [     RAKE_TAPS-1:0][H_W-1:0] weight_h_im;
+  logic        [     RAKE_TAPS-1:0][D_W-1:0] weight_d_re;
+  logic        [     RAKE_TAPS-1:0][D_W-1:0] weight_d_im;
+  logic        [ TIMING_GAIN_W-1:0]          weight_gain;
+  logic        [ TIMING_GAIN_W-1:0]          group_gain_r;
+  logic                                      group_open_r;
+  logic                                      reloading;
+  logic                                      reference_valid;
+  logic        [       POWER_W-1:0]          reference_power;
+  logic        [       SHIFT_W-1:0]          reference_shift;
+  logic                                      final_done;
+  logic        [        RAKE_W-1:0]          final_fp_rake;
+  logic signed [        FRAC_W-1:0]          final_fp_frac;
+  logic        [        PEAK_W-1:0]          final_fp_peak;
+  logic signed [  SUM_OFFSET_W-1:0]          final_mean;
+  logic        [WINDOW_COUNT_W-1:0]          window_count;
+  logic        [WINDOW_COUNT_W-1:0]          unused_reloads;
 
   // Soft values
-  logic        [           NORM_W-1:0]    norm_count_r;
-  logic        [           NORM_W-1:0]    norm_ref_r;
-  logic                                   norm_ref_valid_r;
-  logic signed [     CORDIC_OUT_W-1:0]    projection_r;
-  logic signed [     SHIFT_SPAN_W-1:0]    projection_wide;
-  logic        [           NORM_W-1:0]    norm_reference;
-  logic                                   shift_up_r;
-  logic        [           NORM_W-1:0]    shift_size_r;
-  logic signed [     SHIFT_SPAN_W-1:0]    soft_wide_r;
-  logic signed [    SYMBOL_SOFT_W-1:0]    soft_value;
-  logic signed [    SYMBOL_SOFT_W-1:0]    soft_value_r;
+  logic        [        NORM_W-1:0]          norm_count_r;
+  logic        [        NORM_W-1:0]          norm_ref_r;
+  logic                                      norm_ref_valid_r;
+  logic signed [  CORDIC_OUT_W-1:0]          projection_r;
+  logic signed [  SHIFT_SPAN_W-1:0]          projection_wide;
+  logic        [        NORM_W-1:0]          norm_reference;
+  logic                                      shift_up_r;
+  logic        [        NORM_W-1:0]          shift_size_r;
+  logic signed [  SHIFT_SPAN_W-1:0]          soft_wide_r;
+  logic signed [ SYMBOL_SOFT_W-1:0]          soft_value;
+  logic signed [ SYMBOL_SOFT_W-1:0]          soft_value_r;
 
   // SFD pattern and lost preamble
-  logic                                   corr_done;
-  logic                                   match;
-  logic                                   lost;
-  logic                                   lost_ready;
-  logic                                   lost_now;
-  logic                                   carry_on;
+  logic                                      corr_done;
+  logic                                      match;
+  logic                                      lost;
+  logic                                      lost_ready;
+  logic                                      lost_now;
+  logic                                      coherent_valid;
+  logic                                      coherent_judged;
+  logic signed [               8:0]          coherent;
+  logic                                      carry_on;
 
   // Reports
-  logic                                   sfd_r;
-  logic                                   lost_r;
-  logic                                   grid_stop_r;
-  logic        [           RAKE_W-1:0]    fp_rake_r;
-  logic        [       BANK_TAP_W-1:0]    fp_index_r;
-  logic        [           TIME_W-1:0]    arrival_r;
-  logic        [           TIME_W-1:0]    position_r;
-  logic signed [          ERROR_W-1:0]    residual_r;
-  logic signed [          ERROR_W-1:0]    residual_units_r;
-  logic        [           TIME_W-1:0]    small_terms;
-  logic        [         HALF_W+1:0]      low_sum_r;
-  logic        [  TIME_W-HALF_W-1:0]      small_high_r;
-  logic signed [         TIMING_W-1:0]    timing_r;
-  logic signed [          ANGLE_W-1:0]    sfd_phase_r;
+  logic                                      sfd_r;
+  logic                                      lost_r;
+  logic                                      grid_stop_r;
+  logic        [        RAKE_W-1:0]          fp_rake_r;
+  logic        [    BANK_TAP_W-1:0]          fp_index_r;
+  logic        [        TIME_W-1:0]          arrival_r;
+  logic        [        TIME_W-1:0]          position_r;
+  logic signed [       ERROR_W-1:0]          residual_r;
+  logic signed [       ERROR_W-1:0]          residual_units_r;
+  logic        [        TIME_W-1:0]          small_terms;
+  logic        [        HALF_W+1:0]          low_sum_r;
+  logic        [ TIME_W-HALF_W-1:0]          small_high_r;
+  logic signed [      TIMING_W-1:0]          timing_r;
+  logic signed [       ANGLE_W-1:0]          sfd_phase_r;
 
   // Cheap magnitude from the parts' sizes, larger part plus half the smaller
   function automatic logic [MAG_W-1:0] magnitude(logic [Y_W-1:0] a, logic [Y_W-1:0] b);
@@ -289,8 +292,9 @@ module al_rx_sfd
   assign start = seq_r == SQ_IDLE && i_est_done;
 
   // Rake groups from the first rake symbol on
-  assign accept = i_bank_valid && i_bank_result.kind == BANK_PREAMBLE
-      && $signed(i_bank_result.symbol - rake_symbol_r) >= 0 && seq_r != SQ_IDLE && seq_r != SQ_DONE;
+  assign accept = i_bank_valid && i_bank_result.kind == BANK_PREAMBLE && $signed(
+      i_bank_result.symbol - rake_symbol_r
+  ) >= 0 && seq_r != SQ_IDLE && seq_r != SQ_DONE;
 
   al_rx_sfd_rake #(
       .H_W(H_W)
@@ -516,14 +520,14 @@ module al_rx_sfd
   // shift is set up while the projection is formed and the value is shifted in the scale step, so
   // the detect step only saturates. The reference can change at the scale step, but only to the
   // count it stood for.
-  assign norm_reference = norm_ref_valid_r ? norm_ref_r : norm_count_r;
+  assign norm_reference  = norm_ref_valid_r ? norm_ref_r : norm_count_r;
   assign projection_wide = SHIFT_SPAN_W'(projection_r);
 
   always_ff @(posedge i_clk) begin
-    shift_up_r   <= norm_count_r >= norm_reference;
+    shift_up_r <= norm_count_r >= norm_reference;
     shift_size_r <= (norm_count_r >= norm_reference) ? norm_count_r - norm_reference
         : norm_reference - norm_count_r;
-    soft_wide_r  <= shift_up_r ? projection_wide <<< shift_size_r : projection_wide >>> shift_size_r;
+    soft_wide_r <= shift_up_r ? projection_wide <<< shift_size_r : projection_wide >>> shift_size_r;
   end
 
   always_comb begin
@@ -641,40 +645,51 @@ module al_rx_sfd
   al_rx_sfd_rule #(
       .VALUE_W(SYMBOL_SOFT_W)
   ) u_rule (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_abort    (i_abort),
-      .i_clear    (seq_r == SQ_IDLE),
-      .i_sfd_pol  (i_sfd_pol),
-      .i_push     (seq_r == SQ_ERROR),
-      .i_soft     (soft_value_r),
-      .i_target   (seq_r == SQ_TARGET),
-      .i_correlate(seq_r == SQ_CORRELATE),
-      .i_decide   (seq_r == SQ_DECIDE),
-      .o_done     (corr_done),
-      .o_match    (match)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_abort          (i_abort),
+      .i_clear          (seq_r == SQ_IDLE),
+      .i_sfd_pol        (i_sfd_pol),
+      .i_push           (seq_r == SQ_ERROR),
+      .i_soft           (soft_value_r),
+      .i_coherent_valid (coherent_valid),
+      .i_coherent_judged(coherent_judged),
+      .i_coherent       (coherent),
+      .i_target         (seq_r == SQ_TARGET),
+      .i_correlate      (seq_r == SQ_CORRELATE),
+      .i_decide         (seq_r == SQ_DECIDE),
+      .o_done           (corr_done),
+      .o_match          (match)
   );
 
   // Lost preamble on the last 32 rake magnitudes
   al_rx_sfd_lost #(
-      .MAG_W  (MAG_W),
+      .MAG_W(MAG_W),
       .POWER_W(POWER_W),
       .SHIFT_W(SHIFT_W),
-      .COUNT_W(WINDOW_COUNT_W)
+      .COUNT_W(WINDOW_COUNT_W),
+      .PROJECTION_W(CORDIC_OUT_W),
+      .NORM_W(NORM_W)
   ) u_lost (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_abort  (i_abort),
-      .i_clear  (seq_r == SQ_IDLE),
-      .i_reload (reference_valid),
-      .i_power  (reference_power),
-      .i_shift  (reference_shift),
-      .i_count  (window_count),
-      .i_measure(div_start),
-      .i_mag    (y_mag_r),
-      .i_push   (seq_r == SQ_ERROR),
-      .o_ready  (lost_ready),
-      .o_lost   (lost)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_abort          (i_abort),
+      .i_clear          (seq_r == SQ_IDLE),
+      .i_reload         (reference_valid),
+      .i_power          (reference_power),
+      .i_shift          (reference_shift),
+      .i_count          (window_count),
+      .i_measure        (div_start),
+      .i_mag            (y_mag_r),
+      .i_push           (seq_r == SQ_ERROR),
+      .i_project        (seq_r == SQ_PROJECT && cordic_done),
+      .i_projection     (cordic_x_out),
+      .i_norm           (norm_count_r),
+      .o_ready          (lost_ready),
+      .o_lost           (lost),
+      .o_coherent_valid (coherent_valid),
+      .o_coherent_judged(coherent_judged),
+      .o_coherent       (coherent)
   );
 
   assign lost_now = seq_r == SQ_DECIDE && lost;
@@ -712,8 +727,11 @@ module al_rx_sfd
       small_high_r <= small_terms[TIME_W-1:HALF_W];
     end
     if (seq_r == SQ_REPORT) begin
-      arrival_r <= {origin_r[TIME_W-1:HALF_W] + position_r[TIME_W-1:HALF_W] + small_high_r
-                    + (TIME_W - HALF_W)'(low_sum_r[HALF_W+1:HALF_W]), low_sum_r[HALF_W-1:0]};
+      arrival_r <= {
+        origin_r[TIME_W-1:HALF_W] + position_r[TIME_W-1:HALF_W] + small_high_r
+                    + (TIME_W - HALF_W)'(low_sum_r[HALF_W+1:HALF_W]),
+        low_sum_r[HALF_W-1:0]
+      };
     end
   end
 
@@ -794,7 +812,8 @@ module al_rx_sfd
 
   // The detect step saturates the value it would have shifted itself
   function automatic logic signed [SHIFT_SPAN_W-1:0] rescaled(
-      logic signed [CORDIC_OUT_W-1:0] projection, logic [NORM_W-1:0] count, logic [NORM_W-1:0] reference);
+      logic signed [CORDIC_OUT_W-1:0] projection, logic [NORM_W-1:0] count,
+      logic [NORM_W-1:0] reference);
     rescaled = SHIFT_SPAN_W'(projection);
     if (count >= reference) begin
       rescaled = rescaled <<< (count - reference);
@@ -806,7 +825,9 @@ module al_rx_sfd
   a_soft_shift :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    seq_r == SQ_DETECT
-                   |-> soft_wide_r == rescaled(projection_r, norm_count_r, norm_reference));
+                   |-> soft_wide_r == rescaled(
+      projection_r, norm_count_r, norm_reference
+  ));
 `endif
 
 endmodule

@@ -1,11 +1,14 @@
 // Lost-preamble check on the rake magnitudes
 
 module al_rx_sfd_lost #(
-    parameter  int MAG_W   = 35,
-    parameter  int POWER_W = 30,
-    parameter  int SHIFT_W = 5,
-    parameter  int COUNT_W = 12,
-    localparam int RATIO_W = 6
+    parameter int MAG_W = 35,
+    parameter int POWER_W = 30,
+    parameter int SHIFT_W = 5,
+    parameter int COUNT_W = 12,
+    parameter int PROJECTION_W = 22,
+    parameter int NORM_W = 6,
+    localparam int RATIO_W = 6,
+    localparam int COHERENT_W = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -25,8 +28,16 @@ module al_rx_sfd_lost #(
     input logic [MAG_W-1:0] i_mag,
     input logic             i_push,
 
-    output logic o_ready,
-    output logic o_lost
+    // Projection of the symbol on its phase and its halvings, for its coherent ratio
+    input logic                           i_project,
+    input logic signed [PROJECTION_W-1:0] i_projection,
+    input logic        [      NORM_W-1:0] i_norm,
+
+    output logic                         o_ready,
+    output logic                         o_lost,
+    output logic                         o_coherent_valid,
+    output logic                         o_coherent_judged,
+    output logic signed [COHERENT_W-1:0] o_coherent
 );
 
   // Ratios of each magnitude to the response predicted for its weights, with 4 fractional bits
@@ -39,35 +50,47 @@ module al_rx_sfd_lost #(
   localparam int MAX_SHIFT = 16;
   localparam int NUM_W = POWER_W + MAX_SHIFT;
   localparam int FIRST_SUM_W = MAG_W + $clog2(FIRST_BLOCK);
+  localparam int MAX_NORM = 18;
+  localparam int COHERENT_NUM_W = PROJECTION_W + MAX_NORM + RATIO_FRAC;
 
   // Lost below 3/4 of the predicted response, summed over the window
   localparam logic [RUN_W-1:0] LOST_LIMIT = RUN_W'(WINDOW * 3 * (1 << RATIO_FRAC) / 4);
   localparam logic [RATIO_W-1:0] RATIO_ONE = RATIO_W'(1 << RATIO_FRAC);
 
-  logic [ RATIO_W-1:0] ratio_r   [WINDOW];
-  logic [   RUN_W-1:0] run_r;
-  logic [  SEEN_W-1:0] seen_r;
-  logic                judged_r;
-  logic [ MAG_W-1:0]   reference_r;
-  logic                reference_valid_r;
-  logic                first_done_r;
-  logic [FIRST_SUM_W-1:0] first_sum_r;
-  logic                ratio_ready_r;
-  logic [ RATIO_W-1:0] ratio_hold_r;
+  logic [     RATIO_W-1:0] ratio_r             [WINDOW];
+  logic [       RUN_W-1:0] run_r;
+  logic [      SEEN_W-1:0] seen_r;
+  logic                    judged_r;
+  logic [       MAG_W-1:0] reference_r;
+  logic                    reference_valid_r;
+  logic                    first_done_r;
+  logic [ FIRST_SUM_W-1:0] first_sum_r;
+  logic                    ratio_ready_r;
+  logic [     RATIO_W-1:0] ratio_hold_r;
 
   // Predicted response of reloaded weights, the power times the scale over the count
-  logic                predict_start;
-  logic                predict_busy;
-  logic                predict_done;
-  logic [   MAG_W-1:0] predict_quotient;
-  logic                predict_saturated;
+  logic                    predict_start;
+  logic                    predict_busy;
+  logic                    predict_done;
+  logic [       MAG_W-1:0] predict_quotient;
+  logic                    predict_saturated;
+
+  // Coherent ratio of the symbol's projection to the reference, signed
+  logic                    coherent_start;
+  logic                    coherent_busy;
+  logic                    coherent_done;
+  logic [  COHERENT_W-2:0] coherent_quotient;
+  logic                    coherent_saturated;
+  logic                    coherent_negative_r;
+  logic                    coherent_judged_r;
+  logic [PROJECTION_W-1:0] projection_size;
 
   // Ratio of the symbol's magnitude to the reference
-  logic                ratio_start;
-  logic                ratio_busy;
-  logic                ratio_done;
-  logic [ RATIO_W-1:0] ratio_quotient;
-  logic                ratio_saturated;
+  logic                    ratio_start;
+  logic                    ratio_busy;
+  logic                    ratio_done;
+  logic [     RATIO_W-1:0] ratio_quotient;
+  logic                    ratio_saturated;
 
   assign predict_start = i_reload;
 
@@ -156,6 +179,35 @@ module al_rx_sfd_lost #(
     end
   end
 
+  // Divide the projection, undone of its halvings, by the same reference
+  assign coherent_start = i_project && reference_valid_r;
+  assign projection_size = i_projection[PROJECTION_W-1] ? PROJECTION_W'(-i_projection)
+      : PROJECTION_W'(i_projection);
+
+  al_rx_chest_divider #(
+      .NUM_W(COHERENT_NUM_W),
+      .DEN_W(MAG_W),
+      .QUO_W(COHERENT_W - 1)
+  ) u_coherent (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_abort    (i_abort),
+      .i_start    (coherent_start),
+      .i_num      ((COHERENT_NUM_W'(projection_size) << i_norm) << RATIO_FRAC),
+      .i_den      (reference_r),
+      .o_busy     (coherent_busy),
+      .o_done     (coherent_done),
+      .o_quotient (coherent_quotient),
+      .o_saturated(coherent_saturated)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (i_project) begin
+      coherent_negative_r <= i_projection[PROJECTION_W-1];
+      coherent_judged_r   <= reference_valid_r;
+    end
+  end
+
   // Keep the last 32 ratios and their running sum
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
@@ -185,7 +237,12 @@ module al_rx_sfd_lost #(
   end
 
   // Judge from the first prediction on, over a full window
-  assign o_ready = !ratio_busy && !predict_busy;
+  assign o_ready = !ratio_busy && !predict_busy && !coherent_busy;
+  assign o_coherent_valid = coherent_done || (i_project && !reference_valid_r);
+  assign o_coherent_judged = coherent_done && coherent_judged_r;
+  assign o_coherent = !coherent_done ? '0
+      : coherent_negative_r ? -COHERENT_W'(coherent_saturated ? '1 : coherent_quotient)
+      : COHERENT_W'(coherent_saturated ? '1 : coherent_quotient);
   assign o_lost = judged_r && seen_r == SEEN_W'(WINDOW) && run_r < LOST_LIMIT;
 
 `ifndef SYNTHESIS
@@ -203,6 +260,12 @@ module al_rx_sfd_lost #(
   a_ratio_before_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    i_push && reference_valid_r |-> ratio_ready_r);
+
+  // The coherent ratio's divider is free when started, and the halvings fit its numerator
+  a_coherent_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coherent_start |-> !coherent_busy);
+  a_norm_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_project |-> i_norm <= NORM_W'(MAX_NORM));
 
   // The scale stays inside the prediction's numerator
   a_shift_range :
