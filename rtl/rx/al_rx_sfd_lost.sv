@@ -64,6 +64,7 @@ module al_rx_sfd_lost #(
   logic [       MAG_W-1:0] reference_r;
   logic                    reference_valid_r;
   logic                    first_done_r;
+  logic        [      2:0] first_shift_r;
   logic [ FIRST_SUM_W-1:0] first_sum_r;
   logic                    ratio_ready_r;
   logic [     RATIO_W-1:0] ratio_hold_r;
@@ -111,7 +112,8 @@ module al_rx_sfd_lost #(
       .o_saturated(predict_saturated)
   );
 
-  // Reference: the mean of the first 16 magnitudes on the estimate's weights, then each prediction
+  // Reference: the mean of the first 4, 8 and then 16 magnitudes on the estimate's weights, then each
+  // prediction
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       first_sum_r <= '0;
@@ -120,14 +122,15 @@ module al_rx_sfd_lost #(
     end
   end
 
-  // Take the first block's mean a cycle after its last push, to keep the sum's carry chain short
+  // Take each mean a cycle after its last push, to keep the sum's carry chain short
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_clear) begin
       first_done_r      <= 1'b0;
       reference_valid_r <= 1'b0;
       judged_r          <= 1'b0;
     end else begin
-      first_done_r <= i_push && seen_r == SEEN_W'(FIRST_BLOCK - 1);
+      first_done_r <= i_push && (seen_r == SEEN_W'(3) || seen_r == SEEN_W'(7)
+          || seen_r == SEEN_W'(FIRST_BLOCK - 1));
       if (first_done_r) begin
         reference_valid_r <= 1'b1;
       end
@@ -138,14 +141,20 @@ module al_rx_sfd_lost #(
   end
 
   always_ff @(posedge i_clk) begin
+    if (i_push) begin
+      first_shift_r <= (seen_r == SEEN_W'(3)) ? 3'd2 : (seen_r == SEEN_W'(7)) ? 3'd3 : 3'd4;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (first_done_r) begin
-      reference_r <= MAG_W'(first_sum_r >> $clog2(FIRST_BLOCK));
+      reference_r <= MAG_W'(first_sum_r >> first_shift_r);
     end else if (predict_done) begin
       reference_r <= predict_saturated ? '1 : predict_quotient;
     end
   end
 
-  // Divide the magnitude by the reference. A symbol of the first block counts as one.
+  // Divide the magnitude by the reference. A symbol of the first four counts as one.
   assign ratio_start = i_measure && reference_valid_r;
 
   al_rx_chest_divider #(
