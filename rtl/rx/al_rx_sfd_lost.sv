@@ -50,6 +50,7 @@ module al_rx_sfd_lost #(
   localparam int MAX_SHIFT = 16;
   localparam int NUM_W = POWER_W + MAX_SHIFT;
   localparam int FIRST_SUM_W = MAG_W + $clog2(FIRST_BLOCK);
+  localparam int FIRST_LOW_W = FIRST_SUM_W / 2;
   localparam int MAX_NORM = 18;
   localparam int COHERENT_NUM_W = PROJECTION_W + MAX_NORM + RATIO_FRAC;
 
@@ -64,7 +65,14 @@ module al_rx_sfd_lost #(
   logic [       MAG_W-1:0] reference_r;
   logic                    reference_valid_r;
   logic                    first_done_r;
-  logic        [      2:0] first_shift_r;
+  logic                    first_mean_r;
+  logic                    first_add_r;
+  logic [       MAG_W-1:0] first_mag_r;
+  logic                    first_high_r;
+  logic                    first_ready_r;
+  logic [   FIRST_LOW_W:0] first_low_r;
+  logic [             1:0] coherent_recent_r;
+  logic [             2:0] first_shift_r;
   logic [ FIRST_SUM_W-1:0] first_sum_r;
   logic                    ratio_ready_r;
   logic [     RATIO_W-1:0] ratio_hold_r;
@@ -113,24 +121,38 @@ module al_rx_sfd_lost #(
   );
 
   // Reference: the mean of the first 4, 8 and then 16 magnitudes on the estimate's weights, then each
-  // prediction
+  // prediction. Each magnitude is added in two halves, the high half a cycle after the low half with
+  // its carry, and each mean is taken a cycle after its last add.
   always_ff @(posedge i_clk) begin
+    logic [FIRST_SUM_W-1:0] mag_wide;
+    mag_wide = FIRST_SUM_W'(first_mag_r);
+    first_add_r  <= i_push && seen_r < SEEN_W'(FIRST_BLOCK);
+    first_high_r <= first_add_r;
+    first_mag_r  <= i_mag;
+    first_low_r  <= {1'b0, first_sum_r[FIRST_LOW_W-1:0]} + {1'b0, mag_wide[FIRST_LOW_W-1:0]};
     if (i_clear) begin
       first_sum_r <= '0;
-    end else if (i_push && seen_r < SEEN_W'(FIRST_BLOCK)) begin
-      first_sum_r <= first_sum_r + FIRST_SUM_W'(i_mag);
+    end else if (first_high_r) begin
+      first_sum_r <= {
+        first_sum_r[FIRST_SUM_W-1:FIRST_LOW_W] + mag_wide[FIRST_SUM_W-1:FIRST_LOW_W]
+                      + (FIRST_SUM_W - FIRST_LOW_W)'(first_low_r[FIRST_LOW_W]),
+        first_low_r[FIRST_LOW_W-1:0]
+      };
     end
   end
 
-  // Take each mean a cycle after its last push, to keep the sum's carry chain short
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort || i_clear) begin
+      first_mean_r      <= 1'b0;
+      first_ready_r     <= 1'b0;
       first_done_r      <= 1'b0;
       reference_valid_r <= 1'b0;
       judged_r          <= 1'b0;
     end else begin
-      first_done_r <= i_push && (seen_r == SEEN_W'(3) || seen_r == SEEN_W'(7)
+      first_mean_r  <= i_push && (seen_r == SEEN_W'(3) || seen_r == SEEN_W'(7)
           || seen_r == SEEN_W'(FIRST_BLOCK - 1));
+      first_ready_r <= first_mean_r;
+      first_done_r <= first_ready_r;
       if (first_done_r) begin
         reference_valid_r <= 1'b1;
       end
@@ -246,7 +268,16 @@ module al_rx_sfd_lost #(
   end
 
   // Judge from the first prediction on, over a full window
-  assign o_ready = !ratio_busy && !predict_busy && !coherent_busy;
+  // Hold the decision for two cycles after a coherent ratio, while the pattern registers its sum
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      coherent_recent_r <= '0;
+    end else begin
+      coherent_recent_r <= {coherent_recent_r[0], coherent_done};
+    end
+  end
+
+  assign o_ready = !ratio_busy && !predict_busy && !coherent_busy && !coherent_done && coherent_recent_r == '0;
   assign o_coherent_valid = coherent_done || (i_project && !reference_valid_r);
   assign o_coherent_judged = coherent_done && coherent_judged_r;
   assign o_coherent = !coherent_done ? '0

@@ -55,8 +55,8 @@ module al_rx_sfd_rule
 
   logic        [        SEEN_W-1:0] seen_r;
   logic        [       HISTORY-1:0] template_r;
-  logic        [       HISTORY-1:0] alt_mask_r   [ALTERNATIVES];
-  logic signed [       VALUE_W-1:0] soft_r       [     HISTORY];
+  logic        [       HISTORY-1:0] alt_mask_r    [ALTERNATIVES];
+  logic signed [       VALUE_W-1:0] soft_r        [     HISTORY];
   logic        [       VALUE_W-1:0] soft_mean_r;
   logic        [       VALUE_W-1:0] soft_abs;
   logic signed [         VALUE_W:0] mean_step;
@@ -67,14 +67,15 @@ module al_rx_sfd_rule
   logic signed [         SUM_W-1:0] delta_r;
   logic        [  ALTERNATIVES-1:0] add_r;
   logic                             flush_r;
-  logic signed [         SUM_W-1:0] sum_r        [ALTERNATIVES];
+  logic signed [         SUM_W-1:0] sum_r         [ALTERNATIVES];
   logic signed [         SUM_W-1:0] total_r;
   logic                             last;
   logic                             done_r;
   logic                             match;
-  logic signed [    COHERENT_W-1:0] coherent_r   [     HISTORY];
+  logic signed [    COHERENT_W-1:0] coherent_r    [     HISTORY];
   logic        [        SEEN_W-1:0] judged_r;
   logic signed [COHERENT_SUM_W-1:0] coherent_sum;
+  logic                             coherent_ok_r;
 
   // Template of the last nine symbols, newest in bit 0 and set where the symbol is -1. SFD symbol i
   // is negated where bit i of the polarity byte is set, and the symbol before the SFD is +1.
@@ -159,6 +160,11 @@ module al_rx_sfd_rule
     end
   end
 
+  // Register the test, which settles two cycles after the last ratio and long before the decision
+  always_ff @(posedge i_clk) begin
+    coherent_ok_r <= judged_r != ALL_SEEN || coherent_sum >= COHERENT_LIMIT;
+  end
+
   // Correlate against every alternative, one symbol a cycle: the term is the soft value signed by
   // the template, a cycle later it loses the margin, and then it adds to the alternatives that
   // differ there. The terms start in the target step, when the history and the mean are already
@@ -222,8 +228,7 @@ module al_rx_sfd_rule
   // have a reference. The share of the symbols' energy is not tested, because any such limit rejects
   // the true SFD at the hardest mode's operating point.
   always_comb begin
-    match = seen_r == ALL_SEEN && i_decide && !total_r[SUM_W-1]
-        && (judged_r != ALL_SEEN || coherent_sum >= COHERENT_LIMIT);
+    match = seen_r == ALL_SEEN && i_decide && !total_r[SUM_W-1] && coherent_ok_r;
     for (int a = 0; a < ALTERNATIVES; a++) begin
       if (alt_mask_r[a] != '0 && sum_r[a] <= 0) begin
         match = 1'b0;
