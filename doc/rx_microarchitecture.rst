@@ -1172,17 +1172,15 @@ The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
 from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
 the first rake symbol. A phase carried over from the estimate's symbols is off
 by the estimate's error times the symbols between them, up to about 0.3 turns
-in the hardest mode, so the first two rake symbols (the opening) set the
-phase instead. They are preamble symbols and are never judged. Opening symbol
-``k`` (0 or 1) is taken as +1 whatever its angle, and
+in the hardest mode, so the first rake symbol (the opening) sets the phase
+instead. It is a preamble symbol whenever the SFD can still be found, because
+the rule needs the preamble symbol before the SFD. The opening symbol is taken
+as +1 whatever its angle, and ``phi <- phi + D + e_p 2^8``, so its own angle
+replaces the start phase, while ``D`` is left alone. The next symbols average
+into the phase through the wide proportional gain below, each on its own
+decision, so an SFD symbol among them is never taken as a preamble symbol.
 
-``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1,
-
-so the first symbol's angle replaces the start phase and the second averages
-into it, while ``D`` is left alone. Two symbols are used rather than four,
-so that the loop is on its own gains as soon as possible in a window whose
-rake starts late in a 128-symbol preamble. After the opening, a symbol decided
-+1 updates the loop as
+After the opening, a symbol decided +1 updates the loop as
 
 ``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
 
@@ -1196,8 +1194,8 @@ the opening and 32 symbols, give a critically damped loop with a natural
 frequency of 1/8 rad a symbol.
 
 The phase that each symbol adds into the window sum with, and on which its
-soft value is projected, is the prediction ``phi``, except for an opening
-symbol, which takes its own estimate ``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
+soft value is projected, is the prediction ``phi``, except for the opening
+symbol, which takes its own angle. The window sum, the soft values and the
 demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
 estimate's offset after the start.
 
@@ -1275,9 +1273,8 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. An opening
-symbol is projected on its own phase estimate, so its soft value is near
-``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The opening
+symbol is projected on its own angle, so its soft value is near ``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
 from ``V = |v|`` at the first rake symbol, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
@@ -1300,8 +1297,8 @@ For each alternative, with ``v[j]`` of symbol ``m - j``,
 and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
 bits. The SFD is found at symbol ``m`` when at least nine symbols have been
 decided, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol ``m`` is then
-the SFD's last. The rule is thus off for the two opening symbols, which can
-only be the preamble symbol before the SFD or earlier ones.
+the SFD's last. The rule is thus off for the opening symbol, which can only
+be the preamble symbol before the SFD or an earlier one.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,

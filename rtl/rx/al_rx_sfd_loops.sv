@@ -34,9 +34,9 @@ module al_rx_sfd_loops
     input logic i_carry_on,
 
     // Measurements of the symbol in hand
-    input logic signed [      ANGLE_W-1:0] i_y_angle,
-    input logic signed [     DETECT_W-1:0] i_detect_value,
-    input logic                            i_detect_zero,
+    input logic signed [       ANGLE_W-1:0] i_y_angle,
+    input logic signed [      DETECT_W-1:0] i_detect_value,
+    input logic                             i_detect_zero,
     input logic        [SAMPLE_INDEX_W-1:0] i_start_index,
 
     // Phase of the symbol for the window sum and the soft value, and its sign
@@ -60,10 +60,8 @@ module al_rx_sfd_loops
     output logic signed [ PHASE_ACC_W-1:0] o_step_acc
 );
 
-  // The loop's phase starts from the first rake outputs, which are taken with falling gains and
-  // never judged. The gains then stay wide while the window sum is short.
-  localparam int OPENING = 2;
-  localparam int OPENING_W = $clog2(OPENING + 1);
+  // The loop's phase starts from the first rake output, which is taken whole and never judged. The
+  // gains then stay wide while the window sum is short, so the next outputs average into the phase.
   localparam int WIDE_SYMBOLS = 32;
   localparam int AGE_W = $clog2(WIDE_SYMBOLS + 1);
   localparam int PHASE_P_WIDE = 1;
@@ -88,11 +86,6 @@ module al_rx_sfd_loops
   localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic signed [ERROR_W-1:0] SUM_OFFSET_MAX = ERROR_W'((1 << (SUM_OFFSET_W - 1)) - 1);
 
-  // Opening gain of each start symbol as a shift: 1, then 1/2
-  function automatic logic [1:0] opening_shift(logic [OPENING_W-1:0] index);
-    opening_shift = (index == '0) ? 2'd0 : 2'd1;
-  endfunction
-
   // Grid and candidates
   logic        [SAMPLE_INDEX_W-1:0] grid_ref_r;
   logic        [SAMPLE_INDEX_W-1:0] grid_next_r;
@@ -113,10 +106,9 @@ module al_rx_sfd_loops
   logic signed [   PHASE_ACC_W-1:0] step_acc_r;
   logic signed [       ANGLE_W-1:0] predicted;
   logic signed [       ANGLE_W-1:0] phase_error_r;
-  logic signed [       ANGLE_W-1:0] opening_error_r;
+  logic signed [       ANGLE_W-1:0] first_error_r;
   logic                             sum_phase_valid_r;
-  logic        [     OPENING_W-1:0] opened_r;
-  logic                             opening;
+  logic                             opening_r;
   logic        [         AGE_W-1:0] age_r;
   logic signed [   PHASE_ACC_W-1:0] error_wide;
   logic signed [   PHASE_ACC_W-1:0] phase_gain_term;
@@ -130,9 +122,8 @@ module al_rx_sfd_loops
   logic signed [       ERROR_W-1:0] symbol_offset_wide;
 
   assign predicted = ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
-  assign opening = opened_r != OPENING_W'(OPENING);
 
-  // Phase of the symbol for the window sum and the soft value: an opening symbol's own estimate,
+  // Phase of the symbol for the window sum and the soft value: the first symbol's own angle,
   // else the prediction
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -144,7 +135,7 @@ module al_rx_sfd_loops
 
   always_ff @(posedge i_clk) begin
     if (i_angle_ready) begin
-      opening_error_r <= i_y_angle - predicted;
+      first_error_r <= i_y_angle - predicted;
     end
   end
 
@@ -157,17 +148,24 @@ module al_rx_sfd_loops
     end
   end
 
-  assign positive = opening || (phase_error_r >= -QUARTER && phase_error_r < QUARTER);
+  assign positive = opening_r || (phase_error_r >= -QUARTER && phase_error_r < QUARTER);
 
-  // Count the start symbols and the symbols since
+  // Mark the first symbol and count the symbols after it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      opening_r <= 1'b0;
+    end else if (i_start) begin
+      opening_r <= 1'b1;
+    end else if (i_error) begin
+      opening_r <= 1'b0;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_start) begin
-      opened_r <= '0;
-      age_r    <= '0;
+      age_r <= '0;
     end else if (i_error) begin
-      if (opening) begin
-        opened_r <= opened_r + 1'b1;
-      end else if (age_r != AGE_W'(WIDE_SYMBOLS)) begin
+      if (!opening_r && age_r != AGE_W'(WIDE_SYMBOLS)) begin
         age_r <= age_r + 1'b1;
       end
     end
@@ -177,8 +175,8 @@ module al_rx_sfd_loops
   assign error_wide = PHASE_ACC_W'(phase_error_r) <<< PHASE_EXTRA;
 
   always_comb begin
-    if (opening) begin
-      phase_gain_term = error_wide >>> opening_shift(opened_r);
+    if (opening_r) begin
+      phase_gain_term = error_wide;
       step_gain_term  = '0;
     end else if (age_r < AGE_W'(FAST_SYMBOLS)) begin
       phase_gain_term = error_wide >>> PHASE_P_WIDE;
@@ -296,7 +294,7 @@ module al_rx_sfd_loops
   end
 
   assign o_sum_phase_valid = sum_phase_valid_r;
-  assign o_sum_phase = opening ? predicted + (opening_error_r >>> opening_shift(opened_r)) : predicted;
+  assign o_sum_phase = opening_r ? predicted + first_error_r : predicted;
   assign o_positive = positive;
   assign o_step_valid = step_valid_r;
   assign o_step_late = step_late_r;
