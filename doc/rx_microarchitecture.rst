@@ -1296,8 +1296,8 @@ For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
 bits. The SFD is found at symbol ``m`` when at least nine symbols have been
-decided, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol ``m`` is then
-the SFD's last. The rule is thus off for the opening symbol, which can only
+decided, ``S_a > 0`` for every ``a``, ``C >= 0`` and the response test below
+holds. Symbol ``m`` is then the SFD's last. The rule is thus off for the opening symbol, which can only
 be the preamble symbol before the SFD or an earlier one.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
@@ -1305,7 +1305,22 @@ the two differ, with a margin of a quarter of the mean soft value a symbol,
 so no alignment that could explain the same nine symbols is nearer. No share
 of the symbols' magnitude is asked of the template, because at the hardest
 mode's operating point any such limit rejects the true SFD in a few percent
-of windows. In a clean channel the SFD's last symbol gives
+of windows.
+
+The response test compares the nine symbols with the response predicted for
+the weights that raked them (section Lost preamble), which noise after a cut
+of the air seldom reaches. For each symbol the lost check divides
+``|x| 2^n``, the projection undone of its halvings, by that symbol's
+reference ``R`` and keeps ``r = sign(x) min(floor(|x| 2^(n+4) / R), 255)``.
+Once the last nine symbols all had a reference, the test asks
+
+``sum over j of t[j] r[j] >= 118``,
+
+half of the nine symbols' predicted ``16 K`` each. It holds from the 13th
+rake symbol on and is formed and registered two cycles after the last
+symbol's ratio.
+
+In a clean channel the SFD's last symbol gives
 ``S_a = 3/4 d_a K A > 0`` for the ``d_a`` symbols where ``u_a`` differs and
 ``C`` near ``9 K A``, and every earlier symbol leaves one ``S_a`` below 0, so
 the position is exact, a single negated symbol is found and the preamble
@@ -1386,9 +1401,10 @@ response to the summed path is then predicted without a further symbol as
 
 because ``h[j]`` is ``S[j] / 2^s`` on every kept tap and ``S[j] / n`` is the
 mean of a symbol's correlation. For the estimate's weights, before the first
-reload, ``R`` is the mean ``mag(y)`` of the first 16 rake symbols. Each
+reload, ``R`` is the mean ``mag(y)`` of the first 4 rake symbols, then of the
+first 8 and then of the first 16, each taken after its last symbol. Each
 symbol's ratio ``mag(y) 2^4 / R``, saturated to 6 bits, enters a line of the
-last 32 ratios, and a symbol of the first 16 enters as 2^4. When the line is
+last 32 ratios, and a symbol of the first four enters as 2^4. When the line is
 full and the first reload has been predicted, a running sum of the 32 ratios
 below 384 (three quarters of the predicted response on average) ends the
 search with ``o_lost`` at that symbol's decision, together with
@@ -1419,9 +1435,12 @@ detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
 SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The
 lost check divides each magnitude by ``R`` on a serial divider that starts
-with the timing ratio's division and ends before the correlation, and it
-predicts ``R`` on a second one that starts at a reload's gain step and ends
-well before the next symbol's magnitude. The arrival is added in two halves
+with the timing ratio's division, the projection on a second one that starts
+when the projection is formed, and it predicts ``R`` on a third one that
+starts at a reload's gain step and ends well before the next symbol's
+magnitude. The decision waits for the projection's ratio and two cycles
+more. The first block's sum is added in two halves with the carry registered
+between them. The arrival is added in two halves
 with the carry registered between them. The first path's rake tap is taken
 into a register of the SFD unit a cycle after the final decision, and the
 position and the record's first-path index are formed from that copy, so the
