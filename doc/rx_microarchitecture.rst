@@ -1090,8 +1090,9 @@ arrival and hands the window control its event and the demodulator the
 tracking state. It steers the bank's grid by one sample whenever the path has
 moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
 and it reports a lost preamble when the rake output fades. ``al_rx_sfd``
-runs the symbol sequence, the rake output's detectors and the RMARKER
-arithmetic. ``al_rx_sfd_rake`` forms the rake sums, ``al_rx_sfd_loops`` keeps
+runs the symbol sequence and the rake output's detectors, and
+``al_rx_sfd_time`` the RMARKER arithmetic. ``al_rx_sfd_rake`` forms the rake
+sums, ``al_rx_sfd_loops`` keeps
 the phase and timing loops and the grid, ``al_rx_sfd_rule`` searches the
 polarity pattern, ``al_rx_sfd_lost`` judges a lost preamble,
 ``al_rx_sfd_window_sum`` keeps the window sum and forms its magnitudes, and

@@ -34,6 +34,7 @@ rtl/rx/al_rx_sfd_loops.sv
 rtl/rx/al_rx_sfd_lost.sv
 rtl/rx/al_rx_sfd_rake.sv
 rtl/rx/al_rx_sfd_rule.sv
+rtl/rx/al_rx_sfd_time.sv
 rtl/rx/al_rx_sfd_window_sum.sv
 rtl/rx/al_rx_sfd_window.sv
 rtl/rx/al_rx_sfd.sv

@@ -77,19 +77,13 @@ module al_rx_sfd
 
   // Fixed-point formats
   localparam int PHASE_ACC_W = 24;
-  localparam int PHASE_EXTRA = PHASE_ACC_W - ANGLE_W;
   localparam int DETECT_FRAC = 12;
-  localparam int TAU_FRAC = 20;
   localparam int TAU_W = 32;
-  localparam int TAU_EXTRA = TAU_FRAC - DETECT_FRAC;
   localparam int OFFSET_W = 16;
-  localparam int ERROR_W = 28;
   localparam int RATIO_W = 14;
   localparam int SCALED_W = RATIO_W + TIMING_GAIN_W;
   localparam int RATIO_LOW_W = RATIO_W / 2;
   localparam int DETECT_W = DETECT_FRAC + 4;
-  localparam int UNITS_SHIFT = DETECT_FRAC - 5;
-  localparam int HALF_W = TIME_W / 2;
   localparam int SUM_OFFSET_W = 18;
   localparam int WINDOW_COUNT_W = 12;
   localparam int POWER_W = 2 * H_W + 1 + RAKE_W;
@@ -110,8 +104,6 @@ module al_rx_sfd
   localparam logic signed [Y_W-1:0] Y_LIMIT = Y_W'(1 << (XY_W - 3));
   localparam logic signed [Y_W-1:0] XY_MAX = Y_W'((1 << (XY_W - 1)) - 1);
   localparam logic [SCALED_W-1:0] DETECT_LIMIT = SCALED_W'(2 << DETECT_FRAC);
-  localparam logic signed [ERROR_W-1:0] PEAK_UNITS = ERROR_W'(PULSE_PEAK_UNITS);
-  localparam logic signed [ERROR_W-1:0] UNITS_HALF = ERROR_W'(1 << (UNITS_SHIFT - 1));
   localparam int CFO_DROP = PHASE_ACC_W - CARRIER_PHASE_W;
   localparam logic signed [PHASE_ACC_W-1:0] CFO_HALF = PHASE_ACC_W'(1 << (CFO_DROP - 1));
 
@@ -160,7 +152,6 @@ module al_rx_sfd
   logic        [           Y_W-1:0]          y_abs_im_r;
   logic        [         MAG_W-1:0]          y_mag_r;
   logic        [ TIMING_GAIN_W-1:0]          gain_r;
-  logic        [        TIME_W-1:0]          origin_r;
   logic        [    BANK_TAP_W-1:0]          window_r;
   logic        [SAMPLE_INDEX_W-1:0]          start_r;
   logic                                      norm_fits;
@@ -257,16 +248,6 @@ module al_rx_sfd
   logic                                      lost_r;
   logic                                      grid_stop_r;
   logic        [        RAKE_W-1:0]          fp_rake_r;
-  logic        [    BANK_TAP_W-1:0]          fp_index_r;
-  logic        [        TIME_W-1:0]          arrival_r;
-  logic        [        TIME_W-1:0]          position_r;
-  logic signed [       ERROR_W-1:0]          residual_r;
-  logic signed [       ERROR_W-1:0]          residual_units_r;
-  logic        [        TIME_W-1:0]          small_terms;
-  logic        [        HALF_W+1:0]          low_sum_r;
-  logic        [ TIME_W-HALF_W-1:0]          small_high_r;
-  logic signed [      TIMING_W-1:0]          timing_r;
-  logic signed [       ANGLE_W-1:0]          sfd_phase_r;
 
   // Cheap magnitude from the parts' sizes, larger part plus half the smaller
   function automatic logic [MAG_W-1:0] magnitude(logic [Y_W-1:0] a, logic [Y_W-1:0] b);
@@ -448,8 +429,7 @@ module al_rx_sfd
   end
 
   always_ff @(posedge i_clk) begin
-    y_mag_r  <= magnitude(y_abs_re_r, y_abs_im_r);
-    origin_r <= i_origin_time;
+    y_mag_r <= magnitude(y_abs_re_r, y_abs_im_r);
     if (seq_r == SQ_WAIT && rake_valid) begin
       gain_r <= group_gain_r;
     end
@@ -702,38 +682,30 @@ module al_rx_sfd
     end
   end
 
-  assign small_terms = TIME_W'(residual_units_r);
-
-  // RMARKER: chip 0 of the symbol after the SFD at the first path, where the path is predicted for that
-  // symbol, less the pulse's peak delay. The last candidate is that symbol's base.
-  // The residual reads values that are steady from the decision to the report, so it is formed
-  // every cycle and read in SQ_UNITS.
-  always_ff @(posedge i_clk) begin
-    residual_r <= ERROR_W'(tau >>> TAU_EXTRA) - (ERROR_W'(planned) <<< DETECT_FRAC) - ERROR_W'(final_mean);
-    if (seq_r == SQ_TIME) begin
-      position_r  <= (TIME_W'(cand_start) + TIME_W'(fp_rake_r)) << 5;
-      fp_index_r  <= window_r + BANK_TAP_W'(fp_rake_r);
-      sfd_phase_r <= ANGLE_W'((phase_acc - (step_acc >>> 1)) >>> PHASE_EXTRA);
-    end
-    if (seq_r == SQ_UNITS) begin
-      residual_units_r <= ((residual_r + UNITS_HALF) >>> UNITS_SHIFT) + ERROR_W'(final_fp_frac) - PEAK_UNITS;
-      timing_r <= TIMING_W'(residual_r);
-    end
-
-    // Add the origin, the position and the small terms in two halves, the carry registered between
-    if (seq_r == SQ_LOW) begin
-      low_sum_r  <= (HALF_W + 2)'(origin_r[HALF_W-1:0]) + (HALF_W + 2)'(position_r[HALF_W-1:0])
-          + (HALF_W + 2)'(small_terms[HALF_W-1:0]);
-      small_high_r <= small_terms[TIME_W-1:HALF_W];
-    end
-    if (seq_r == SQ_REPORT) begin
-      arrival_r <= {
-        origin_r[TIME_W-1:HALF_W] + position_r[TIME_W-1:HALF_W] + small_high_r
-                    + (TIME_W - HALF_W)'(low_sum_r[HALF_W+1:HALF_W]),
-        low_sum_r[HALF_W-1:0]
-      };
-    end
-  end
+  // RMARKER arrival, first-path index and the phase handed on
+  al_rx_sfd_time u_time (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_abort      (i_abort),
+      .i_time       (seq_r == SQ_TIME),
+      .i_units      (seq_r == SQ_UNITS),
+      .i_low        (seq_r == SQ_LOW),
+      .i_report     (seq_r == SQ_REPORT),
+      .i_origin_time(i_origin_time),
+      .i_cand_start (cand_start),
+      .i_window     (window_r),
+      .i_fp_rake    (fp_rake_r),
+      .i_tau        (tau),
+      .i_planned    (planned),
+      .i_mean_offset(final_mean),
+      .i_fp_frac    (final_fp_frac),
+      .i_phase_acc  (phase_acc),
+      .i_step_acc   (step_acc),
+      .o_arrival    (o_sfd_arrival),
+      .o_fp_index   (o_sfd_fp_index),
+      .o_phase      (o_sfd_phase),
+      .o_timing     (o_sfd_timing)
+  );
 
   always_ff @(posedge i_clk) begin
     if (start) begin
@@ -757,8 +729,6 @@ module al_rx_sfd
 
   assign o_grid_stop = grid_stop_r;
   assign o_sfd = sfd_r;
-  assign o_sfd_arrival = arrival_r;
-  assign o_sfd_fp_index = fp_index_r;
   assign o_sfd_peak = final_fp_peak;
   assign o_sfd_cfo = CARRIER_PHASE_W'((step_acc + CFO_HALF) >>> CFO_DROP);
   assign o_lost = lost_r;
@@ -766,8 +736,6 @@ module al_rx_sfd
   assign o_cand_start = cand_start;
   assign o_sfd_start = cand_start;
   assign o_sfd_fp_rake = fp_rake_r;
-  assign o_sfd_phase = sfd_phase_r;
-  assign o_sfd_timing = timing_r;
 
 `ifndef SYNTHESIS
   // The scale step adds the products of the quotient it took
