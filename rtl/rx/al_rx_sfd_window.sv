@@ -24,12 +24,12 @@ module al_rx_sfd_window
     input logic [    NOISE_W-1:0] i_noise_multiple,
 
     // Weights of the channel estimate, taken at the load
-    input logic                                 i_load,
-    input logic        [RAKE_TAPS-1:0][H_W-1:0] i_h_re,
-    input logic        [RAKE_TAPS-1:0][H_W-1:0] i_h_im,
-    input logic        [RAKE_TAPS-1:0][D_W-1:0] i_d_re,
-    input logic        [RAKE_TAPS-1:0][D_W-1:0] i_d_im,
-    input logic        [     GAIN_W-1:0]        i_gain,
+    input logic                          i_load,
+    input logic [RAKE_TAPS-1:0][H_W-1:0] i_h_re,
+    input logic [RAKE_TAPS-1:0][H_W-1:0] i_h_im,
+    input logic [RAKE_TAPS-1:0][D_W-1:0] i_d_re,
+    input logic [RAKE_TAPS-1:0][D_W-1:0] i_d_im,
+    input logic [   GAIN_W-1:0]          i_gain,
 
     // Bank results of each rake symbol, taps 0 to 31
     input logic                         i_beat_valid,
@@ -54,13 +54,14 @@ module al_rx_sfd_window
     output logic [RAKE_TAPS-1:0][H_W-1:0] o_h_im,
     output logic [RAKE_TAPS-1:0][D_W-1:0] o_d_re,
     output logic [RAKE_TAPS-1:0][D_W-1:0] o_d_im,
-    output logic [     GAIN_W-1:0]        o_gain,
+    output logic [   GAIN_W-1:0]          o_gain,
     output logic                          o_reloading,
 
-    // Power and scale of reloaded weights, for the predicted rake response
-    output logic                          o_reference,
-    output logic [2*H_W+RAKE_W:0]         o_power,
-    output logic [                   4:0] o_shift,
+    // Power of reloaded weights on the summed path, the noise floor's part taken out, and their
+    // scale, for the predicted rake response
+    output logic                  o_reference,
+    output logic [2*H_W+RAKE_W:0] o_power,
+    output logic [           4:0] o_shift,
 
     // Every weight load once more as a stream, the final one flagged
     output logic                       o_cir_valid,
@@ -91,6 +92,9 @@ module al_rx_sfd_window
   localparam int GAIN_FRAC = 12;
   localparam int GAIN_NUM_W = PH_W + 2 + GAIN_FRAC;
   localparam int OFFSET_SUM_W = OFFSET_W + COUNT_W;
+  localparam int FLOOR_FRAC = 4;
+  localparam int FLOOR_H_W = 16;
+  localparam int NOISE_PW_W = 2 * FLOOR_H_W + RAKE_W + 1;
   localparam int MEAN_Q_W = OFFSET_W;
   localparam int LAST_PASS = RAKE_TAPS;
   localparam logic [3:0] THRESHOLD_READY = 4'(THRESHOLD_W);
@@ -123,7 +127,8 @@ module al_rx_sfd_window
     round_half = (SUM_W + 1)'(value) + half;
   endfunction
 
-  function automatic logic signed [H_W-1:0] scale(logic signed [SUM_W:0] value, logic [SHIFT_W-1:0] shift);
+  function automatic logic signed [H_W-1:0] scale(logic signed [SUM_W:0] value,
+                                                  logic [SHIFT_W-1:0] shift);
     logic signed [SUM_W:0] shifted;
     shifted = value >>> shift;
     if (shifted > (SUM_W + 1)'(H_MAX)) begin
@@ -135,127 +140,133 @@ module al_rx_sfd_window
     end
   endfunction
 
-  state_e                                 state_r;
-  state_e                                 state_nxt;
-  logic        [  THRESHOLD_W-1:0]        fp_threshold_r;
-  logic        [      NOISE_W-1:0]        noise_multiple_r;
+  state_e                              state_r;
+  state_e                              state_nxt;
+  logic        [      THRESHOLD_W-1:0] fp_threshold_r;
+  logic        [          NOISE_W-1:0] noise_multiple_r;
 
   // Count and offsets of the summed symbols
-  logic        [      COUNT_W-1:0]        count_r;
-  logic signed [ OFFSET_SUM_W-1:0]        offset_sum_r;
-  logic signed [     OFFSET_W-1:0]        add_offset_r;
-  logic                                   add_first_r;
-  logic                                   final_r;
+  logic        [          COUNT_W-1:0] count_r;
+  logic signed [     OFFSET_SUM_W-1:0] offset_sum_r;
+  logic signed [         OFFSET_W-1:0] add_offset_r;
+  logic                                add_first_r;
+  logic                                final_r;
 
   // Window sum results and the magnitudes
-  logic                                   mag_valid;
-  logic        [       RAKE_W-1:0]        mag_tap;
-  logic        [        MAG_W-1:0]        mag_new;
-  logic        [        MAG_W-1:0]        mag_r         [RAKE_TAPS];
-  logic                                   pass_done;
-  logic        [        MAG_W-1:0]        max_mag;
-  logic        [       RAKE_W-1:0]        max_tap;
-  logic        [        SUM_W-1:0]        largest;
-  logic        [  FLOOR_SUM_W-1:0]        floor_sum;
-  sum_t                                   read_re;
-  sum_t                                   read_im;
-  logic        [      COUNT_W-1:0]        reloads_r;
+  logic                                mag_valid;
+  logic        [           RAKE_W-1:0] mag_tap;
+  logic        [            MAG_W-1:0] mag_new;
+  logic        [            MAG_W-1:0] mag_r            [RAKE_TAPS];
+  logic                                pass_done;
+  logic        [            MAG_W-1:0] max_mag;
+  logic        [           RAKE_W-1:0] max_tap;
+  logic        [            SUM_W-1:0] largest;
+  logic        [      FLOOR_SUM_W-1:0] floor_sum;
+  sum_t                                read_re;
+  sum_t                                read_im;
+  logic        [          COUNT_W-1:0] reloads_r;
 
   // Thresholds and the weights' scale
-  logic        [        MAG_W-1:0]        floor_r;
-  logic        [      SHIFT_W-1:0]        shift_r;
-  logic        [              3:0]        settle_r;
-  logic        [MAG_W+THRESHOLD_W-1:0]    fraction_acc_r;
-  logic        [  MAG_W+NOISE_W-1:0]      noise_acc_r;
-  logic        [        MAG_W-1:0]        fraction_t_r;
-  logic        [    NOISE_T_W-1:0]        noise_t_r;
-  logic                                   reload_due;
+  logic        [            MAG_W-1:0] floor_r;
+  logic        [          SHIFT_W-1:0] shift_r;
+  logic        [                  3:0] settle_r;
+  logic        [MAG_W+THRESHOLD_W-1:0] fraction_acc_r;
+  logic        [    MAG_W+NOISE_W-1:0] noise_acc_r;
+  logic        [            MAG_W-1:0] fraction_t_r;
+  logic        [        NOISE_T_W-1:0] noise_t_r;
+  logic                                reload_due;
 
   // Reload pass: read, weight, difference, squares, powers
-  logic                                   q_run_r;
-  logic        [       RAKE_W:0]          q_issue_r;
-  logic                                   q1_valid_r;
-  logic        [       RAKE_W:0]          q1_pos_r;
-  logic signed [        SUM_W:0]          q1_re_r;
-  logic signed [        SUM_W:0]          q1_im_r;
-  logic                                   q1_keep_r;
-  logic                                   q2_valid_r;
-  logic        [       RAKE_W:0]          q2_pos_r;
-  logic signed [          H_W-1:0]        h_cur_re_r;
-  logic signed [          H_W-1:0]        h_cur_im_r;
-  logic signed [          H_W-1:0]        h_prev_re_r;
-  logic signed [          H_W-1:0]        h_prev_im_r;
-  logic signed [          H_W-1:0]        h_prev2_re_r;
-  logic signed [          H_W-1:0]        h_prev2_im_r;
-  logic                                   q3_valid_r;
-  logic        [       RAKE_W:0]          q3_pos_r;
-  logic signed [          D_W-1:0]        d_new_re_r;
-  logic signed [          D_W-1:0]        d_new_im_r;
-  logic        [     SQUARE_W-1:0]        sq_h_re_r;
-  logic        [     SQUARE_W-1:0]        sq_h_im_r;
-  logic                                   q4_valid_r;
-  logic                                   q4_last_r;
-  logic        [     SQUARE_W-1:0]        sq_d_re_r;
-  logic        [     SQUARE_W-1:0]        sq_d_im_r;
-  logic                                   q5_valid_r;
-  logic                                   q5_last_r;
-  logic        [         PH_W-1:0]        power_h_r;
-  logic        [         PD_W-1:0]        power_d_r;
-  logic                                   q_done_r;
-  logic                                   q_seen_r;
+  logic                                q_run_r;
+  logic        [             RAKE_W:0] q_issue_r;
+  logic                                q1_valid_r;
+  logic        [             RAKE_W:0] q1_pos_r;
+  logic signed [              SUM_W:0] q1_re_r;
+  logic signed [              SUM_W:0] q1_im_r;
+  logic                                q1_keep_r;
+  logic                                q2_valid_r;
+  logic        [             RAKE_W:0] q2_pos_r;
+  logic signed [              H_W-1:0] h_cur_re_r;
+  logic signed [              H_W-1:0] h_cur_im_r;
+  logic signed [              H_W-1:0] h_prev_re_r;
+  logic signed [              H_W-1:0] h_prev_im_r;
+  logic signed [              H_W-1:0] h_prev2_re_r;
+  logic signed [              H_W-1:0] h_prev2_im_r;
+  logic                                q3_valid_r;
+  logic        [             RAKE_W:0] q3_pos_r;
+  logic signed [              D_W-1:0] d_new_re_r;
+  logic signed [              D_W-1:0] d_new_im_r;
+  logic        [         SQUARE_W-1:0] sq_h_re_r;
+  logic        [         SQUARE_W-1:0] sq_h_im_r;
+  logic                                q4_valid_r;
+  logic                                q4_last_r;
+  logic        [         SQUARE_W-1:0] sq_d_re_r;
+  logic        [         SQUARE_W-1:0] sq_d_im_r;
+  logic                                q5_valid_r;
+  logic                                q5_last_r;
+  logic        [             PH_W-1:0] power_h_r;
+  logic        [             RAKE_W:0] keep_count_r;
+  logic        [        FLOOR_H_W-1:0] floor_h_r;
+  logic        [      2*FLOOR_H_W-1:0] floor_square_r;
+  logic        [       NOISE_PW_W-1:0] noise_power_r;
+  logic        [             PH_W-1:0] response_r;
+  logic                                reference_r;
+  logic        [             PD_W-1:0] power_d_r;
+  logic                                q_done_r;
+  logic                                q_seen_r;
 
   // Weights in use
-  logic signed [          H_W-1:0]        h_re_r        [RAKE_TAPS];
-  logic signed [          H_W-1:0]        h_im_r        [RAKE_TAPS];
-  logic signed [          D_W-1:0]        d_re_r        [RAKE_TAPS];
-  logic signed [          D_W-1:0]        d_im_r        [RAKE_TAPS];
-  logic        [       GAIN_W-1:0]        gain_r;
+  logic signed [              H_W-1:0] h_re_r           [RAKE_TAPS];
+  logic signed [              H_W-1:0] h_im_r           [RAKE_TAPS];
+  logic signed [              D_W-1:0] d_re_r           [RAKE_TAPS];
+  logic signed [              D_W-1:0] d_im_r           [RAKE_TAPS];
+  logic        [           GAIN_W-1:0] gain_r;
 
   // Dividers: gain or fraction, mean offset, peak
-  logic                                   div_a_start;
-  logic        [   GAIN_NUM_W-1:0]        div_a_num_r;
-  logic        [         PD_W-1:0]        div_a_den_r;
-  logic                                   div_a_busy;
-  logic                                   div_a_done;
-  logic        [       GAIN_W-1:0]        div_a_quotient;
-  logic                                   div_a_saturated;
-  logic                                   div_b_start;
-  logic                                   div_b_busy;
-  logic                                   div_b_done;
-  logic        [     MEAN_Q_W-1:0]        div_b_quotient;
-  logic                                   div_b_saturated;
-  logic                                   div_c_start;
-  logic                                   div_c_busy;
-  logic                                   div_c_done;
-  logic        [       PEAK_W-1:0]        div_c_quotient;
-  logic                                   div_c_saturated;
+  logic                                div_a_start;
+  logic        [       GAIN_NUM_W-1:0] div_a_num_r;
+  logic        [             PD_W-1:0] div_a_den_r;
+  logic                                div_a_busy;
+  logic                                div_a_done;
+  logic        [           GAIN_W-1:0] div_a_quotient;
+  logic                                div_a_saturated;
+  logic                                div_b_start;
+  logic                                div_b_busy;
+  logic                                div_b_done;
+  logic        [         MEAN_Q_W-1:0] div_b_quotient;
+  logic                                div_b_saturated;
+  logic                                div_c_start;
+  logic                                div_c_busy;
+  logic                                div_c_done;
+  logic        [           PEAK_W-1:0] div_c_quotient;
+  logic                                div_c_saturated;
 
   // Final decision
-  logic        [              3:0]        f_step_r;
-  logic        [    RAKE_TAPS-1:0]        qualify_r;
-  logic        [       RAKE_W-1:0]        first;
-  logic        [       RAKE_W-1:0]        fp_r;
-  logic        [        MAG_W-1:0]        left_r;
-  logic        [        MAG_W-1:0]        centre_r;
-  logic        [        MAG_W-1:0]        right_r;
-  logic        [      MAG_W+1:0]          curve_r;
-  logic                                   slope_negative_r;
-  logic        [        MAG_W-1:0]        slope_r;
-  logic                                   flat_r;
-  logic                                   frac_pending_r;
-  logic                                   mean_pending_r;
-  logic                                   peak_pending_r;
-  logic                                   mean_negative_r;
-  logic signed [       FRAC_W-1:0]        fp_frac_r;
-  logic signed [     OFFSET_W-1:0]        mean_r;
-  logic        [       PEAK_W-1:0]        fp_peak_r;
-  logic                                   final_done_r;
+  logic        [                  3:0] f_step_r;
+  logic        [        RAKE_TAPS-1:0] qualify_r;
+  logic        [           RAKE_W-1:0] first;
+  logic        [           RAKE_W-1:0] fp_r;
+  logic        [            MAG_W-1:0] left_r;
+  logic        [            MAG_W-1:0] centre_r;
+  logic        [            MAG_W-1:0] right_r;
+  logic        [            MAG_W+1:0] curve_r;
+  logic                                slope_negative_r;
+  logic        [            MAG_W-1:0] slope_r;
+  logic                                flat_r;
+  logic                                frac_pending_r;
+  logic                                mean_pending_r;
+  logic                                peak_pending_r;
+  logic                                mean_negative_r;
+  logic signed [           FRAC_W-1:0] fp_frac_r;
+  logic signed [         OFFSET_W-1:0] mean_r;
+  logic        [           PEAK_W-1:0] fp_peak_r;
+  logic                                final_done_r;
 
   // Stream of the weights
-  logic                                   stream_r;
-  logic                                   stream_final_r;
-  logic        [       RAKE_W-1:0]        stream_tap_r;
-  logic                                   stream_start;
+  logic                                stream_r;
+  logic                                stream_final_r;
+  logic        [           RAKE_W-1:0] stream_tap_r;
+  logic                                stream_start;
 
   // Next state
   always_comb begin
@@ -459,11 +470,46 @@ module al_rx_sfd_window
   always_ff @(posedge i_clk) begin
     logic in_window;
     in_window = !q_issue_r[RAKE_W];
-    q1_pos_r  <= q_issue_r;
-    q1_re_r   <= in_window ? round_half(read_re, shift_r) : '0;
-    q1_im_r   <= in_window ? round_half(read_im, shift_r) : '0;
+    q1_pos_r <= q_issue_r;
+    q1_re_r <= in_window ? round_half(read_re, shift_r) : '0;
+    q1_im_r <= in_window ? round_half(read_im, shift_r) : '0;
     q1_keep_r <= in_window && (NOISE_T_W'(mag_r[RAKE_W'(q_issue_r)]) >= noise_t_r
         || RAKE_W'(q_issue_r) == max_tap);
+  end
+
+  // Noise power that the kept taps carry in weight units, 4/pi times the floor's square per tap, with
+  // the floor in weight units and 4 fractional bits. The floor and scale are steady from the settle
+  // step, and the count is final when the pass ends.
+  always_ff @(posedge i_clk) begin
+    logic [MAG_W+FLOOR_FRAC-1:0] floor_scaled;
+    floor_scaled = (MAG_W + FLOOR_FRAC)'(floor_r) << FLOOR_FRAC >> shift_r;
+    floor_h_r      <= (floor_scaled >> FLOOR_H_W) != '0 ? '1 : FLOOR_H_W'(floor_scaled);
+    floor_square_r <= floor_h_r * floor_h_r;
+    if (state_r == ST_THRESH) begin
+      keep_count_r <= '0;
+    end else if (q1_valid_r && q1_keep_r) begin
+      keep_count_r <= keep_count_r + 1'b1;
+    end
+    if (state_r == ST_PREP) begin
+      noise_power_r <= NOISE_PW_W'(floor_square_r) * NOISE_PW_W'(keep_count_r);
+    end
+  end
+
+  // Response power of the new weights to the summed path, the weights' power less that noise
+  always_ff @(posedge i_clk) begin
+    logic [NOISE_PW_W-1:0] noise;
+    noise = (noise_power_r + (noise_power_r >> 2) + (noise_power_r >> 6)) >> (2 * FLOOR_FRAC);
+    if (state_r == ST_DIVIDE) begin
+      response_r <= (NOISE_PW_W'(power_h_r) > noise) ? PH_W'(NOISE_PW_W'(power_h_r) - noise) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      reference_r <= 1'b0;
+    end else begin
+      reference_r <= state_r == ST_DIVIDE;
+    end
   end
 
   // Weight of the tap, then the difference of its neighbours and the squares
@@ -474,8 +520,8 @@ module al_rx_sfd_window
     weight_im = q1_keep_r ? scale(q1_im_r, shift_r) : '0;
     q2_pos_r <= q1_pos_r;
     if (state_r == ST_THRESH) begin
-      h_cur_re_r <= '0;
-      h_cur_im_r <= '0;
+      h_cur_re_r  <= '0;
+      h_cur_im_r  <= '0;
       h_prev_re_r <= '0;
       h_prev_im_r <= '0;
     end else if (q1_valid_r) begin
@@ -529,8 +575,8 @@ module al_rx_sfd_window
         h_im_r[RAKE_W'(q2_pos_r)] <= h_cur_im_r;
       end
       if (q3_valid_r && q3_pos_r != '0) begin
-        d_re_r[RAKE_W'(q3_pos_r - 1'b1)] <= d_new_re_r;
-        d_im_r[RAKE_W'(q3_pos_r - 1'b1)] <= d_new_im_r;
+        d_re_r[RAKE_W'(q3_pos_r-1'b1)] <= d_new_re_r;
+        d_im_r[RAKE_W'(q3_pos_r-1'b1)] <= d_new_im_r;
       end
     end
   end
@@ -588,7 +634,7 @@ module al_rx_sfd_window
       logic [MAG_W-1:0] earlier;
       logic [MAG_W-1:0] later;
       earlier = (k == 0) ? '0 : mag_r[(k+RAKE_TAPS-1)%RAKE_TAPS];
-      later = (k == RAKE_TAPS - 1) ? '0 : mag_r[(k+1)%RAKE_TAPS];
+      later   = (k == RAKE_TAPS - 1) ? '0 : mag_r[(k+1)%RAKE_TAPS];
       qualify_r[k] <= mag_r[k] > earlier && mag_r[k] >= later && mag_r[k] >= fraction_t_r
           && NOISE_T_W'(mag_r[k]) >= noise_t_r;
     end
@@ -613,10 +659,10 @@ module al_rx_sfd_window
       right_r  <= (fp_r == LAST_TAP) ? '0 : mag_r[fp_r+1'b1];
     end
     if (state_r == ST_FINAL && f_step_r == 4'd3) begin
-      curve_r          <= ((MAG_W + 2)'(centre_r) << 1) - (MAG_W + 2)'(left_r) - (MAG_W + 2)'(right_r);
+      curve_r <= ((MAG_W + 2)'(centre_r) << 1) - (MAG_W + 2)'(left_r) - (MAG_W + 2)'(right_r);
       slope_negative_r <= right_r < left_r;
-      slope_r          <= (right_r < left_r) ? left_r - right_r : right_r - left_r;
-      flat_r           <= ((MAG_W + 2)'(centre_r) << 1) == (MAG_W + 2)'(left_r) + (MAG_W + 2)'(right_r);
+      slope_r <= (right_r < left_r) ? left_r - right_r : right_r - left_r;
+      flat_r <= ((MAG_W + 2)'(centre_r) << 1) == (MAG_W + 2)'(left_r) + (MAG_W + 2)'(right_r);
     end
   end
 
@@ -659,15 +705,15 @@ module al_rx_sfd_window
       .DEN_W(COUNT_W),
       .QUO_W(MEAN_Q_W)
   ) u_div_b (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_abort    (i_abort),
-      .i_start    (div_b_start),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_abort(i_abort),
+      .i_start(div_b_start),
       .i_num      (offset_sum_r[OFFSET_SUM_W-1] ? OFFSET_SUM_W'(-offset_sum_r) : OFFSET_SUM_W'(offset_sum_r)),
-      .i_den      (count_r),
-      .o_busy     (div_b_busy),
-      .o_done     (div_b_done),
-      .o_quotient (div_b_quotient),
+      .i_den(count_r),
+      .o_busy(div_b_busy),
+      .o_done(div_b_done),
+      .o_quotient(div_b_quotient),
       .o_saturated(div_b_saturated)
   );
 
@@ -734,8 +780,8 @@ module al_rx_sfd_window
 
   assign o_gain = gain_r;
   assign o_reloading = q_run_r || q1_valid_r || q2_valid_r || q3_valid_r || q4_valid_r;
-  assign o_reference = state_r == ST_PREP;
-  assign o_power = power_h_r;
+  assign o_reference = reference_r;
+  assign o_power = response_r;
   assign o_shift = shift_r;
   assign o_cir_valid = stream_r;
   assign o_cir_final = stream_final_r;
