@@ -659,7 +659,6 @@ module al_rx_sfd
       .i_power          (reference_power),
       .i_shift          (reference_shift),
       .i_count          (window_count),
-      .i_measure        (div_start),
       .i_mag            (y_mag_r),
       .i_push           (seq_r == SQ_ERROR),
       .i_project        (seq_r == SQ_PROJECT && cordic_done),

@@ -1,14 +1,13 @@
-// Lost-preamble check on the rake magnitudes
+// Lost-preamble check on the rake outputs
 
 module al_rx_sfd_lost #(
-    parameter int MAG_W = 35,
-    parameter int POWER_W = 30,
-    parameter int SHIFT_W = 5,
-    parameter int COUNT_W = 12,
-    parameter int PROJECTION_W = 22,
-    parameter int NORM_W = 6,
-    localparam int RATIO_W = 6,
-    localparam int COHERENT_W = 9
+    parameter  int MAG_W        = 35,
+    parameter  int POWER_W      = 30,
+    parameter  int SHIFT_W      = 5,
+    parameter  int COUNT_W      = 12,
+    parameter  int PROJECTION_W = 22,
+    parameter  int NORM_W       = 6,
+    localparam int COHERENT_W   = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,18 +16,17 @@ module al_rx_sfd_lost #(
     // Window start
     input logic i_clear,
 
-    // Weights reloaded from the window sum: their power, scale and the sum's count
+    // Weights reloaded from the window sum: their response power, scale and the sum's count
     input logic               i_reload,
     input logic [POWER_W-1:0] i_power,
     input logic [SHIFT_W-1:0] i_shift,
     input logic [COUNT_W-1:0] i_count,
 
-    // Rake magnitude of the symbol in hand, then its push and the judgement
-    input logic             i_measure,
-    input logic [MAG_W-1:0] i_mag,
+    // Rake magnitude of the symbol in hand at its push
     input logic             i_push,
+    input logic [MAG_W-1:0] i_mag,
 
-    // Projection of the symbol on its phase and its halvings, for its coherent ratio
+    // Projection of the symbol on its phase and its halvings
     input logic                           i_project,
     input logic signed [PROJECTION_W-1:0] i_projection,
     input logic        [      NORM_W-1:0] i_norm,
@@ -40,12 +38,13 @@ module al_rx_sfd_lost #(
     output logic signed [COHERENT_W-1:0] o_coherent
 );
 
-  // Ratios of each magnitude to the response predicted for its weights, with 4 fractional bits
+  // Coherent ratios with 4 fractional bits, a symbol at the predicted response reading the CORDIC
+  // gain, 1.647 x 16
   localparam int RATIO_FRAC = 4;
+  localparam int SIZE_W = COHERENT_W - 1;
   localparam int WINDOW = 32;
   localparam int FIRST_BLOCK = 16;
-  localparam int WINDOW_W = $clog2(WINDOW);
-  localparam int RUN_W = RATIO_W + WINDOW_W;
+  localparam int RUN_W = SIZE_W + $clog2(WINDOW);
   localparam int SEEN_W = $clog2(WINDOW + 1);
   localparam int MAX_SHIFT = 16;
   localparam int NUM_W = POWER_W + MAX_SHIFT;
@@ -54,28 +53,27 @@ module al_rx_sfd_lost #(
   localparam int MAX_NORM = 18;
   localparam int COHERENT_NUM_W = PROJECTION_W + MAX_NORM + RATIO_FRAC;
 
-  // Lost below 3/4 of the predicted response, summed over the window
-  localparam logic [RUN_W-1:0] LOST_LIMIT = RUN_W'(WINDOW * 3 * (1 << RATIO_FRAC) / 4);
-  localparam logic [RATIO_W-1:0] RATIO_ONE = RATIO_W'(1 << RATIO_FRAC);
+  // Lost below half of the predicted response, summed over the window
+  localparam logic [SIZE_W-1:0] SIZE_ONE = SIZE_W'(26);
+  localparam logic [RUN_W-1:0] LOST_LIMIT = RUN_W'(WINDOW * 26 / 2);
 
-  logic [     RATIO_W-1:0] ratio_r             [WINDOW];
+  logic [      SIZE_W-1:0] size_r              [WINDOW];
   logic [       RUN_W-1:0] run_r;
   logic [      SEEN_W-1:0] seen_r;
+  logic [      SEEN_W-1:0] line_r;
   logic                    judged_r;
   logic [       MAG_W-1:0] reference_r;
   logic                    reference_valid_r;
   logic                    first_done_r;
   logic                    first_mean_r;
-  logic                    first_add_r;
-  logic [       MAG_W-1:0] first_mag_r;
-  logic                    first_high_r;
   logic                    first_ready_r;
+  logic                    first_add_r;
+  logic                    first_high_r;
+  logic [       MAG_W-1:0] first_mag_r;
   logic [   FIRST_LOW_W:0] first_low_r;
-  logic [             1:0] coherent_recent_r;
   logic [             2:0] first_shift_r;
   logic [ FIRST_SUM_W-1:0] first_sum_r;
-  logic                    ratio_ready_r;
-  logic [     RATIO_W-1:0] ratio_hold_r;
+  logic [             1:0] coherent_recent_r;
 
   // Predicted response of reloaded weights, the power times the scale over the count
   logic                    predict_start;
@@ -88,18 +86,13 @@ module al_rx_sfd_lost #(
   logic                    coherent_start;
   logic                    coherent_busy;
   logic                    coherent_done;
-  logic [  COHERENT_W-2:0] coherent_quotient;
+  logic [      SIZE_W-1:0] coherent_quotient;
   logic                    coherent_saturated;
   logic                    coherent_negative_r;
   logic                    coherent_judged_r;
   logic [PROJECTION_W-1:0] projection_size;
-
-  // Ratio of the symbol's magnitude to the reference
-  logic                    ratio_start;
-  logic                    ratio_busy;
-  logic                    ratio_done;
-  logic [     RATIO_W-1:0] ratio_quotient;
-  logic                    ratio_saturated;
+  logic [      SIZE_W-1:0] size;
+  logic                    line_push;
 
   assign predict_start = i_reload;
 
@@ -135,7 +128,7 @@ module al_rx_sfd_lost #(
     end else if (first_high_r) begin
       first_sum_r <= {
         first_sum_r[FIRST_SUM_W-1:FIRST_LOW_W] + mag_wide[FIRST_SUM_W-1:FIRST_LOW_W]
-                      + (FIRST_SUM_W - FIRST_LOW_W)'(first_low_r[FIRST_LOW_W]),
+            + (FIRST_SUM_W - FIRST_LOW_W)'(first_low_r[FIRST_LOW_W]),
         first_low_r[FIRST_LOW_W-1:0]
       };
     end
@@ -149,7 +142,7 @@ module al_rx_sfd_lost #(
       reference_valid_r <= 1'b0;
       judged_r          <= 1'b0;
     end else begin
-      first_mean_r  <= i_push && (seen_r == SEEN_W'(3) || seen_r == SEEN_W'(7)
+      first_mean_r <= i_push && (seen_r == SEEN_W'(3) || seen_r == SEEN_W'(7)
           || seen_r == SEEN_W'(FIRST_BLOCK - 1));
       first_ready_r <= first_mean_r;
       first_done_r <= first_ready_r;
@@ -176,41 +169,15 @@ module al_rx_sfd_lost #(
     end
   end
 
-  // Divide the magnitude by the reference. A symbol of the first four counts as one.
-  assign ratio_start = i_measure && reference_valid_r;
-
-  al_rx_chest_divider #(
-      .NUM_W(MAG_W + RATIO_FRAC),
-      .DEN_W(MAG_W),
-      .QUO_W(RATIO_W)
-  ) u_ratio (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_abort    (i_abort),
-      .i_start    (ratio_start),
-      .i_num      ({i_mag, RATIO_FRAC'(0)}),
-      .i_den      (reference_r),
-      .o_busy     (ratio_busy),
-      .o_done     (ratio_done),
-      .o_quotient (ratio_quotient),
-      .o_saturated(ratio_saturated)
-  );
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_abort || i_measure) begin
-      ratio_ready_r <= 1'b0;
-    end else if (ratio_done) begin
-      ratio_ready_r <= 1'b1;
+    if (i_clear) begin
+      seen_r <= '0;
+    end else if (i_push && seen_r != SEEN_W'(WINDOW)) begin
+      seen_r <= seen_r + 1'b1;
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (ratio_done) begin
-      ratio_hold_r <= ratio_saturated ? '1 : ratio_quotient;
-    end
-  end
-
-  // Divide the projection, undone of its halvings, by the same reference
+  // Divide the projection, undone of its halvings, by the reference
   assign coherent_start = i_project && reference_valid_r;
   assign projection_size = i_projection[PROJECTION_W-1] ? PROJECTION_W'(-i_projection)
       : PROJECTION_W'(i_projection);
@@ -218,7 +185,7 @@ module al_rx_sfd_lost #(
   al_rx_chest_divider #(
       .NUM_W(COHERENT_NUM_W),
       .DEN_W(MAG_W),
-      .QUO_W(COHERENT_W - 1)
+      .QUO_W(SIZE_W)
   ) u_coherent (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -239,17 +206,19 @@ module al_rx_sfd_lost #(
     end
   end
 
-  // Keep the last 32 ratios and their running sum
+  // Keep the sizes of the last 32 coherent ratios and their running sum. A symbol without a
+  // reference counts as the predicted response.
+  assign size = coherent_saturated ? '1 : coherent_quotient;
+  assign line_push = o_coherent_valid;
+
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
-      seen_r <= '0;
+      line_r <= '0;
       run_r  <= '0;
-    end else if (i_push) begin
-      logic [RATIO_W-1:0] value;
-      value = ratio_ready_r ? ratio_hold_r : RATIO_ONE;
-      run_r <= run_r + RUN_W'(value) - RUN_W'(ratio_r[WINDOW-1]);
-      if (seen_r != SEEN_W'(WINDOW)) begin
-        seen_r <= seen_r + 1'b1;
+    end else if (line_push) begin
+      run_r <= run_r + RUN_W'(coherent_done ? size : SIZE_ONE) - RUN_W'(size_r[WINDOW-1]);
+      if (line_r != SEEN_W'(WINDOW)) begin
+        line_r <= line_r + 1'b1;
       end
     end
   end
@@ -257,17 +226,16 @@ module al_rx_sfd_lost #(
   always_ff @(posedge i_clk) begin
     if (i_clear) begin
       for (int k = 0; k < WINDOW; k++) begin
-        ratio_r[k] <= '0;
+        size_r[k] <= '0;
       end
-    end else if (i_push) begin
-      ratio_r[0] <= ratio_ready_r ? ratio_hold_r : RATIO_ONE;
+    end else if (line_push) begin
+      size_r[0] <= coherent_done ? size : SIZE_ONE;
       for (int k = 1; k < WINDOW; k++) begin
-        ratio_r[k] <= ratio_r[k-1];
+        size_r[k] <= size_r[k-1];
       end
     end
   end
 
-  // Judge from the first prediction on, over a full window
   // Hold the decision for two cycles after a coherent ratio, while the pattern registers its sum
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
@@ -277,37 +245,27 @@ module al_rx_sfd_lost #(
     end
   end
 
-  assign o_ready = !ratio_busy && !predict_busy && !coherent_busy && !coherent_done && coherent_recent_r == '0;
+  // Judge from the first prediction on, over a full window
+  assign o_ready = !predict_busy && !coherent_busy && !coherent_done && coherent_recent_r == '0;
+  assign o_lost = judged_r && line_r == SEEN_W'(WINDOW) && run_r < LOST_LIMIT;
   assign o_coherent_valid = coherent_done || (i_project && !reference_valid_r);
   assign o_coherent_judged = coherent_done && coherent_judged_r;
-  assign o_coherent = !coherent_done ? '0
-      : coherent_negative_r ? -COHERENT_W'(coherent_saturated ? '1 : coherent_quotient)
-      : COHERENT_W'(coherent_saturated ? '1 : coherent_quotient);
-  assign o_lost = judged_r && seen_r == SEEN_W'(WINDOW) && run_r < LOST_LIMIT;
+  assign o_coherent = !coherent_done ? '0 : coherent_negative_r ? -COHERENT_W'(size) : COHERENT_W'(size);
 
 `ifndef SYNTHESIS
   // The dividers are free when started
   a_predict_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) predict_start |-> !predict_busy);
-  a_ratio_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ratio_start |-> !ratio_busy);
+  a_coherent_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) coherent_start |-> !coherent_busy);
 
   // A reference never waits on a prediction when a ratio starts
   a_reference_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) ratio_start |-> !predict_busy);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) coherent_start |-> !predict_busy);
 
-  // Every ratio of the reference period is formed before its push
-  a_ratio_before_push :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   i_push && reference_valid_r |-> ratio_ready_r);
-
-  // The coherent ratio's divider is free when started, and the halvings fit its numerator
-  a_coherent_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) coherent_start |-> !coherent_busy);
+  // The halvings and the scale fit their numerators
   a_norm_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_project |-> i_norm <= NORM_W'(MAX_NORM));
-
-  // The scale stays inside the prediction's numerator
   a_shift_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) i_reload |-> i_shift <= SHIFT_W'(MAX_SHIFT));
 `endif
