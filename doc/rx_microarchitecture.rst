@@ -1312,7 +1312,8 @@ The response test compares the nine symbols with the response predicted for
 the weights that raked them (section Lost preamble), which noise after a cut
 of the air seldom reaches. For each symbol the lost check divides
 ``|x| 2^n``, the projection undone of its halvings, by that symbol's
-reference ``R`` and keeps ``r = sign(x) min(floor(|x| 2^(n+4) / R), 255)``.
+reference ``R`` (section Lost preamble) and keeps
+``r = sign(x) min(floor(|x| 2^(n+4) / R), 255)``.
 Once the last nine symbols all had a reference, the test asks
 
 ``sum over j of t[j] r[j] >= 118``,
@@ -1392,31 +1393,40 @@ Lost preamble
 ~~~~~~~~~~~~~
 
 The lost-preamble check (``al_rx_sfd_lost``) judges every rake symbol's
-magnitude ``mag(y)`` against a reference ``R`` for the weights that raked it,
-so that a reload, which scales the weights, never shifts the judgement. At
-each reload the window unit hands over ``P_h``, the sum of ``|h[j]|^2`` of
-the new weights, their scale ``s`` and the count ``n``. The new weights'
-response to the summed path is then predicted without a further symbol as
+output against a reference ``R`` for the weights that raked it, so that a
+reload, which scales the weights, never shifts the judgement. At each reload
+the window unit hands over the new weights' response power ``P_r``, their
+scale ``s`` and the count ``n``. ``P_r`` is the sum of ``|h[j]|^2`` less the
+part that the noise floor puts on the kept taps, ``1.27 k (16 F / 2^s)^2 /
+2^8`` for ``k`` kept taps (4/pi times the floor's square, the floor in weight
+units with 4 fractional bits), floored at 0. The new weights' response to the
+summed path is then predicted without a further symbol as
 
-``R = floor(P_h 2^s / n)``,
+``R = floor(P_r 2^s / n)``,
 
 because ``h[j]`` is ``S[j] / 2^s`` on every kept tap and ``S[j] / n`` is the
 mean of a symbol's correlation. For the estimate's weights, before the first
 reload, ``R`` is the mean ``mag(y)`` of the first 4 rake symbols, then of the
-first 8 and then of the first 16, each taken after its last symbol. Each
-symbol's ratio ``mag(y) 2^4 / R``, saturated to 6 bits, enters a line of the
-last 32 ratios, and a symbol of the first four enters as 2^4. When the line is
-full and the first reload has been predicted, a running sum of the 32 ratios
-below 384 (three quarters of the predicted response on average) ends the
-search with ``o_lost`` at that symbol's decision, together with
-``o_grid_stop``. The SFD limit itself is counted by the window control.
+first 8 and then of the first 16, each taken after its last symbol.
 
-After a cut the ratios fall to the share of the response that noise alone
-gives, which is largest at the lowest level, so a cut is judged once somewhat
-more than half of the line holds symbols after it. Note that a
-cut before the first reload dilutes the window sum, so ``R`` predicts less
-than the path's true response, and the noise after such a cut can stay above
-the limit until later reloads lower it further.
+Each symbol's coherent ratio ``r`` (section SFD rule and candidates), the
+projection on the loop's phase over ``R``, is formed once ``R`` exists, and
+its size enters a line of the last 32. A symbol before the first ``R``
+enters as 26, the ratio of a symbol at the predicted response. When the line
+is full and the first reload has been predicted, a running sum below 416
+(half the predicted response on average) ends the search with ``o_lost`` at
+that symbol's decision, together with ``o_grid_stop``. The SFD limit itself
+is counted by the window control. The projection is used rather than the
+magnitude because noise alone projects to a small share of the response,
+while its magnitude at Eb/N0 8 dB in the hardest mode comes close to that of
+a weak rake output. A loop that has lost the phase also reads as a lost
+preamble, whose soft values would have missed the SFD anyway.
+
+After a cut the ratios fall to the share of noise alone, so a cut is judged
+once enough of the line holds symbols after it. Note that a cut before the
+first reload dilutes the window sum, so ``R`` predicts less than the path's
+true response, and that a cut before the first rake symbol leaves ``R`` on
+noise alone, so the check then waits for the SFD limit.
 
 Symbol schedule
 ~~~~~~~~~~~~~~~
@@ -1435,11 +1445,11 @@ once, and 10 steps of
 detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
 SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The
-lost check divides each magnitude by ``R`` on a serial divider that starts
-with the timing ratio's division, the projection on a second one that starts
-when the projection is formed, and it predicts ``R`` on a third one that
+lost check divides the projection by ``R`` on a serial divider that starts
+when the projection is formed, and it predicts ``R`` on a second one that
 starts at a reload's gain step and ends well before the next symbol's
-magnitude. The decision waits for the projection's ratio and two cycles
+projection. The window unit forms the floor's part of ``P_r`` in the steps
+after the reload pass. The decision waits for the projection's ratio and two cycles
 more. The first block's sum is added in two halves with the carry registered
 between them. The arrival is added in two halves
 with the carry registered between them. The first path's rake tap is taken
@@ -1484,10 +1494,12 @@ the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
 saturates the shift of its own projection, that every correlation takes
-nine soft values, from its first cycle on, with a steady margin, that an
-opening symbol's phase for the window sum is formed before the loop moves
-on, that the lost check's dividers are free when started and its ratio is
-ready at each push, and that a reload's scale fits the prediction.
+nine soft values, from its first cycle on, with its end held to the
+decision, that the opening symbol's phase for the window sum is formed
+before the loop moves on, that a coherent ratio comes before its decision,
+that the lost check's dividers are free when started and never wait on a
+prediction, that the halvings and a reload's scale fit their numerators, and
+that the RMARKER steps come in order.
 
 Demodulator (``al_rx_demod``)
 -----------------------------
