@@ -322,14 +322,11 @@ are used is given in the receiver's microarchitecture document.
 ``FP`` resets to 0x50, a first path of 0.31 times the strongest tap. In a
 two-path channel whose first path is half as strong as the later one and 5
 to 25 samples earlier, at Eb/N0 10 dB in the 512-chip, 124.8 MHz mode, the
-first path was timed within two samples in 198 of 200 windows with ``FP`` of
-0x50, and the later path was taken in none. The other two windows found the
-SFD at the wrong symbol. With the former reset value 0x80, which sits at the
-first path's own amplitude, the later path was taken in 83 of the same 200
-windows, and 0x60 still took it in 2. These figures come from ``make
-test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
-+verilator+seed+31 --two-path 200 10 --fp 0x50 --rates-seed 21"``, with the
-``--fp`` value changed for each.
+first path was timed within two samples in 200 of 200 windows with ``FP`` of
+0x50. With 0x80, which sits at the first path's own amplitude, the later path
+was taken in 82 of the same 200 windows. These figures come from ``make
+test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31
+--two-path 200 10 --fp 0x50 --rates-seed 21"``, and with ``--fp 0x80``.
 
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
 magnitude of a noise tap of the window sum. With a single path at Eb/N0 8 dB
@@ -797,3 +794,120 @@ opened 4 symbols before the preamble (``make test-rx-sync-budget``).
      - 58.1
      - 58.1
      - 58.1
+
+SFD rule
+~~~~~~~~
+
+The receiver finds the SFD by matching the soft values of the last nine
+preamble-correlated symbols (the SFD and the preamble symbol before it)
+against the pattern of the programmed polarity byte, and against every
+alternative that could explain the same symbols: the bare preamble, the
+pattern ending one to eight symbols later, and the preamble negated by a
+slipped phase loop. The nine symbols must also reach half of the rake
+response that the receiver predicts for its weights. The rule is given in the
+receiver's microarchitecture document.
+
+How reliably a byte is told from its alternatives depends on its distance,
+the least number of the nine symbols in which its pattern differs from any
+alternative. SFD symbol ``i`` is negated where bit ``i`` of the byte is set.
+Of the 255 bytes that ``SFD`` accepts, 36 have distance 1, 91 distance 2, 105
+distance 3 and 23 distance 4, among them the reset value 0x17 and 0x1B. A
+byte of distance 1 cannot be told from its nearest alternative reliably at
+the rake output of about 4 dB a symbol that the hardest mode gives at Eb/N0
+8 dB, so you should choose a byte of distance 3 or 4.
+
+The table gives the rule's outcome per distance in the 512-chip, 124.8 MHz
+mode at Eb/N0 8 dB, with carrier and clock offsets drawn across +/-40 ppm,
+over windows that locked and estimated with room for the search before the
+SFD. A window is missed when it ends without an SFD or lost event, late or
+early when the SFD is found at another symbol, and declared lost when the
+lost-preamble check ends it while the beacon goes on. The 128-symbol rows
+come from ``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --rates 500 8 --rates-seed 1"`` and the same with
+``--rates-seed 2``, the 1,024-symbol rows from ``--rates 150 8 --preamble
+1024 --least-distance 3`` with ``--rates-seed 11`` and ``12``. The
+specification's targets are, for 128-symbol preambles and bytes of distance
+2 or more, at most 1% missed or misplaced, and for 1,024-symbol preambles and
+bytes of distance 3 or more, at most 0.3% missed or misplaced, 0.3% early
+and 0.2% declared lost. The measured rates miss both targets (Known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Preamble
+     - Distance
+     - Locked windows
+     - At its symbol
+     - Missed
+     - Late
+     - Early
+     - Declared lost
+   * - 128
+     - 1
+     - 250
+     - 222
+     - 7
+     - 9
+     - 12
+     - 0
+   * - 128
+     - 2
+     - 250
+     - 244
+     - 2
+     - 0
+     - 1
+     - 3
+   * - 128
+     - 3
+     - 250
+     - 243
+     - 1
+     - 0
+     - 2
+     - 4
+   * - 128
+     - 4
+     - 249
+     - 243
+     - 1
+     - 0
+     - 3
+     - 2
+   * - 1,024
+     - 3
+     - 150
+     - 143
+     - 1
+     - 0
+     - 2
+     - 4
+   * - 1,024
+     - 4
+     - 150
+     - 147
+     - 1
+     - 0
+     - 2
+     - 0
+
+Lost preamble
+~~~~~~~~~~~~~
+
+From the first reload of its rake weights (32 summed symbols) on, the
+receiver compares each rake output, projected on its tracked phase, with the
+response predicted for the weights that raked it, and ends the window with
+``SFD_TIMEOUT`` when the last 32 symbols together fall below half of it. The
+prediction comes from the window sum at each reload, so no symbol after a
+reload is needed and a cut of the air just before or after a reload is found
+like any other. A beacon whose air stops before its SFD should end
+``SFD_TIMEOUT`` within 40 symbols of the cut at Eb/N0 8 dB and above. In the
+hardest mode at Eb/N0 8 dB, with the cut placed from 8 to 136 symbols after
+the first rake symbol, around each of the first three reloads, 98 of 102
+windows ended lost, 23.4 symbols after the cut at the median and 31.4 at the
+latest. The other four found an SFD in the noise after the cut, one of them
+with the cut before the first rake symbol, and would end ``PHR_ERROR``
+(``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --cuts 6 8 --rates-seed 31"``). How often a continuing
+beacon is declared lost is given in the table of section SFD rule and counts
+against the AWGN target.
