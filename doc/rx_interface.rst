@@ -902,7 +902,7 @@ prediction comes from the window sum at each reload, so no symbol after a
 reload is needed and a cut of the air just before or after a reload is found
 like any other. A beacon whose air stops before its SFD should end
 ``SFD_TIMEOUT`` within 40 symbols of the cut at Eb/N0 8 dB and above. In the
-hardest mode at Eb/N0 8 dB, with the cut placed from 8 to 136 symbols after
+hardest mode at Eb/N0 8 dB, with the cut placed about 8 to 136 symbols after
 the first rake symbol, around each of the first three reloads, 98 of 102
 windows ended lost, 23.4 symbols after the cut at the median and 31.4 at the
 latest. The other four found an SFD in the noise after the cut, one of them
