@@ -331,13 +331,13 @@ test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
 magnitude of a noise tap of the window sum. With a single path at Eb/N0 8 dB
 in the same mode and ``FP`` of 0x50, the largest tap of the sum at least 4
-taps from the path reached 2.21 times the floor in half of 295 windows that
-found the SFD, 2.75 times in one of ten and 3.92 times at most (``make
-test-rx-sync`` with ``--noise 300 8 --fp 0x50`` in ``RX_SYNC_RUN_ARGS``).
-The timestamps of those windows were as good as with ``FP`` of 0x80 (268
-and 267 within two samples), because such a noise tap must also reach ``FP``
-times the strongest tap, and the path of an 8 dB window sum stands far above
-it. A higher ``NOISE`` costs weak first paths, which must reach it too.
+taps from the path reached 2.17 times the floor in half of the 296 windows
+that found the SFD, 2.77 times in one of ten and 4.26 times at most, and 293
+of the 296 timestamps were within two samples (``make test-rx-sync`` with
+``--noise 300 8 --fp 0x50`` in ``RX_SYNC_RUN_ARGS``). A noise tap must reach
+both ``NOISE`` times the floor and ``FP`` times the strongest tap to be taken
+as the first path. A higher ``NOISE`` costs weak first paths, which must
+reach it too.
 
 Commands
 --------
