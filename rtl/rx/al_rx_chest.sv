@@ -88,15 +88,18 @@ module al_rx_chest
   localparam int Z_W = 2 * BANK_ACC_W + 1 + $clog2(CFO_TAPS * CFO_PAIRS) + 1;
 
   // The last estimate symbols are kept for the CIR, which takes up to 16 of them. The CIR is
-  // formed over both tap parities at once, with a gap between symbols for the next phasor's count.
+  // formed four taps a cycle, one lane per tap modulo 4. A gap of 6 cycles after each symbol lets
+  // the next phasor's CORDIC, started at the symbol's first row, finish before the next symbol.
   localparam int STORE_SLOTS = 16;
   localparam int SLOT_W = $clog2(STORE_SLOTS);
-  localparam int PAIR_TAPS = BANK_TAPS / 2;
-  localparam int PAIR_W = BANK_TAP_W - 1;
-  localparam int REPLAY_GAP = 4;
+  localparam int CIR_LANES = 4;
+  localparam int CIR_LANE_W = $clog2(CIR_LANES);
+  localparam int LANE_TAPS = BANK_TAPS / CIR_LANES;
+  localparam int ROW_W = BANK_TAP_W - CIR_LANE_W;
+  localparam int REPLAY_GAP = 6;
   localparam int GAP_W = $clog2(REPLAY_GAP + 1);
-  localparam int PARITY_FIRST = CFO_FIRST_TAP / 2;
-  localparam int PARITY_TAPS = CFO_TAPS / 2;
+  localparam int LANE_FIRST = CFO_FIRST_TAP / CIR_LANES;
+  localparam int LANE_SPAN = CFO_TAPS / CIR_LANES;
 
   // Refinement of the carrier offset after the first half of the CIR symbols
   localparam int HALF_W = ACQ_SYMBOLS_W;
@@ -108,6 +111,8 @@ module al_rx_chest
   // Accumulator and derotation formats
   localparam int CIR_W = 16;
   localparam int W_W = 2 * CIR_W + 4;
+  localparam int W_LOW_W = W_W / 2;
+  localparam int W_HIGH_W = W_W - W_LOW_W;
   localparam int TERM_SHIFT = 4;
   localparam int TRIG_W = 12;
   localparam int TRIG_FRAC = 10;
@@ -120,7 +125,7 @@ module al_rx_chest
 
   localparam logic [GROUP_COUNT_W-1:0] ALL_GROUPS = GROUP_COUNT_W'(CFO_GROUPS);
   localparam logic [ACQ_SYMBOLS_W-1:0] STORED = ACQ_SYMBOLS_W'(STORE_SLOTS);
-  localparam logic [PAIR_W-1:0] LAST_PAIR = PAIR_W'(PAIR_TAPS - 1);
+  localparam logic [ROW_W-1:0] LAST_ROW = ROW_W'(LANE_TAPS - 1);
   localparam logic signed [XY_W-1:0] UNIT_X = XY_W'(159188);
   localparam logic signed [XY_W-1:0] XY_LIMIT = XY_W'(1 << (XY_W - 2));
   localparam logic signed [CORDIC_OUT_W-1:0] TRIG_HALF = CORDIC_OUT_W'(1 << (TRIG_DROP - 1));
@@ -146,143 +151,153 @@ module al_rx_chest
     ST_TRACK   = 5'd16
   } state_e;
 
-  state_e                                             state_r;
-  state_e                                             state_nxt;
+  state_e                                                state_r;
+  state_e                                                state_nxt;
 
   // Settings latched at lock
-  logic         [ ACQ_SYMBOLS_W-1:0]                  cir_symbols_r;
-  logic         [   THRESHOLD_W-1:0]                  fp_threshold_r;
+  logic         [     ACQ_SYMBOLS_W-1:0]                 cir_symbols_r;
+  logic         [       THRESHOLD_W-1:0]                 fp_threshold_r;
 
   // Symbol grid of the preamble engine
-  logic                                               placed;
-  logic                                               switched;
-  logic         [SAMPLE_INDEX_W-1:0]                  cur_base;
+  logic                                                  placed;
+  logic                                                  switched;
+  logic         [    SAMPLE_INDEX_W-1:0]                 cur_base;
 
   // Preamble groups of the bank
-  logic                                               bank_valid_r;
-  bank_result_t                                       result_r;
-  logic                                               beat;
-  logic                                               group_first;
-  logic                                               group_last;
-  logic         [ BANK_SYMBOL_W-1:0]                  last_symbol_r;
-  logic         [ GROUP_COUNT_W-1:0]                  pairs_r;
-  logic         [ ACQ_SYMBOLS_W-1:0]                  cir_count_r;
-  logic         [ BANK_SYMBOL_W-1:0]                  cfo_first_symbol_r;
-  logic                                               cfo_valid;
+  logic                                                  bank_valid_r;
+  bank_result_t                                          result_r;
+  logic                                                  beat;
+  logic                                                  group_first;
+  logic                                                  group_last;
+  logic         [     BANK_SYMBOL_W-1:0]                 last_symbol_r;
+  logic         [     GROUP_COUNT_W-1:0]                 pairs_r;
+  logic         [     ACQ_SYMBOLS_W-1:0]                 cir_count_r;
+  logic         [     BANK_SYMBOL_W-1:0]                 cfo_first_symbol_r;
+  logic                                                  cfo_valid;
 
   // Replay of the stored symbols into the CIR, two taps a cycle
-  logic                                               replay_issue;
-  logic         [ ACQ_SYMBOLS_W-1:0]                  replay_count_r;
-  logic         [        PAIR_W-1:0]                  replay_pair_r;
-  logic         [        SLOT_W-1:0]                  replay_slot_r;
-  logic         [ BANK_SYMBOL_W-1:0]                  replay_symbol_r;
-  logic         [         GAP_W-1:0]                  replay_gap_r;
-  logic                                               beat_valid_r;
-  logic         [        PAIR_W-1:0]                  beat_pair_r;
-  logic         [ BANK_SYMBOL_W-1:0]                  beat_symbol_r;
-  logic                                               beat_first;
-  logic                                               beat_last;
-  logic signed  [               1:0][ BANK_ACC_W-1:0] stored_re;
-  logic signed  [               1:0][ BANK_ACC_W-1:0] stored_im;
+  logic                                                  replay_issue;
+  logic         [     ACQ_SYMBOLS_W-1:0]                 replay_count_r;
+  logic         [             ROW_W-1:0]                 replay_row_r;
+  logic         [            SLOT_W-1:0]                 replay_slot_r;
+  logic         [     BANK_SYMBOL_W-1:0]                 replay_symbol_r;
+  logic         [             GAP_W-1:0]                 replay_gap_r;
+  logic                                                  beat_valid_r;
+  logic         [             ROW_W-1:0]                 beat_row_r;
+  logic         [     BANK_SYMBOL_W-1:0]                 beat_symbol_r;
+  logic                                                  beat_first;
+  logic                                                  beat_last;
+  logic signed  [         CIR_LANES-1:0][BANK_ACC_W-1:0] stored_re;
+  logic signed  [         CIR_LANES-1:0][BANK_ACC_W-1:0] stored_im;
 
   // Carrier offset
-  logic                                               cfo_idle;
-  logic                                               cfo_select;
-  logic                                               cfo_done;
-  logic         [      CFO_TAPS-1:0]                  cfo_chosen;
-  logic signed  [           Z_W-1:0]                  z_re;
-  logic signed  [           Z_W-1:0]                  z_im;
-  logic signed  [           Z_W-1:0]                  norm_re_r;
-  logic signed  [           Z_W-1:0]                  norm_im_r;
-  logic                                               norm_fits;
-  logic                                               norm_fits_r;
-  logic signed  [       ANGLE_W-1:0]                  cfo_r;
+  logic                                                  cfo_idle;
+  logic                                                  cfo_select;
+  logic                                                  cfo_done;
+  logic         [          CFO_TAPS-1:0]                 cfo_chosen;
+  logic signed  [               Z_W-1:0]                 z_re;
+  logic signed  [               Z_W-1:0]                 z_im;
+  logic signed  [               Z_W-1:0]                 norm_re_r;
+  logic signed  [               Z_W-1:0]                 norm_im_r;
+  logic                                                  norm_fits;
+  logic                                                  norm_fits_r;
+  logic signed  [           ANGLE_W-1:0]                 cfo_r;
 
   // Phase of each estimate symbol
-  logic signed  [       ANGLE_W-1:0]                  phase_r;
-  logic         [ BANK_SYMBOL_W-1:0]                  phase_symbol_r;
-  logic         [ BANK_SYMBOL_W-1:0]                  phase_origin_r;
-  logic signed  [        TRIG_W-1:0]                  cos_cur_r;
-  logic signed  [        TRIG_W-1:0]                  sin_cur_r;
-  logic signed  [        TRIG_W-1:0]                  cos_next_r;
-  logic signed  [        TRIG_W-1:0]                  sin_next_r;
+  logic signed  [           ANGLE_W-1:0]                 phase_r;
+  logic         [     BANK_SYMBOL_W-1:0]                 phase_symbol_r;
+  logic         [     BANK_SYMBOL_W-1:0]                 phase_origin_r;
+  logic signed  [            TRIG_W-1:0]                 cos_cur_r;
+  logic signed  [            TRIG_W-1:0]                 sin_cur_r;
+  logic signed  [            TRIG_W-1:0]                 cos_next_r;
+  logic signed  [            TRIG_W-1:0]                 sin_next_r;
 
   // CORDIC, shared by the angle and the phasors
-  logic                                               cordic_start;
-  logic                                               cordic_vector;
-  logic signed  [          XY_W-1:0]                  cordic_x;
-  logic signed  [          XY_W-1:0]                  cordic_y;
-  logic signed  [       ANGLE_W-1:0]                  cordic_angle;
-  logic                                               cordic_busy;
-  logic                                               cordic_done;
-  logic signed  [  CORDIC_OUT_W-1:0]                  cordic_x_out;
-  logic signed  [  CORDIC_OUT_W-1:0]                  cordic_y_out;
-  logic signed  [       ANGLE_W-1:0]                  cordic_angle_out;
-  logic                                               cordic_started_r;
-  logic                                               phasor_next_r;
+  logic                                                  cordic_start;
+  logic                                                  cordic_vector;
+  logic signed  [              XY_W-1:0]                 cordic_x;
+  logic signed  [              XY_W-1:0]                 cordic_y;
+  logic signed  [           ANGLE_W-1:0]                 cordic_angle;
+  logic                                                  cordic_busy;
+  logic                                                  cordic_done;
+  logic signed  [      CORDIC_OUT_W-1:0]                 cordic_x_out;
+  logic signed  [      CORDIC_OUT_W-1:0]                 cordic_y_out;
+  logic signed  [           ANGLE_W-1:0]                 cordic_angle_out;
+  logic                                                  cordic_started_r;
+  logic                                                  phasor_next_r;
 
   // Refinement
-  logic         [        HALF_W-1:0]                  half_r;
-  logic                                               refine;
-  logic                                               refine_now;
-  logic                                               measure;
-  logic signed  [           W_W-1:0]                  w_re_r;
-  logic signed  [           W_W-1:0]                  w_im_r;
-  logic signed  [           W_W-1:0]                  wn_re_r;
-  logic signed  [           W_W-1:0]                  wn_im_r;
-  logic                                               wn_loaded_r;
-  logic                                               wn_fits;
-  logic                                               wn_fits_r;
-  logic                                               w_angle_negative_r;
-  logic                                               scale_start;
-  logic                                               scale_busy;
-  logic                                               scale_done;
-  logic         [     SCALE_Q_W-1:0]                  scale_quotient;
-  logic                                               scale_saturated;
-  logic signed  [       ANGLE_W-1:0]                  cfo_fine_r;
-  logic         [        HALF_W-1:0]                  half_less_r;
-  logic         [        HALF_W-1:0]                  half_more_r;
-  logic         [               1:0]                  span_wait_r;
-  logic signed  [        SPAN_W-1:0]                  span_old;
-  logic signed  [        SPAN_W-1:0]                  span_new;
-  logic signed  [       ANGLE_W-1:0]                  centre_r;
-  logic         [   SCALE_NUM_W-1:0]                  scale_num;
-  logic                                               refined_r;
-  logic         [       ANGLE_W-1:0]                  w_angle_abs;
-  logic signed  [       ANGLE_W-1:0]                  angle_now;
+  logic         [            HALF_W-1:0]                 half_r;
+  logic                                                  refine;
+  logic                                                  refine_now;
+  logic                                                  measure;
+  logic signed  [               W_W-1:0]                 w_re_r;
+  logic signed  [               W_W-1:0]                 w_im_r;
+  logic signed  [               W_W-1:0]                 wn_re_r;
+  logic signed  [               W_W-1:0]                 wn_im_r;
+  logic                                                  wn_loaded_r;
+  logic                                                  wn_fits;
+  logic                                                  wn_fits_r;
+  logic                                                  w_angle_negative_r;
+  logic                                                  scale_start;
+  logic                                                  scale_busy;
+  logic                                                  scale_done;
+  logic         [         SCALE_Q_W-1:0]                 scale_quotient;
+  logic                                                  scale_saturated;
+  logic signed  [           ANGLE_W-1:0]                 cfo_fine_r;
+  logic         [            HALF_W-1:0]                 half_less_r;
+  logic         [            HALF_W-1:0]                 half_more_r;
+  logic         [                   1:0]                 span_wait_r;
+  logic signed  [            SPAN_W-1:0]                 span_old;
+  logic signed  [            SPAN_W-1:0]                 span_new;
+  logic signed  [           ANGLE_W-1:0]                 centre_r;
+  logic         [       SCALE_NUM_W-1:0]                 scale_num;
+  logic                                                  refined_r;
+  logic         [           ANGLE_W-1:0]                 w_angle_abs;
+  logic signed  [           ANGLE_W-1:0]                 angle_now;
 
-  // CIR accumulation by tap parity, and taps
-  logic                                               cir_valid;
-  logic         [               1:0]                  cir_idle;
-  logic                                               cir_idle_r;
-  logic                                               cir_idle_late_r;
-  logic         [               1:0][      CIR_W-1:0] cir_max;
-  logic         [               1:0][     PAIR_W-1:0] cir_max_pair;
-  logic         [         CIR_W-1:0]                  cir_max_r;
-  logic         [    BANK_TAP_W-1:0]                  cir_max_tap_r;
-  logic         [               1:0][PARITY_TAPS-1:0] parity_chosen;
-  logic signed  [               1:0][        W_W-1:0] parity_w_re;
-  logic signed  [               1:0][        W_W-1:0] parity_w_im;
-  logic                                               cir_rd_valid;
-  logic         [    BANK_TAP_W-1:0]                  cir_rd_tap;
-  logic         [               1:0]                  parity_rd_ready;
-  logic signed  [               1:0][      CIR_W-1:0] parity_rd_re;
-  logic signed  [               1:0][      CIR_W-1:0] parity_rd_im;
-  logic                                               cir_rd_parity_r;
-  logic                                               cir_rd_ready;
-  logic signed  [         CIR_W-1:0]                  cir_rd_re;
-  logic signed  [         CIR_W-1:0]                  cir_rd_im;
-  logic                                               taps_start;
-  logic                                               taps_busy;
-  logic                                               taps_done;
-  logic         [    BANK_TAP_W-1:0]                  taps_window;
+  // CIR accumulation by lane, and taps
+  logic                                                  cir_valid;
+  logic         [         CIR_LANES-1:0]                 cir_idle;
+  logic                                                  cir_idle_r;
+  logic                                                  cir_idle_late_r;
+  logic         [         CIR_LANES-1:0][     CIR_W-1:0] lane_max;
+  logic         [         CIR_LANES-1:0][     ROW_W-1:0] lane_max_row;
+  logic         [                   1:0][     CIR_W-1:0] half_max_r;
+  logic         [                   1:0][BANK_TAP_W-1:0] half_max_tap_r;
+  logic         [             CIR_W-1:0]                 cir_max_r;
+  logic         [        BANK_TAP_W-1:0]                 cir_max_tap_r;
+  logic         [         CIR_LANES-1:0][ LANE_SPAN-1:0] lane_chosen;
+  logic signed  [         CIR_LANES-1:0][       W_W-1:0] lane_w_re;
+  logic signed  [         CIR_LANES-1:0][       W_W-1:0] lane_w_im;
+  logic         [W_LOW_W+CIR_LANE_W-1:0]                 w_low_re_r;
+  logic         [W_LOW_W+CIR_LANE_W-1:0]                 w_low_im_r;
+  logic         [         CIR_LANES-1:0][  W_HIGH_W-1:0] w_high_re_r;
+  logic         [         CIR_LANES-1:0][  W_HIGH_W-1:0] w_high_im_r;
+  logic         [W_LOW_W+CIR_LANE_W-1:0]                 w_low_re;
+  logic         [W_LOW_W+CIR_LANE_W-1:0]                 w_low_im;
+  logic         [          W_HIGH_W-1:0]                 w_high_re;
+  logic         [          W_HIGH_W-1:0]                 w_high_im;
+  logic                                                  cir_rd_valid;
+  logic         [        BANK_TAP_W-1:0]                 cir_rd_tap;
+  logic         [         CIR_LANES-1:0]                 lane_rd_ready;
+  logic signed  [         CIR_LANES-1:0][     CIR_W-1:0] lane_rd_re;
+  logic signed  [         CIR_LANES-1:0][     CIR_W-1:0] lane_rd_im;
+  logic         [        CIR_LANE_W-1:0]                 cir_rd_lane_r;
+  logic                                                  cir_rd_ready;
+  logic signed  [             CIR_W-1:0]                 cir_rd_re;
+  logic signed  [             CIR_W-1:0]                 cir_rd_im;
+  logic                                                  taps_start;
+  logic                                                  taps_busy;
+  logic                                                  taps_done;
+  logic         [        BANK_TAP_W-1:0]                 taps_window;
 
   // Estimate outputs
-  logic                                               est_done_r;
-  logic         [        PEAK_W-1:0]                  peak_r;
-  logic         [    BANK_TAP_W-1:0]                  peak_tap_r;
-  logic                                               cir_out_r;
-  logic         [        RAKE_W-1:0]                  cir_out_tap_r;
+  logic                                                  est_done_r;
+  logic         [            PEAK_W-1:0]                 peak_r;
+  logic         [        BANK_TAP_W-1:0]                 peak_tap_r;
+  logic                                                  cir_out_r;
+  logic         [            RAKE_W-1:0]                 cir_out_tap_r;
 
   // Preamble groups of the bank, one beat a cycle in tap order, registered on entry
   always_ff @(posedge i_clk) begin
@@ -436,7 +451,8 @@ module al_rx_chest
 
   // Keep every estimate symbol's correlations, the last 16 of them surviving
   al_rx_chest_store #(
-      .SLOTS(STORE_SLOTS)
+      .SLOTS(STORE_SLOTS),
+      .LANES(CIR_LANES)
   ) u_store (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
@@ -447,7 +463,7 @@ module al_rx_chest
       .i_wr_im   (result_r.im),
       .i_rd_valid(replay_issue),
       .i_rd_slot (replay_slot_r),
-      .i_rd_pair (replay_pair_r),
+      .i_rd_row  (replay_row_r),
       .o_rd_re   (stored_re),
       .o_rd_im   (stored_im)
   );
@@ -522,7 +538,7 @@ module al_rx_chest
     end
   end
 
-  // Read the stored symbols back, oldest first, a tap pair a cycle. Reads stop at the first
+  // Read the stored symbols back, oldest first, a row of four taps a cycle. Reads stop at the first
   // half while the offset is refined.
   assign replay_issue = state_r == ST_CIR && replay_count_r != cir_symbols_r && replay_gap_r == '0
       && !(refine && replay_count_r == half_r && !refined_r);
@@ -530,13 +546,13 @@ module al_rx_chest
   always_ff @(posedge i_clk) begin
     if (state_r == ST_ANGLE) begin
       replay_count_r <= '0;
-      replay_pair_r <= '0;
+      replay_row_r <= '0;
       replay_slot_r <= SLOT_W'(ACQ_SYMBOLS_W'(CFO_GROUPS) - cir_symbols_r);
       replay_symbol_r <= cfo_first_symbol_r + BANK_SYMBOL_W'(ACQ_SYMBOLS_W'(CFO_GROUPS) - cir_symbols_r);
       replay_gap_r <= '0;
     end else if (replay_issue) begin
-      replay_pair_r <= replay_pair_r + 1'b1;
-      if (replay_pair_r == LAST_PAIR) begin
+      replay_row_r <= replay_row_r + 1'b1;
+      if (replay_row_r == LAST_ROW) begin
         replay_count_r  <= replay_count_r + 1'b1;
         replay_slot_r   <= replay_slot_r + 1'b1;
         replay_symbol_r <= replay_symbol_r + 1'b1;
@@ -556,12 +572,12 @@ module al_rx_chest
   end
 
   always_ff @(posedge i_clk) begin
-    beat_pair_r   <= replay_pair_r;
+    beat_row_r <= replay_row_r;
     beat_symbol_r <= replay_symbol_r;
   end
 
-  assign beat_first = beat_pair_r == '0;
-  assign beat_last  = beat_pair_r == LAST_PAIR;
+  assign beat_first = beat_row_r == '0;
+  assign beat_last  = beat_row_r == LAST_ROW;
 
   // Count the CIR symbols
   assign cir_valid  = beat_valid_r;
@@ -644,10 +660,32 @@ module al_rx_chest
 
   assign wn_fits = wn_fits_r;
 
-  // Both parities' sums, added a cycle after the accumulation is idle
+  // Add the lanes' sums, the low halves in one cycle and the high halves with their carries in the
+  // next, so the whole sum is ready two cycles after the accumulation is idle
+  always_comb begin
+    w_low_re = '0;
+    w_low_im = '0;
+    for (int p = 0; p < CIR_LANES; p++) begin
+      w_low_re = w_low_re + (W_LOW_W + CIR_LANE_W)'(lane_w_re[p][W_LOW_W-1:0]);
+      w_low_im = w_low_im + (W_LOW_W + CIR_LANE_W)'(lane_w_im[p][W_LOW_W-1:0]);
+    end
+    w_high_re = W_HIGH_W'(w_low_re_r[W_LOW_W+CIR_LANE_W-1:W_LOW_W]);
+    w_high_im = W_HIGH_W'(w_low_im_r[W_LOW_W+CIR_LANE_W-1:W_LOW_W]);
+    for (int p = 0; p < CIR_LANES; p++) begin
+      w_high_re = w_high_re + w_high_re_r[p];
+      w_high_im = w_high_im + w_high_im_r[p];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    w_re_r <= parity_w_re[0] + parity_w_re[1];
-    w_im_r <= parity_w_im[0] + parity_w_im[1];
+    w_low_re_r <= w_low_re;
+    w_low_im_r <= w_low_im;
+    for (int p = 0; p < CIR_LANES; p++) begin
+      w_high_re_r[p] <= lane_w_re[p][W_W-1:W_LOW_W];
+      w_high_im_r[p] <= lane_w_im[p][W_W-1:W_LOW_W];
+    end
+    w_re_r <= {w_high_re, w_low_re_r[W_LOW_W-1:0]};
+    w_im_r <= {w_high_im, w_low_im_r[W_LOW_W-1:0]};
   end
 
   always_ff @(posedge i_clk) begin
@@ -753,9 +791,9 @@ module al_rx_chest
   end
 
   // Accumulate the derotated symbols, even taps in one unit and odd taps in the other
-  for (genvar p = 0; p < 2; p++) begin : g_parity
-    for (genvar i = 0; i < PARITY_TAPS; i++) begin : g_chosen
-      assign parity_chosen[p][i] = cfo_chosen[2*i+p];
+  for (genvar p = 0; p < CIR_LANES; p++) begin : g_lane
+    for (genvar i = 0; i < LANE_SPAN; i++) begin : g_chosen
+      assign lane_chosen[p][i] = cfo_chosen[CIR_LANES*i+p];
     end
 
     al_rx_chest_cir #(
@@ -763,15 +801,15 @@ module al_rx_chest
         .TRIG_FRAC    (TRIG_FRAC),
         .CIR_W        (CIR_W),
         .TERM_SHIFT   (TERM_SHIFT),
-        .TAPS         (PAIR_TAPS),
-        .MEASURE_FIRST(PARITY_FIRST),
-        .MEASURE_TAPS (PARITY_TAPS)
+        .TAPS         (LANE_TAPS),
+        .MEASURE_FIRST(LANE_FIRST),
+        .MEASURE_TAPS (LANE_SPAN)
     ) u_cir (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_abort        (i_abort),
         .i_valid        (cir_valid),
-        .i_tap          (beat_pair_r),
+        .i_tap          (beat_row_r),
         .i_re           (stored_re[p]),
         .i_im           (stored_im[p]),
         .i_first_symbol (cir_count_r == '0),
@@ -779,41 +817,64 @@ module al_rx_chest
         .i_cos          (cos_cur_r),
         .i_sin          (sin_cur_r),
         .i_measure      (measure),
-        .i_measure_mask (parity_chosen[p]),
+        .i_measure_mask (lane_chosen[p]),
         .i_measure_clear(state_r == ST_ANGLE),
-        .o_w_re         (parity_w_re[p]),
-        .o_w_im         (parity_w_im[p]),
-        .o_max          (cir_max[p]),
-        .o_max_tap      (cir_max_pair[p]),
+        .o_w_re         (lane_w_re[p]),
+        .o_w_im         (lane_w_im[p]),
+        .o_max          (lane_max[p]),
+        .o_max_tap      (lane_max_row[p]),
         .o_idle         (cir_idle[p]),
-        .i_rd_valid     (cir_rd_valid && cir_rd_tap[0] == 1'(p)),
-        .i_rd_tap       (cir_rd_tap[BANK_TAP_W-1:1]),
-        .o_rd_valid     (parity_rd_ready[p]),
-        .o_rd_re        (parity_rd_re[p]),
-        .o_rd_im        (parity_rd_im[p])
+        .i_rd_valid     (cir_rd_valid && cir_rd_tap[CIR_LANE_W-1:0] == CIR_LANE_W'(p)),
+        .i_rd_tap       (cir_rd_tap[BANK_TAP_W-1:CIR_LANE_W]),
+        .o_rd_valid     (lane_rd_ready[p]),
+        .o_rd_re        (lane_rd_re[p]),
+        .o_rd_im        (lane_rd_im[p])
     );
   end
 
-  // Strongest tap of both parities, the earliest on equal magnitudes
+  // Strongest tap of the four lanes in two registered rounds, the earliest on equal magnitudes
+  function automatic logic later_wins(logic [CIR_W-1:0] mag_a, logic [BANK_TAP_W-1:0] tap_a,
+                                      logic [CIR_W-1:0] mag_b, logic [BANK_TAP_W-1:0] tap_b);
+    return mag_b > mag_a || (mag_b == mag_a && tap_b < tap_a);
+  endfunction
+
   always_ff @(posedge i_clk) begin
-    if (cir_max[1] > cir_max[0] || (cir_max[1] == cir_max[0] && cir_max_pair[1] < cir_max_pair[0])) begin
-      cir_max_r     <= cir_max[1];
-      cir_max_tap_r <= {cir_max_pair[1], 1'b1};
+    for (int h = 0; h < 2; h++) begin
+      if (later_wins(
+              lane_max[2*h],
+              {
+                lane_max_row[2*h], CIR_LANE_W'(2 * h)
+              },
+              lane_max[2*h+1],
+              {
+                lane_max_row[2*h+1], CIR_LANE_W'(2 * h + 1)
+              }
+          )) begin
+        half_max_r[h]     <= lane_max[2*h+1];
+        half_max_tap_r[h] <= {lane_max_row[2*h+1], CIR_LANE_W'(2 * h + 1)};
+      end else begin
+        half_max_r[h]     <= lane_max[2*h];
+        half_max_tap_r[h] <= {lane_max_row[2*h], CIR_LANE_W'(2 * h)};
+      end
+    end
+    if (later_wins(half_max_r[0], half_max_tap_r[0], half_max_r[1], half_max_tap_r[1])) begin
+      cir_max_r     <= half_max_r[1];
+      cir_max_tap_r <= half_max_tap_r[1];
     end else begin
-      cir_max_r     <= cir_max[0];
-      cir_max_tap_r <= {cir_max_pair[0], 1'b0};
+      cir_max_r     <= half_max_r[0];
+      cir_max_tap_r <= half_max_tap_r[0];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (cir_rd_valid) begin
-      cir_rd_parity_r <= cir_rd_tap[0];
+      cir_rd_lane_r <= cir_rd_tap[CIR_LANE_W-1:0];
     end
   end
 
-  assign cir_rd_ready = |parity_rd_ready;
-  assign cir_rd_re = parity_rd_re[cir_rd_parity_r];
-  assign cir_rd_im = parity_rd_im[cir_rd_parity_r];
+  assign cir_rd_ready = |lane_rd_ready;
+  assign cir_rd_re = lane_rd_re[cir_rd_lane_r];
+  assign cir_rd_im = lane_rd_im[cir_rd_lane_r];
 
   // First path, rake window and timing gain
   assign taps_start = state_r == ST_DRAIN && cir_idle_late_r && !cordic_busy;
@@ -958,6 +1019,13 @@ module al_rx_chest
                    state_r == ST_R_TRIG && !cordic_started_r
                    |-> centre_r == ANGLE_W'(((SPAN_W'(cfo_r) * SPAN_W'(half_less_r))
                                              + (SPAN_W'(cfo_fine_r) * SPAN_W'(half_more_r))) >>> 1));
+
+  // The split sum of the lanes' measures is whole once the lanes have been idle for two cycles
+  a_w_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
+                   state_r == ST_R_NORM && cir_idle_late_r
+                   |-> w_re_r == lane_w_re[0] + lane_w_re[1] + lane_w_re[2] + lane_w_re[3]
+                   && w_im_r == lane_w_im[0] + lane_w_im[1] + lane_w_im[2] + lane_w_im[3]);
 
   // The taps unit is started once per estimate
   a_taps_idle :

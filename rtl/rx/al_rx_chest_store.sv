@@ -4,8 +4,10 @@ module al_rx_chest_store
   import al_rx_pkg::*;
 #(
     parameter  int SLOTS  = 16,
+    parameter  int LANES  = 4,
     localparam int SLOT_W = $clog2(SLOTS),
-    localparam int PAIR_W = BANK_TAP_W - 1
+    localparam int LANE_W = $clog2(LANES),
+    localparam int ROW_W  = BANK_TAP_W - LANE_W
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,23 +19,22 @@ module al_rx_chest_store
     input logic signed [BANK_ACC_W-1:0] i_wr_re,
     input logic signed [BANK_ACC_W-1:0] i_wr_im,
 
-    // Both taps of a pair (2 p and 2 p + 1), in the next cycle
+    // A row of taps (LANES r to LANES r + LANES - 1), in the next cycle
     input  logic                                     i_rd_valid,
     input  logic        [SLOT_W-1:0]                 i_rd_slot,
-    input  logic        [PAIR_W-1:0]                 i_rd_pair,
-    output logic signed [       1:0][BANK_ACC_W-1:0] o_rd_re,
-    output logic signed [       1:0][BANK_ACC_W-1:0] o_rd_im
+    input  logic        [ ROW_W-1:0]                 i_rd_row,
+    output logic signed [ LANES-1:0][BANK_ACC_W-1:0] o_rd_re,
+    output logic signed [ LANES-1:0][BANK_ACC_W-1:0] o_rd_im
 );
 
-  // A bank holds four symbols of one tap parity, so a pair reads two banks
+  // A bank holds eight symbols of one lane, so a row reads one bank of each lane
   localparam int WORD_W = 32;
   localparam int DEPTH = 256;
-  localparam int SLOTS_PER_BANK = DEPTH / (BANK_TAPS / 2);
+  localparam int SLOTS_PER_BANK = DEPTH / (BANK_TAPS / LANES);
   localparam int LOCAL_W = $clog2(SLOTS_PER_BANK);
   localparam int GROUPS = SLOTS / SLOTS_PER_BANK;
-  localparam int GROUP_W = $clog2(GROUPS);
-  localparam int BANKS = 2 * GROUPS;
-  localparam int BANK_W = GROUP_W + 1;
+  localparam int GROUP_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
+  localparam int BANKS = LANES * GROUPS;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int MEMORY_BITS = BANKS * DEPTH * WORD_W;
   localparam int DATA_W = 2 * BANK_ACC_W;
@@ -47,23 +48,23 @@ module al_rx_chest_store
   logic [GROUP_W-1:0] rd_group;
   logic [GROUP_W-1:0] rd_group_r;
 
-  assign wr_group  = i_wr_slot[SLOT_W-1:LOCAL_W];
-  assign rd_group  = i_rd_slot[SLOT_W-1:LOCAL_W];
+  assign wr_group  = GROUP_W'(i_wr_slot >> LOCAL_W);
+  assign rd_group  = GROUP_W'(i_rd_slot >> LOCAL_W);
   assign ram_wdata = WORD_W'({i_wr_re, i_wr_im});
 
-  // Pick the banks of each access
+  // Pick the banks of each access, bank lane * GROUPS + group
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       ram_en[b]   = 1'b0;
       ram_we[b]   = 1'b0;
       ram_addr[b] = '0;
-      if (i_wr_valid && BANK_W'(b) == {i_wr_tap[0], wr_group}) begin
+      if (i_wr_valid && b == int'(i_wr_tap[LANE_W-1:0]) * GROUPS + int'(wr_group)) begin
         ram_en[b]   = 1'b1;
         ram_we[b]   = 1'b1;
-        ram_addr[b] = {i_wr_slot[LOCAL_W-1:0], i_wr_tap[BANK_TAP_W-1:1]};
-      end else if (i_rd_valid && GROUP_W'(b) == rd_group) begin
+        ram_addr[b] = {i_wr_slot[LOCAL_W-1:0], i_wr_tap[BANK_TAP_W-1:LANE_W]};
+      end else if (i_rd_valid && b % GROUPS == int'(rd_group)) begin
         ram_en[b]   = 1'b1;
-        ram_addr[b] = {i_rd_slot[LOCAL_W-1:0], i_rd_pair};
+        ram_addr[b] = {i_rd_slot[LOCAL_W-1:0], i_rd_row};
       end
     end
   end
@@ -83,7 +84,7 @@ module al_rx_chest_store
     );
   end
 
-  // Read data of both parities
+  // Read data of every lane
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
       rd_group_r <= rd_group;
@@ -91,7 +92,7 @@ module al_rx_chest_store
   end
 
   always_comb begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < LANES; p++) begin
       o_rd_re[p] = ram_rdata[p*GROUPS+int'(rd_group_r)][DATA_W-1:BANK_ACC_W];
       o_rd_im[p] = ram_rdata[p*GROUPS+int'(rd_group_r)][BANK_ACC_W-1:0];
     end
@@ -103,7 +104,7 @@ module al_rx_chest_store
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_wr_valid && i_rd_valid));
 
   initial begin
-    assert (SLOTS % SLOTS_PER_BANK == 0 && GROUPS > 1)
+    assert (SLOTS % SLOTS_PER_BANK == 0 && GROUPS > 1 && LOCAL_W + ROW_W == ADDR_W)
     else $error("al_rx_chest_store: slots must fill whole banks");
   end
 `endif
