@@ -749,7 +749,7 @@ After lock the receiver places its symbol grid on the next preamble symbol,
 takes 25 estimate symbols, forms the first CIR from the stored correlations
 of the last 16 of them, and places the rake window. Every step runs on the
 symbol grid, so the time from lock to the hand-over of the estimate is a
-fixed 29.2 symbols in every payload mode. The first rake symbol is the next
+fixed 28.0 symbols in every payload mode. The first rake symbol is the next
 symbol to start after the hand-over, so raking begins about 30 symbols after
 lock. Lock itself comes later where a preamble symbol is weaker, and the
 table gives the time from the first preamble symbol inside the window to the
@@ -765,22 +765,22 @@ opened 4 symbols before the preamble (``make test-rx-sync-budget``).
      - 99%
      - Largest
    * - 512 chips, 124.8 MHz
-     - 29.2
-     - 58.0
-     - 90.0
-     - 106.0
+     - 28.0
+     - 56.8
+     - 88.8
+     - 104.8
    * - 512 chips, 62.4 MHz
-     - 29.2
-     - 58.0
-     - 58.1
-     - 58.1
+     - 28.0
+     - 56.8
+     - 56.9
+     - 56.9
    * - 128 chips, 124.8 MHz
-     - 29.2
-     - 58.0
-     - 58.1
-     - 58.1
+     - 28.0
+     - 56.9
+     - 56.9
+     - 56.9
    * - 128 chips, 62.4 MHz
-     - 29.2
-     - 58.1
-     - 58.1
-     - 58.1
+     - 28.0
+     - 56.9
+     - 56.9
+     - 56.9

@@ -821,8 +821,8 @@ taps. The unit then moves the engine to the rake window and keeps the grid,
 taking the SFD unit's one-sample steps, until the SFD unit stops it.
 ``al_rx_chest_grid`` keeps the engine's grid, ``al_rx_chest_cfo`` forms the
 products and energies and chooses the taps, ``al_rx_chest_store`` keeps the
-correlations, two ``al_rx_chest_cir`` units (even and odd taps) hold and
-accumulate the CIR, and ``al_rx_chest_taps`` places the window and forms the
+correlations, four ``al_rx_chest_cir`` units (one for each tap modulo 4) hold
+and accumulate the CIR, and ``al_rx_chest_taps`` places the window and forms the
 rake taps and the timing gain. The first path that the record and the
 timestamp use is decided later by the SFD unit. ``al_rx_chest_divider`` is a
 serial restoring divider that takes two cycles a quotient bit (a subtraction,
@@ -928,8 +928,10 @@ CIR accumulation
 
 The CIR is formed from the last ``E' = min(E, 16)`` estimate symbols, which
 the store still holds, so a value of ``E`` above 16 acts as 16. They are read
-back oldest first, a tap pair (``2 k`` and ``2 k + 1``) a cycle, into the two
-accumulation units, with 4 idle cycles after each symbol for the next phasor.
+back oldest first, a row of four taps (``4 k`` to ``4 k + 3``) a cycle, into
+the four accumulation units, with 6 idle cycles after each symbol so that
+the next symbol's phasor, which the CORDIC starts at the symbol's first row,
+is ready in time.
 Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol ``25 - E' + j``) is
 derotated by the phase ``f_j``, with ``f_0 = 0`` at ``o_phase_symbol``. Its
 phasor ``(c, s)`` has 10 fractional bits and is the CORDIC rotation of
@@ -946,7 +948,8 @@ With ``E1 = floor(E' / 2)`` of at least 2, the first half also gives
 
 ``W = sum over j = 1..E1-1 and the chosen taps k of conj(a_{j-1}[k]) u_j[k]``
 
-in 36 bits (each unit sums its own taps, and the two sums are added), whose
+in 36 bits (each unit sums its own taps, and the four sums are added in two
+registered rounds), whose
 angle is the residual step times the mean lag ``(E1 + 1) / 3``. After stored
 symbol ``E1 - 1`` the read-back pauses, ``W`` is normalised as ``Z`` was, its
 angle ``A`` is taken, and
@@ -965,8 +968,8 @@ Placement
 ~~~~~~~~~
 
 While the last symbol is added, each unit keeps the largest ``cmag`` of its
-taps, and ``M`` is the larger of the two, with ``p_max`` the earliest tap that
-has it. The placement threshold is ``floor(M fp_threshold / 512)``, half the
+taps, and ``M`` is the largest of the four, found in two registered rounds,
+with ``p_max`` the earliest tap that has it. The placement threshold is ``floor(M fp_threshold / 512)``, half the
 first-path fraction, with no noise term. The CIR is then read once in tap
 order from ``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to
 127 reading as zero. The placement path ``f`` is the first tap ``t`` of that
@@ -1023,17 +1026,17 @@ Timing and resources
 The unit takes one bank beat a cycle and registers it on entry. From lock,
 the first symbol starts within one symbol and 20 samples and the estimate
 symbols take 25 symbols. After the last of them the choice of taps takes
-about 75 cycles, the angle about 40, the read-back of 16 symbols 1,088, the
+about 75 cycles, the angle about 40, the read-back of 16 symbols 608, the
 refinement about 120, and the read-out about 200, so the estimate is ready
-about four symbols after its last symbol, and the switch to the rake window
+about three symbols after its last symbol, and the switch to the rake window
 follows at the next symbol in flight. The interface specification gives the
 measured time from lock to the first rake symbol. Bank groups that arrive
 after the estimate symbols only move the grid.
 
 The store is eight ``al_ram_sp`` banks of 256 words of 32 bits (section
-Memories). Each accumulation unit keeps its 64 taps in four ``al_ram_sp``
-banks of 16 words of 32 bits, by tap modulo 4, read in one stage and written
-three cycles later. No bank is read and written in one cycle, and an
+Memories). Each accumulation unit keeps its 32 taps in four ``al_ram_sp``
+banks of 8 words of 32 bits, by its own tap index modulo 4, read in one stage
+and written three cycles later. No bank is read and written in one cycle, and an
 assertion checks that no access comes between a read and its write. The
 per-tap state of the offset (the previous symbol, ``Z_t`` and ``P_t``) is
 kept in registers, because every tap is read and written once a symbol in a
@@ -1042,8 +1045,8 @@ pipeline of seven stages.
 Every product is formed in two cycles, from the operands' parts and then
 their sum. The offset's products split both operands into halves and are
 registered whole before the term is added, so they end on a register with a
-wide margin. There are 8 multipliers of 12 x 14 bits for the derotation, 4 of
-14 x 14 for the offset, 8 of 16 x 13 for ``W`` and 2 of 16 x 7 for the
+wide margin. There are 16 multipliers of 12 x 14 bits for the derotation, 4
+of 14 x 14 for the offset, 16 of 16 x 13 for ``W`` and 2 of 16 x 7 for the
 centre phase. The tap sums ``Z_t``, the sum over the chosen taps and the sums
 of the powers ``P_h`` and ``P_d`` are added in two halves, the high half a
 cycle after the low half with its carry. The threshold's product
@@ -1059,8 +1062,8 @@ Each ``cmag`` takes two stages. The first orders the parts' sizes into ``L``
 and ``S``, and the second forms the blend. The blend exceeds ``L`` exactly when
 ``floor(S / 2) > floor(L / 8)``, so that test runs beside the sum. In the
 accumulation the two stages follow the sum, so ``M`` and ``p_max`` are
-complete four cycles after the last tap's sum is written, and the larger of
-the two units' maxima is registered once more before the read-out starts. In
+complete four cycles after the last tap's sum is written, and the two rounds
+over the four units' maxima end before the read-out starts. In
 the read-out a tap's magnitude enters the scan four cycles after its read is
 issued. The bank that holds a tap's stored value is picked by a one-hot copy
 of the tap number, registered beside it, because the products of ``W`` follow
@@ -2499,8 +2502,8 @@ zeros, and a user whose word is narrower than the macro's pads it itself. The ma
      - ``al_rx_chest``
      - 65,536 (57,344 used)
      - 16 symbol slots of 128 taps, one complex correlation (two 14-bit
-       parts, padded to 32 bits) a word, a bank per tap parity and group of
-       four slots, so that a tap pair reads two banks
+       parts, padded to 32 bits) a word, a bank per tap modulo 4 and group of
+       eight slots, so that a row of four taps reads four banks
      - 8 ``fakeram7_256x32``
 
 The project's simulation models of the macros (``dv/models``) give the read
@@ -2543,8 +2546,8 @@ fastest word rate.
    * - correlation store
      - tap ``t`` of estimate symbol ``m`` (slot ``m mod 16``) in the cycle
        after its bank beat, one word a cycle
-     - after the carrier angle, one tap pair of one slot a cycle, both
-       parity banks of the slot's group
+     - after the carrier angle, one row of four taps of one slot a cycle,
+       the four lane banks of the slot's group
 
 No access collides, for these reasons:
 
@@ -2579,7 +2582,7 @@ flops. The largest are these.
    * - Memory
      - Unit
      - Bits
-   * - CIR memory, 2 units of 4 banks of 16 words of 32 bits
+   * - CIR memory, 4 units of 4 banks of 8 words of 32 bits
      - ``al_rx_chest``
      - 4,096
    * - correlation accumulators and holding registers, 128 complex taps each
@@ -2623,8 +2626,10 @@ Size and timing
 load, and writes its netlist and reports to ``$(BUILD)/syn_rx``. The table
 gives its figures on release 1.1, with the search's chip and result memories
 and acquisition's energy memory in flops, then with those memories in macros
-before the synchronisation rework, and on release 1.2, which adds the window
-sum, its weight reloads and the final first-path decision of the SFD unit.
+before the synchronisation rework, on release 1.2, which adds the window
+sum, its weight reloads and the final first-path decision of the SFD unit,
+and with the carrier estimate on the path's taps, its correlation store and
+the SFD unit's split into loops, pattern rule and lost-preamble check.
 
 .. list-table::
    :header-rows: 1
@@ -2633,22 +2638,33 @@ sum, its weight reloads and the final first-path decision of the SFD unit.
      - Flop memories (release 1.1)
      - Macros
      - Macros and window sum (release 1.2)
+     - Carrier estimate on the path's taps
    * - cells
      - 328,011
      - 176,969
      - 219,473
+     - 251,548
    * - registers
      - 82,243
      - 40,678
      - 50,695
+     - 57,636
    * - area (um2)
      - 49,070
      - 28,757, of which 2,429 are 26 macros
      - 35,075
+     - 42,604, of which 5,181 are 34 macros
    * - worst setup slack (SS)
      - +93.6 ps
      - +104.1 ps
      - +93.1 ps
+     - +88.9 ps
+
+On release 1.2 the worst path was the partial product of the channel
+estimate's carrier-offset multiplier. Its operands are now split in halves
+and its product is registered before the term is added, and the channel
+estimate's worst path ends at +103.7 ps, on the refinement's sum in one CIR
+lane. The receiver's worst path ends in the SFD unit's window sum.
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
 constraints (750 ps input delay), before release 1.1, the worst slacks were
