@@ -107,6 +107,7 @@ module al_rx_sync_tb
 
     // First carrier estimate, before its refinement
     output logic [               15:0] o_probe_cfo_first,
+    output logic                       o_probe_readback,
 
     // Per-symbol trace of the SFD unit
     output logic        o_trace_valid,
@@ -381,6 +382,8 @@ module al_rx_sync_tb
   assign o_final_count = u_sfd.u_window.count_r;
   assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];
   assign o_probe_floor = u_sfd.u_window.floor_r;
+
+  assign o_probe_readback = u_chest.cir_valid;
 
   // Keep the channel estimate's first offset, which the refinement replaces, read at the first CIR beat
   always_ff @(posedge i_clk) begin

@@ -69,7 +69,14 @@ struct Case {
   int sym_len = al::kSym512;   // payload mode, which sets the preamble's share of Eb/N0
   int burst_mode = al::kPrf124;
   bool estimate_only = false;  // end the window at the channel estimate
-  enum class Stop { kNone, kAbortInEstimate, kResetInEstimate, kAbortInSearch, kResetInSearch } stop = Stop::kNone;
+  enum class Stop {
+    kNone,
+    kAbortInEstimate,
+    kResetInEstimate,
+    kAbortInSearch,
+    kResetInSearch,
+    kResetInReadback  // at the channel estimate's first read-back beat of its stored symbols
+  } stop = Stop::kNone;
 };
 
 // One decided symbol of the SFD unit
@@ -190,7 +197,9 @@ class Bench {
     Observed obs;
     const Config& config = channel.config();
     const int64_t words_end = channel.word_index(end_time) + 1;
-    const int64_t stop_word = stop_time >= 0 ? channel.word_index(stop_time) : -1;
+    const bool at_readback = k.stop == Case::Stop::kResetInReadback;
+    const int64_t stop_word = stop_time >= 0 && !at_readback ? channel.word_index(stop_time) : -1;
+    readback_seen_ = false;
     const int64_t silent_word =
         k.silent_after >= 0
             ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
@@ -228,7 +237,7 @@ class Bench {
     bool stopped = false;
     int64_t tail = -1;
     for (int64_t m = 0; m < words_end && !watchdog_expired(); m++) {
-      if (m == stop_word && !stopped) {
+      if ((m == stop_word || (at_readback && readback_seen_)) && !stopped) {
         apply_stop(k, obs);
         stopped = true;
       }
@@ -296,7 +305,8 @@ class Bench {
       step(nullptr);
       dut_->i_abort = 0;
       dut_->i_arm = 0;
-    } else if (k.stop == Case::Stop::kResetInEstimate || k.stop == Case::Stop::kResetInSearch) {
+    } else if (k.stop == Case::Stop::kResetInEstimate || k.stop == Case::Stop::kResetInSearch ||
+               k.stop == Case::Stop::kResetInReadback) {
       dut_->i_rst_n = 0;
       step(nullptr);
       for (int i = 0; i < 2; i++) step(&obs, true);
@@ -315,6 +325,7 @@ class Bench {
       if (!dut_->o_sfd && !dut_->o_lost) stray_stops_++;
     }
     if (obs) observe(*obs, stopped);
+    if (dut_->o_probe_readback) readback_seen_ = true;
     dut_->i_clk = 0;
     dut_->eval();
     cycles_++;
@@ -418,6 +429,7 @@ class Bench {
   int64_t cycles_ = 0;
   int64_t watchdog_ = kWatchdogCycles;
   int grid_stops_ = 0;
+  bool readback_seen_ = false;
   int stray_stops_ = 0;
   std::deque<std::pair<uint32_t, int64_t>> pending_candidates_;
 };
@@ -1290,6 +1302,28 @@ int main(int argc, char** argv) {
     after.carrier_ppm = -25.0;
     after.carrier_phase = phase(bench.rng());
     run_and_check(bench, after, tally, summary);
+  }
+
+  // Reset while the channel estimate reads its stored symbols back into the CIR, then a clean window,
+  // drawn from a generator of their own so that the later windows stay as they were
+  {
+    std::mt19937 own(1414);
+    std::swap(bench.rng(), own);
+    Case k;
+    k.name = "reset in the CIR read-back";
+    k.code = 10;
+    k.preamble = 256;
+    k.stop = Case::Stop::kResetInReadback;
+    run_and_check(bench, k, tally, summary);
+    Case after;
+    after.name = "clean window after the stop";
+    after.code = 11;
+    after.sfd = 0x17;
+    after.tau = 377.0;
+    after.carrier_ppm = 33.0;
+    after.carrier_phase = phase(bench.rng());
+    run_and_check(bench, after, tally, summary);
+    std::swap(bench.rng(), own);
   }
 
   // Refined carrier offset in noise. At a preamble Es/N0 of 9.7 dB (Eb/N0 about 10.7 dB) the eight
