@@ -750,7 +750,7 @@ takes 25 estimate symbols, forms the first CIR from the stored correlations
 of the last 16 of them, and places the rake window. Every step runs on the
 symbol grid, so the time from lock to the hand-over of the estimate is a
 fixed 28.0 symbols in every payload mode. The first rake symbol is the next
-symbol to start after the hand-over, so raking begins about 30 symbols after
+symbol to start after the hand-over, so raking begins about 29 symbols after
 lock. Lock itself comes later where a preamble symbol is weaker, and the
 table gives the time from the first preamble symbol inside the window to the
 hand-over, in symbols, over 100 windows a mode at Eb/N0 8 dB with the window
