@@ -984,8 +984,8 @@ can lie up to 27 taps (27 ADC samples, 864 units) before the strongest path.
 The rake window starts 4 taps before the placement path and is 32 taps long,
 so the strongest path always lies in the window. The grid places the acquired
 chip at tap 32. Acquisition locks on the strongest path to within a chip, and
-the path drifts by at most a sample at 40 ppm between lock and the last
-estimate symbol, so the strongest path lies at tap 29 or later and the whole
+the path drifts by at most 1.1 samples at 40 ppm between lock and the last
+estimate symbol, so the strongest path lies at tap 28 or later and the whole
 span stays inside the CIR.
 
 With ``a``, ``b`` and ``c`` the magnitudes at ``f - 1``, ``f`` and ``f + 1``
