@@ -39,14 +39,10 @@ module al_rx_sfd_loops
     input logic                            i_detect_zero,
     input logic        [SAMPLE_INDEX_W-1:0] i_start_index,
 
-    // Phase of the symbol for the window sum, and its sign
+    // Phase of the symbol for the window sum and the soft value, and its sign
     output logic                      o_sum_phase_valid,
     output logic signed [ANGLE_W-1:0] o_sum_phase,
     output logic                      o_positive,
-    output logic                      o_opening,
-
-    // Predicted phase for the projection
-    output logic signed [ANGLE_W-1:0] o_phase,
 
     // Grid steps and candidate starts
     output logic                      o_step_valid,
@@ -66,7 +62,7 @@ module al_rx_sfd_loops
 
   // The loop's phase starts from the first rake outputs, which are taken with falling gains and
   // never judged. The gains then stay wide while the window sum is short.
-  localparam int OPENING = 4;
+  localparam int OPENING = 2;
   localparam int OPENING_W = $clog2(OPENING + 1);
   localparam int WIDE_SYMBOLS = 32;
   localparam int AGE_W = $clog2(WIDE_SYMBOLS + 1);
@@ -92,9 +88,9 @@ module al_rx_sfd_loops
   localparam logic signed [TAU_W-1:0] TAU_HALF = TAU_W'(1 << (TAU_FRAC - 1));
   localparam logic signed [ERROR_W-1:0] SUM_OFFSET_MAX = ERROR_W'((1 << (SUM_OFFSET_W - 1)) - 1);
 
-  // Opening gain of each start symbol as a shift: 1, 1/2, 1/4 and 1/4
+  // Opening gain of each start symbol as a shift: 1, then 1/2
   function automatic logic [1:0] opening_shift(logic [OPENING_W-1:0] index);
-    opening_shift = (index == '0) ? 2'd0 : (index == OPENING_W'(1)) ? 2'd1 : 2'd2;
+    opening_shift = (index == '0) ? 2'd0 : 2'd1;
   endfunction
 
   // Grid and candidates
@@ -136,7 +132,8 @@ module al_rx_sfd_loops
   assign predicted = ANGLE_W'(phase_acc_r >>> PHASE_EXTRA);
   assign opening = opened_r != OPENING_W'(OPENING);
 
-  // Phase of the symbol for the window sum: a start symbol's own estimate, else the prediction
+  // Phase of the symbol for the window sum and the soft value: an opening symbol's own estimate,
+  // else the prediction
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       sum_phase_valid_r <= 1'b0;
@@ -301,8 +298,6 @@ module al_rx_sfd_loops
   assign o_sum_phase_valid = sum_phase_valid_r;
   assign o_sum_phase = opening ? predicted + (opening_error_r >>> opening_shift(opened_r)) : predicted;
   assign o_positive = positive;
-  assign o_opening = opening;
-  assign o_phase = predicted;
   assign o_step_valid = step_valid_r;
   assign o_step_late = step_late_r;
   assign o_cand_valid = cand_valid_r;
