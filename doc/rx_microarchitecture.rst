@@ -2632,7 +2632,8 @@ and acquisition's energy memory in flops, then with those memories in macros
 before the synchronisation rework, on release 1.2, which adds the window
 sum, its weight reloads and the final first-path decision of the SFD unit,
 and with the carrier estimate on the path's taps, its correlation store and
-the SFD unit's split into loops, pattern rule and lost-preamble check.
+the SFD unit's split into loops, pattern rule and lost-preamble check with
+its two-symbol opening.
 
 .. list-table::
    :header-rows: 1
@@ -2646,28 +2647,28 @@ the SFD unit's split into loops, pattern rule and lost-preamble check.
      - 328,011
      - 176,969
      - 219,473
-     - 251,548
+     - 251,879
    * - registers
      - 82,243
      - 40,678
      - 50,695
-     - 57,636
+     - 57,635
    * - area (um2)
      - 49,070
      - 28,757, of which 2,429 are 26 macros
      - 35,075
-     - 42,604, of which 5,181 are 34 macros
+     - 42,629, of which 5,181 are 34 macros
    * - worst setup slack (SS)
      - +93.6 ps
      - +104.1 ps
      - +93.1 ps
-     - +88.9 ps
+     - +34.3 ps
 
 On release 1.2 the worst path was the partial product of the channel
 estimate's carrier-offset multiplier. Its operands are now split in halves
 and its product is registered before the term is added, and the channel
-estimate's worst path ends at +103.7 ps, on the refinement's sum in one CIR
-lane. The receiver's worst path ends in the SFD unit's window sum.
+estimate's worst path ends at +92.2 ps, on the refinement's sum in one CIR
+lane. The receiver's worst path ends in the SFD unit's lost-preamble check.
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
 constraints (750 ps input delay), before release 1.1, the worst slacks were
