@@ -56,8 +56,8 @@ Units and modules
        ``al_rx_corr_bank_taps``; package ``al_rx_corr_bank_pkg``
    * - channel estimate
      - ``al_rx_chest`` over ``al_rx_chest_grid``, ``al_rx_chest_cfo``,
-       ``al_rx_chest_cir``, ``al_rx_chest_taps``, ``al_rx_chest_cordic`` and
-       ``al_rx_chest_divider``
+       ``al_rx_chest_store``, ``al_rx_chest_cir``, ``al_rx_chest_taps``,
+       ``al_rx_chest_cordic`` and ``al_rx_chest_divider``
    * - SFD and timing
      - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``
        (``al_rx_sfd_window_sum``), ``al_rx_chest_cordic`` and
