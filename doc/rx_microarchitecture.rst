@@ -931,9 +931,9 @@ the store still holds, so a value of ``E`` above 16 acts as 16. They are read
 back oldest first, a row of four taps (``4 k`` to ``4 k + 3``) a cycle, into
 the four accumulation units, with 6 idle cycles after each symbol so that
 the next symbol's phasor, which the CORDIC starts at the symbol's first row,
-is ready in time.
-Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol ``25 - E' + j``) is
-derotated by the phase ``f_j``, with ``f_0 = 0`` at ``o_phase_symbol``. Its
+is ready in time. Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol
+``25 - E' + j``) is derotated by the phase ``f_j``, with ``f_0 = 0`` at
+``o_phase_symbol``. Its
 phasor ``(c, s)`` has 10 fractional bits and is the CORDIC rotation of
 ``(159188, 0)`` by ``f_j``, rounded half up from 18 fractional bits. Every tap
 ``k`` gives the term
@@ -949,10 +949,9 @@ With ``E1 = floor(E' / 2)`` of at least 2, the first half also gives
 ``W = sum over j = 1..E1-1 and the chosen taps k of conj(a_{j-1}[k]) u_j[k]``
 
 in 36 bits (each unit sums its own taps, and the four sums are added in two
-registered rounds), whose
-angle is the residual step times the mean lag ``(E1 + 1) / 3``. After stored
-symbol ``E1 - 1`` the read-back pauses, ``W`` is normalised as ``Z`` was, its
-angle ``A`` is taken, and
+registered rounds), whose angle is the residual step times the mean lag
+``(E1 + 1) / 3``. After stored symbol ``E1 - 1`` the read-back pauses, ``W``
+is normalised as ``Z`` was, its angle ``A`` is taken, and
 
 ``D' = D + sign(A) floor((6 |A| + E1 + 1) / (2 (E1 + 1)))`` (modulo 2^16),
 
