@@ -94,7 +94,8 @@ module al_rx_sfd_window
   localparam int OFFSET_SUM_W = OFFSET_W + COUNT_W;
   localparam int FLOOR_FRAC = 4;
   localparam int FLOOR_H_W = 16;
-  localparam int NOISE_PW_W = 2 * FLOOR_H_W + RAKE_W + 1;
+  localparam int NOISE_PW_W = 2 * FLOOR_H_W - 2 * FLOOR_FRAC + RAKE_W + 1;
+  localparam int NOISE_STEPS = RAKE_W + 1;
   localparam int MEAN_Q_W = OFFSET_W;
   localparam int LAST_PASS = RAKE_TAPS;
   localparam logic [3:0] THRESHOLD_READY = 4'(THRESHOLD_W);
@@ -209,6 +210,11 @@ module al_rx_sfd_window
   logic        [        FLOOR_H_W-1:0] floor_h_r;
   logic        [      2*FLOOR_H_W-1:0] floor_square_r;
   logic        [       NOISE_PW_W-1:0] noise_power_r;
+  logic        [       NOISE_PW_W-1:0] noise_part_r;
+  logic        [       NOISE_PW_W-1:0] noise_sum_r;
+  logic        [         NOISE_PW_W:0] noise_left_r;
+  logic        [             RAKE_W:0] noise_count_r;
+  logic        [                  3:0] noise_step_r;
   logic        [             PH_W-1:0] response_r;
   logic                                reference_r;
   logic        [             PD_W-1:0] power_d_r;
@@ -490,17 +496,43 @@ module al_rx_sfd_window
     end else if (q1_valid_r && q1_keep_r) begin
       keep_count_r <= keep_count_r + 1'b1;
     end
-    if (state_r == ST_PREP) begin
-      noise_power_r <= NOISE_PW_W'(floor_square_r) * NOISE_PW_W'(keep_count_r);
+  end
+
+  // Multiply the floor's square, its 8 fractional bits dropped, by the count one bit a step from the
+  // divide step on, then take 4/pi of it as 1 + 1/4 + 1/64 in two more steps and the response in a
+  // third, from a difference formed every cycle. The steps end long before the gain's division, and
+  // the weights' power stays until the next symbol's settle step.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      noise_step_r <= '0;
+    end else if (state_r == ST_DIVIDE) begin
+      noise_step_r <= 4'd1;
+    end else if (noise_step_r != '0) begin
+      noise_step_r <= (noise_step_r == 4'(NOISE_STEPS + 5)) ? '0 : noise_step_r + 1'b1;
     end
   end
 
-  // Response power of the new weights to the summed path, the weights' power less that noise
   always_ff @(posedge i_clk) begin
-    logic [NOISE_PW_W-1:0] noise;
-    noise = (noise_power_r + (noise_power_r >> 2) + (noise_power_r >> 6)) >> (2 * FLOOR_FRAC);
     if (state_r == ST_DIVIDE) begin
-      response_r <= (NOISE_PW_W'(power_h_r) > noise) ? PH_W'(NOISE_PW_W'(power_h_r) - noise) : '0;
+      noise_part_r  <= NOISE_PW_W'(floor_square_r >> (2 * FLOOR_FRAC));
+      noise_count_r <= keep_count_r;
+      noise_power_r <= '0;
+    end else if (noise_step_r != '0 && noise_step_r <= 4'(NOISE_STEPS)) begin
+      noise_part_r  <= noise_part_r << 1;
+      noise_count_r <= noise_count_r >> 1;
+      if (noise_count_r[0]) begin
+        noise_power_r <= noise_power_r + noise_part_r;
+      end
+    end
+    if (noise_step_r == 4'(NOISE_STEPS + 1)) begin
+      noise_sum_r <= noise_power_r + (noise_power_r >> 2);
+    end
+    if (noise_step_r == 4'(NOISE_STEPS + 2)) begin
+      noise_sum_r <= noise_sum_r + (noise_power_r >> 6);
+    end
+    noise_left_r <= {1'b0, NOISE_PW_W'(power_h_r)} - {1'b0, noise_sum_r};
+    if (noise_step_r == 4'(NOISE_STEPS + 4)) begin
+      response_r <= noise_left_r[NOISE_PW_W] ? '0 : PH_W'(noise_left_r[NOISE_PW_W-1:0]);
     end
   end
 
@@ -508,7 +540,7 @@ module al_rx_sfd_window
     if (!i_rst_n || i_abort) begin
       reference_r <= 1'b0;
     end else begin
-      reference_r <= state_r == ST_DIVIDE;
+      reference_r <= noise_step_r == 4'(NOISE_STEPS + 5);
     end
   end
 
