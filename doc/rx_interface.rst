@@ -845,51 +845,51 @@ and 0.2% declared lost. The measured rates miss both targets (Known issues).
    * - 128
      - 1
      - 250
-     - 222
-     - 7
+     - 216
      - 9
-     - 12
-     - 0
+     - 10
+     - 14
+     - 1
    * - 128
      - 2
      - 250
-     - 244
+     - 245
      - 2
      - 0
-     - 1
+     - 0
      - 3
    * - 128
      - 3
      - 250
      - 243
+     - 2
      - 1
      - 0
-     - 2
      - 4
    * - 128
      - 4
      - 249
-     - 243
-     - 1
-     - 0
-     - 3
+     - 244
      - 2
+     - 0
+     - 2
+     - 1
    * - 1,024
      - 3
      - 150
-     - 143
+     - 146
      - 1
      - 0
+     - 1
      - 2
-     - 4
    * - 1,024
      - 4
      - 150
-     - 147
+     - 149
+     - 0
+     - 0
+     - 0
      - 1
-     - 0
-     - 2
-     - 0
 
 Lost preamble
 ~~~~~~~~~~~~~
@@ -903,9 +903,9 @@ reload is needed and a cut of the air just before or after a reload is found
 like any other. A beacon whose air stops before its SFD should end
 ``SFD_TIMEOUT`` within 40 symbols of the cut at Eb/N0 8 dB and above. In the
 hardest mode at Eb/N0 8 dB, with the cut placed about 8 to 136 symbols after
-the first rake symbol, around each of the first three reloads, 98 of 102
-windows ended lost, 23.4 symbols after the cut at the median and 31.4 at the
-latest. The other four found an SFD in the noise after the cut, one of them
+the first rake symbol, around each of the first three reloads, 99 of 102
+windows ended lost, 22.4 symbols after the cut at the median and 31.4 at the
+latest. The other three found an SFD in the noise after the cut, one of them
 with the cut before the first rake symbol, and would end ``PHR_ERROR``
 (``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
 +verilator+seed+31 --cuts 6 8 --rates-seed 31"``). How often a continuing
