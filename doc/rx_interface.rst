@@ -324,16 +324,16 @@ two-path channel whose first path is half as strong as the later one and 5
 to 25 samples earlier, at Eb/N0 10 dB in the 512-chip, 124.8 MHz mode, the
 first path was timed within two samples in 200 of 200 windows with ``FP`` of
 0x50. With 0x80, which sits at the first path's own amplitude, the later path
-was taken in 82 of the same 200 windows. These figures come from ``make
+was taken in 87 of the same 200 windows. These figures come from ``make
 test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31
 --two-path 200 10 --fp 0x50 --rates-seed 21"``, and with ``--fp 0x80``.
 
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
 magnitude of a noise tap of the window sum. With a single path at Eb/N0 8 dB
 in the same mode and ``FP`` of 0x50, the largest tap of the sum at least 4
-taps from the path reached 2.17 times the floor in half of the 296 windows
-that found the SFD, 2.77 times in one of ten and 4.26 times at most, and 293
-of the 296 timestamps were within two samples (``make test-rx-sync`` with
+taps from the path reached 2.22 times the floor in half of the 297 windows
+that found the SFD, 2.77 times in one of ten and 3.79 times at most, and 295
+of the 297 timestamps were within two samples (``make test-rx-sync`` with
 ``--noise 300 8 --fp 0x50`` in ``RX_SYNC_RUN_ARGS``). A noise tap must reach
 both ``NOISE`` times the floor and ``FP`` times the strongest tap to be taken
 as the first path. A higher ``NOISE`` costs weak first paths, which must
