@@ -226,7 +226,7 @@ registers are ignored.
    * - 0x10C
      - ``W_PHY``
      - RW
-     - 0
+     - 0x00170000
      - 1:0 ``SYMLEN`` (0: 512, 1: 128 chips), 4 ``BURST`` (0: 62.4 MHz,
        1: 124.8 MHz), 12:8 ``CODE``, 23:16 ``SFD``
    * - 0x110
@@ -248,7 +248,7 @@ registers are ignored.
    * - 0x11C
      - ``W_CIR``
      - RW
-     - 0x00308010
+     - 0x00305010
      - 5:0 ``SYMBOLS`` (``E``), 15:8 ``FP`` (first-path fraction in units
        of 1/256), 23:16 ``NOISE`` (noise multiple in units of 1/16)
    * - 0x120
@@ -354,15 +354,25 @@ A start is refused with ``CONFIG_INVALID`` when ``CODE`` is above 17,
 or ``E`` is 0. The poll filter's fields never make a start invalid. How the acquisition, channel-estimate and first-path fields
 are used is given in the receiver's microarchitecture document.
 
+``FP`` resets to 0x50, a first path of 0.31 times the strongest tap. In a
+two-path channel whose first path is half as strong as the later one and 5
+to 25 samples earlier, at Eb/N0 10 dB in the 512-chip, 124.8 MHz mode, the
+first path was timed within two samples in 200 of 200 windows with ``FP`` of
+0x50. With 0x80, which sits at the first path's own amplitude, the later path
+was taken in 87 of the same 200 windows. These figures come from ``make
+test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31
+--two-path 200 10 --fp 0x50 --rates-seed 21"``, and with ``--fp 0x80``.
+
 ``NOISE`` resets to 0x30, three times the noise floor, which is the mean
-magnitude of a noise tap of the window sum. In the preamble testbench at
-Eb/N0 8 dB in the 512-chip, 124.8 MHz mode, the largest tap of the sum at
-least 4 taps from a single path reached 2.20 times the floor in half of 53
-windows, 2.53 times in one of ten and 3.97 times at most. A noise tap of
-Rayleigh magnitude passes three times its mean with a chance of about 1 in
-1,200, so one of the 27 taps before a path does so in about 2% of windows,
-and must then also beat ``FP`` times the strongest tap. A higher value costs
-weak first paths, which must reach it too.
+magnitude of a noise tap of the window sum. With a single path at Eb/N0 8 dB
+in the same mode and ``FP`` of 0x50, the largest tap of the sum at least 4
+taps from the path reached 2.22 times the floor in half of the 297 windows
+that found the SFD, 2.77 times in one of ten and 3.79 times at most, and 295
+of the 297 timestamps were within two samples (``make test-rx-sync`` with
+``--noise 300 8 --fp 0x50`` in ``RX_SYNC_RUN_ARGS``). A noise tap must reach
+both ``NOISE`` times the floor and ``FP`` times the strongest tap to be taken
+as the first path. A higher ``NOISE`` costs weak first paths, which must
+reach it too.
 
 Commands
 --------
@@ -834,3 +844,196 @@ preamble symbol an Es/N0 of 6.66 dB. The figures assume an ADC gain that is
 fixed for the window, as a settled AGC leaves it, with an rms of 6 LSB in
 each of I and Q over the preamble (signal and noise together), which leaves
 a clean frame of any mode unclamped.
+
+Carrier estimate
+~~~~~~~~~~~~~~~~
+
+After lock the receiver estimates the carrier offset from 24 pairs of
+successive preamble symbols, summed over the taps that carry the path, and
+refines it over the first half of the symbols of its first CIR. The SFD
+unit's phase loop starts its frequency from the refined estimate. Its error
+must stay within 0.03 turns per preamble symbol in 99% of locked windows in
+the 512-chip, 124.8 MHz mode at Eb/N0 8 dB. The table gives the error against
+the channel's offset over 1,000 windows in that mode, with carrier and clock
+offsets drawn across +/-40 ppm, of which 999 locked (``make
+test-rx-sync-estimate``). Every locked window counts. The refined estimate is
+within the bound in 995 of the 999.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Estimate (turns per symbol)
+     - Median
+     - 90%
+     - 99%
+     - Largest
+   * - first, from the products
+     - 0.0067
+     - 0.0172
+     - 0.0290
+     - 0.0573
+   * - refined, as handed on
+     - 0.0069
+     - 0.0174
+     - 0.0263
+     - 0.0369
+
+Lock to the first rake symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After lock the receiver places its symbol grid on the next preamble symbol,
+takes 25 estimate symbols, forms the first CIR from the stored correlations
+of the last 16 of them, and places the rake window. Every step runs on the
+symbol grid, so the time from lock to the hand-over of the estimate is a
+fixed 28.0 symbols in every payload mode. The first rake symbol is the next
+symbol to start after the hand-over, so raking begins about 29 symbols after
+lock. Lock itself comes later where a preamble symbol is weaker, and the
+table gives the time from the first preamble symbol inside the window to the
+hand-over, in symbols, over 100 windows a mode at Eb/N0 8 dB with the window
+opened 4 symbols before the preamble (``make test-rx-sync-budget``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Payload mode
+     - Lock to hand-over
+     - First symbol to hand-over, median
+     - 99%
+     - Largest
+   * - 512 chips, 124.8 MHz
+     - 28.0
+     - 56.8
+     - 88.8
+     - 104.8
+   * - 512 chips, 62.4 MHz
+     - 28.0
+     - 56.8
+     - 56.9
+     - 56.9
+   * - 128 chips, 124.8 MHz
+     - 28.0
+     - 56.9
+     - 56.9
+     - 56.9
+   * - 128 chips, 62.4 MHz
+     - 28.0
+     - 56.9
+     - 56.9
+     - 56.9
+
+SFD rule
+~~~~~~~~
+
+The receiver finds the SFD by matching the soft values of the last nine
+preamble-correlated symbols (the SFD and the preamble symbol before it)
+against the pattern of the programmed polarity byte, and against every
+alternative that could explain the same symbols: the bare preamble, the
+pattern ending one to eight symbols later, and the preamble negated by a
+slipped phase loop. The nine symbols must also reach half of the rake
+response that the receiver predicts for its weights. The rule is given in the
+receiver's microarchitecture document.
+
+How reliably a byte is told from its alternatives depends on its distance,
+the least number of the nine symbols in which its pattern differs from any
+alternative. SFD symbol ``i`` is negated where bit ``i`` of the byte is set.
+Of the 255 bytes that ``SFD`` accepts, 36 have distance 1, 91 distance 2, 105
+distance 3 and 23 distance 4, among them the reset value 0x17 and 0x1B. A
+byte of distance 1 cannot be told from its nearest alternative reliably at
+the rake output of about 4 dB a symbol that the hardest mode gives at Eb/N0
+8 dB, so you should choose a byte of distance 3 or 4.
+
+The table gives the rule's outcome per distance in the 512-chip, 124.8 MHz
+mode at Eb/N0 8 dB, with carrier and clock offsets drawn across +/-40 ppm,
+over windows that locked and estimated with room for the search before the
+SFD. A window is missed when it ends without an SFD or lost event, late or
+early when the SFD is found at another symbol, and declared lost when the
+lost-preamble check ends it while the beacon goes on. The 128-symbol rows
+come from ``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --rates 500 8 --rates-seed 1"`` and the same with
+``--rates-seed 2``, the 1,024-symbol rows from ``--rates 150 8 --preamble
+1024 --least-distance 3`` with ``--rates-seed 11`` and ``12``. The
+specification's targets are, for 128-symbol preambles and bytes of distance
+2 or more, at most 1% missed or misplaced, and for 1,024-symbol preambles and
+bytes of distance 3 or more, at most 0.3% missed or misplaced, 0.3% early
+and 0.2% declared lost. The measured rates miss both targets (Known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Preamble
+     - Distance
+     - Locked windows
+     - At its symbol
+     - Missed
+     - Late
+     - Early
+     - Declared lost
+   * - 128
+     - 1
+     - 250
+     - 216
+     - 9
+     - 10
+     - 14
+     - 1
+   * - 128
+     - 2
+     - 250
+     - 245
+     - 2
+     - 0
+     - 0
+     - 3
+   * - 128
+     - 3
+     - 250
+     - 243
+     - 2
+     - 1
+     - 0
+     - 4
+   * - 128
+     - 4
+     - 249
+     - 244
+     - 2
+     - 0
+     - 2
+     - 1
+   * - 1,024
+     - 3
+     - 150
+     - 146
+     - 1
+     - 0
+     - 1
+     - 2
+   * - 1,024
+     - 4
+     - 150
+     - 149
+     - 0
+     - 0
+     - 0
+     - 1
+
+Lost preamble
+~~~~~~~~~~~~~
+
+From the first reload of its rake weights (32 summed symbols) on, the
+receiver compares each rake output, projected on its tracked phase, with the
+response predicted for the weights that raked it, and ends the window with
+``SFD_TIMEOUT`` when the last 32 symbols together fall below half of it. The
+prediction comes from the window sum at each reload, so no symbol after a
+reload is needed and a cut of the air just before or after a reload is found
+like any other. A beacon whose air stops before its SFD should end
+``SFD_TIMEOUT`` within 40 symbols of the cut at Eb/N0 8 dB and above. In the
+hardest mode at Eb/N0 8 dB, with the cut placed about 8 to 136 symbols after
+the first rake symbol, around each of the first three reloads, 99 of 102
+windows ended lost, 22.4 symbols after the cut at the median and 31.4 at the
+latest. The other three found an SFD in the noise after the cut, one of them
+with the cut before the first rake symbol, and would end ``PHR_ERROR``
+(``make test-rx-sync RX_SYNC_RUN_ARGS="+verilator+rand+reset+2
++verilator+seed+31 --cuts 6 8 --rates-seed 31"``). How often a continuing
+beacon is declared lost is given in the table of section SFD rule and counts
+against the AWGN target.

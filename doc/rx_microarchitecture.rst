@@ -56,8 +56,8 @@ Units and modules
        ``al_rx_corr_bank_taps``; package ``al_rx_corr_bank_pkg``
    * - channel estimate
      - ``al_rx_chest`` over ``al_rx_chest_grid``, ``al_rx_chest_cfo``,
-       ``al_rx_chest_cir``, ``al_rx_chest_taps``, ``al_rx_chest_cordic`` and
-       ``al_rx_chest_divider``
+       ``al_rx_chest_store``, ``al_rx_chest_cir``, ``al_rx_chest_taps``,
+       ``al_rx_chest_cordic`` and ``al_rx_chest_divider``
    * - SFD and timing
      - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``
        (``al_rx_sfd_window_sum``), ``al_rx_chest_cordic`` and
@@ -818,23 +818,29 @@ The channel estimate turns acquisition's lock into what the SFD unit and the
 demodulator need: a symbol grid for the bank, the carrier offset, the channel
 impulse response (CIR) and the placement of the rake window. It starts the
 bank's preamble engine so that the acquired chip lies at tap 32 of a 128-tap
-window, estimates the carrier offset from the products of successive
-symbols, accumulates the CIR coherently over ``E`` symbols with each symbol
-derotated, refines the offset from the first half of those symbols, and reads
-the CIR out once to place the window and load the 32 rake taps. It then
-moves the engine to the rake window and keeps the grid, taking the SFD unit's
-one-sample steps, until the SFD unit stops it. ``al_rx_chest_grid`` keeps the
-engine's grid, ``al_rx_chest_cfo`` forms the products of successive symbols,
-``al_rx_chest_cir`` holds and accumulates the CIR, and ``al_rx_chest_taps``
-places the window and forms the rake taps and the timing gain. The first path
-that the record and the timestamp use is decided later by the SFD unit.
-``al_rx_chest_divider`` is a serial restoring divider that takes two cycles a
-quotient bit (a subtraction, then the choice of the new remainder), and
-``al_rx_chest_cordic`` a serial CORDIC of 16 iterations. The CORDIC registers
-its start and takes two cycles to move the vector into the right half plane
-(the flip is judged and both negations are formed, then the vector is moved)
-and two cycles an iteration (a shift, then the additions), so its ``o_done``
-comes 35 cycles after ``i_start``.
+window and takes the next 25 symbols as estimate symbols. While they arrive,
+it forms the products of successive symbols and the non-coherent energy on
+every tap of a span around the acquired chip, and it keeps all 128
+correlations of every symbol in a RAM macro. After the last one it chooses
+the taps that carry the path by their energy, takes the angle of their
+products as the carrier offset, and then reads the stored symbols back,
+derotated, into the CIR. The offset is refined from the first half of those
+symbols. The CIR is read out once to place the window and load the 32 rake
+taps. The unit then moves the engine to the rake window and keeps the grid,
+taking the SFD unit's one-sample steps, until the SFD unit stops it.
+``al_rx_chest_grid`` keeps the engine's grid, ``al_rx_chest_cfo`` forms the
+products and energies and chooses the taps, ``al_rx_chest_store`` keeps the
+correlations, four ``al_rx_chest_cir`` units (one for each tap modulo 4) hold
+and accumulate the CIR, and ``al_rx_chest_taps`` places the window and forms the
+rake taps and the timing gain. The first path that the record and the
+timestamp use is decided later by the SFD unit. ``al_rx_chest_divider`` is a
+serial restoring divider that takes two cycles a quotient bit (a subtraction,
+then the choice of the new remainder), and ``al_rx_chest_cordic`` a serial
+CORDIC of 16 iterations. The CORDIC registers its start and takes two cycles
+to move the vector into the right half plane (the flip is judged and both
+negations are formed, then the vector is moved) and two cycles an iteration
+(a shift, then the additions), so its ``o_done`` comes 35 cycles after
+``i_start``.
 
 .. list-table::
    :header-rows: 1
@@ -842,7 +848,8 @@ comes 35 cycles after ``i_start``.
    * - Port
      - Meaning
    * - ``i_code_index[4:0]``, ``i_cir_symbols[5:0]``, ``i_fp_threshold[7:0]``
-     - code index, ``E`` (1 to 63) and the first-path fraction, taken at lock
+     - code index, ``E`` (1 to 63, of which at most 16 are used) and the
+       first-path fraction, taken at lock
    * - ``i_word_valid``, ``i_word_index[31:0]``
      - window words, for the newest sample index
    * - ``i_lock``, ``i_lock_hyp[8:0]``, ``i_lock_symbol[22:0]``
@@ -896,38 +903,64 @@ least 24 samples past the newest sample. These are the rake window, with base
 Carrier offset
 ~~~~~~~~~~~~~~
 
-The first nine symbols of the engine give eight products over taps 16 to 47,
-the span around the acquired chip:
+The engine's first 25 symbols from ``B`` are the estimate symbols 0 to 24.
+Each tap ``t`` of the span 16 to 47 around the acquired chip keeps its
+products and its energy,
 
-``Z = sum over m = 1..8 and t = 16..47 of r_m[t] conj(r_{m-1}[t])``
+``Z_t = sum over m = 1..24 of r_m[t] conj(r_{m-1}[t])`` (exact in 35 bits),
 
-exact in 38 bits. ``Z`` is halved (arithmetic shift of both parts) until both
-parts lie in ``[-2^18, 2^18)``, and its angle, in turns x 2^-16 rounded half
-up, is the first estimate ``D``. A zero ``Z`` gives ``D = 0``. At 40 ppm the
-phase advances by 0.325 turns a symbol, inside the half turn that the angle
-resolves.
+``P_t = sum over m = 0..24 of cmag(r_m[t])`` (19 bits),
+
+where ``cmag`` is the channel estimate's magnitude. The energy is
+non-coherent, so the carrier offset does not spoil it. After symbol 24 the
+unit reads the 32 energies once for their largest ``P_max`` and smallest
+``P_min`` and sets the level
+
+``P_L = P_min + floor(s / 2) + floor(s / 8)``, with ``s = P_max - P_min``,
+
+5/8 of the way from the floor to the peak. The floor is well above zero
+because a noise tap's magnitude is biased, so a fraction of the peak alone
+would take in noise taps at low SNR. The taps with ``P_t >= P_L`` are the
+chosen taps (at least the strongest), and a second read sums their products:
+
+``Z = sum over the chosen taps of Z_t`` (exact in 40 bits).
+
+``Z`` is halved (arithmetic shift of both parts) until both parts lie in
+``[-2^18, 2^18)``, and its angle, in turns x 2^-16 rounded half up, is the
+first estimate ``D``. A zero ``Z`` gives ``D = 0``. At 40 ppm the phase
+advances by 0.325 turns a symbol, inside the half turn that the angle
+resolves. The receiver's interface specification gives the measured error of
+``D`` and of the refined offset (section Signal processing).
 
 CIR accumulation
 ~~~~~~~~~~~~~~~~
 
-The next ``E`` symbols are accumulated. Symbol ``j`` (0 to ``E - 1``) is
-derotated by the phase ``f_j``, with ``f_0 = 0``. Its phasor ``(c, s)`` has 10
-fractional bits and is the CORDIC rotation of ``(159188, 0)`` by ``f_j``,
-rounded half up from 18 fractional bits. Every tap ``k`` gives the term
+The CIR is formed from the last ``E' = min(E, 16)`` estimate symbols, which
+the store still holds, so a value of ``E`` above 16 acts as 16. They are read
+back oldest first, a row of four taps (``4 k`` to ``4 k + 3``) a cycle, into
+the four accumulation units, with 6 idle cycles after each symbol so that
+the next symbol's phasor, which the CORDIC starts at the symbol's first row,
+is ready in time. Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol
+``25 - E' + j``) is derotated by the phase ``f_j``, with ``f_0 = 0`` at
+``o_phase_symbol``. Its
+phasor ``(c, s)`` has 10 fractional bits and is the CORDIC rotation of
+``(159188, 0)`` by ``f_j``, rounded half up from 18 fractional bits. Every tap
+``k`` gives the term
 
 ``u_j[k] = ((Re r c + Im r s) + 2^13) >>> 14 + j ((Im r c - Re r s) + 2^13) >>> 14``,
 
 which is ``r_j[k] e^(-j f_j) / 16`` rounded half up, and the accumulator is
 ``a_j[k] = a_{j-1}[k] + u_j[k]`` with ``a_{-1} = 0``, in 16-bit two's
-complement. ``|u|`` is at most 363, and nothing wraps at ``E = 63``.
+complement. ``|u|`` is at most 363, and nothing wraps.
 
-With ``E1 = floor(E / 2)`` of at least 2, the first half also gives
+With ``E1 = floor(E' / 2)`` of at least 2, the first half also gives
 
-``W = sum over j = 1..E1-1 and k = 16..47 of conj(a_{j-1}[k]) u_j[k]``
+``W = sum over j = 1..E1-1 and the chosen taps k of conj(a_{j-1}[k]) u_j[k]``
 
-in 36 bits, whose angle is the residual step times the mean lag
-``(E1 + 1) / 3``. After symbol ``E1 - 1``, ``W`` is normalised as ``Z`` was,
-its angle ``A`` is taken, and
+in 36 bits (each unit sums its own taps, and the four sums are added in two
+registered rounds), whose angle is the residual step times the mean lag
+``(E1 + 1) / 3``. After stored symbol ``E1 - 1`` the read-back pauses, ``W``
+is normalised as ``Z`` was, its angle ``A`` is taken, and
 
 ``D' = D + sign(A) floor((6 |A| + E1 + 1) / (2 (E1 + 1)))`` (modulo 2^16),
 
@@ -936,20 +969,19 @@ its angle ``A`` is taken, and
 so the second half is derotated from the centre of the first. Before ``E1``,
 ``f_{j+1} = f_j + D``, and after it ``f_{j+1} = f_j + D'``. When ``E1`` is
 below 2, ``f_{j+1} = f_j + D`` throughout and ``D' = D``. ``o_cfo`` is
-``D'``. At a preamble Es/N0 of 9.7 dB the eight products leave about 0.03
-turns of error (rms), enough to smear the CIR over 16 symbols, and the refined
-step is within about 0.007 turns (rms).
+``D'``. After the CIR the phase steps on by ``D'`` for every symbol up to the
+first rake symbol, whose phase is ``o_rake_phase``.
 
 Placement
 ~~~~~~~~~
 
-While the last symbol is added, the unit keeps ``M``, the largest
-``cmag(a_{E-1}[k])``, and ``p_max``, the earliest tap that has it. The
-placement threshold is ``floor(M fp_threshold / 512)``, half the first-path
-fraction, with no noise term. The CIR is then read once in tap order from
-``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to 127
-reading as zero. The placement path ``f`` is the first tap ``t`` of that span
-with ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the
+While the last symbol is added, each unit keeps the largest ``cmag`` of its
+taps, and ``M`` is the largest of the four, found in two registered rounds,
+with ``p_max`` the earliest tap that has it. The placement threshold is ``floor(M fp_threshold / 512)``, half the
+first-path fraction, with no noise term. The CIR is then read once in tap
+order from ``max(0, p_max - 27) - 1`` to ``p_max + 1``, with taps outside 0 to
+127 reading as zero. The placement path ``f`` is the first tap ``t`` of that
+span with ``m[t] > m[t-1]``, ``m[t] >= m[t+1]`` and ``m[t]`` at or above the
 threshold, where ``m`` is ``cmag``, and ``p_max`` when no tap qualifies.
 ``o_fp_peak`` is ``m[f]``.
 
@@ -958,10 +990,11 @@ sees only the window. A window placed early loses taps after the strongest
 path, but one placed late would lose the first path for good. A first path
 can lie up to 27 taps (27 ADC samples, 864 units) before the strongest path.
 The rake window starts 4 taps before the placement path and is 32 taps long,
-so the strongest path always lies in the window. The grid places the acquired chip at tap 32. Acquisition locks on the
-strongest path to within a chip, and the path drifts by at most a sample at
-40 ppm between lock and the end of the estimate, so the strongest path lies at
-tap 29 or later and the whole span stays inside the CIR.
+so the strongest path always lies in the window. The grid places the acquired
+chip at tap 32. Acquisition locks on the strongest path to within a chip, and
+the path drifts by at most 1.1 samples at 40 ppm between lock and the last
+estimate symbol, so the strongest path lies at tap 28 or later and the whole
+span stays inside the CIR.
 
 With ``a``, ``b`` and ``c`` the magnitudes at ``f - 1``, ``f`` and ``f + 1``
 and ``D2 = 2 b - a - c``, the fraction is
@@ -977,8 +1010,8 @@ Rake window and timing gain
 The window starts 4 taps before the placement path, but no earlier than 27
 taps before the strongest path, so that at least 4 taps follow it:
 ``w = min(max(f - 4, p_max - 27, 0), 96)``. Its taps are scaled so that the
-largest part lies below 2^11. With ``s`` the position of ``M``'s top bit minus 10 when
-``M >= 2^11`` and 0 otherwise,
+largest part lies below 2^11. With ``s`` the position of ``M``'s top bit minus
+10 when ``M >= 2^11`` and 0 otherwise,
 ``h[j] = sat12((a[w + j] + 2^(s-1)) >>> s)`` (no rounding term for ``s = 0``)
 for ``j = -1 .. 32``, zero outside the CIR, and ``d[j] = h[j+1] - h[j-1]`` for
 ``j = 0..31``. With ``P_h`` and ``P_d`` the sums of ``|h[j]|^2`` and
@@ -999,49 +1032,61 @@ Timing and resources
 ~~~~~~~~~~~~~~~~~~~~
 
 The unit takes one bank beat a cycle and registers it on entry. From lock,
-the first symbol starts within one symbol and 20 samples, the offset takes 9
-symbols and the CIR ``E``, and the read-out and the switch to the rake window
-end within the next symbol. ``o_est_done`` comes about ``E + 10`` symbols
-after lock. Each phasor, the angle and the refinement are formed in the gap
-between two groups. The CIR memory is four ``al_ram_sp`` banks of 32 words of
-32 bits, by tap modulo 4, read in one stage and written three cycles later.
-No bank is read and written in one cycle, and an assertion checks that no
-access comes between a read and its write. The products of successive symbols
-keep one symbol of 32 taps in two banks of 16 words.
+the first symbol starts within one symbol and 20 samples and the estimate
+symbols take 25 symbols. After the last of them the choice of taps takes
+about 75 cycles, the angle about 40, the read-back of 16 symbols 608, the
+refinement about 120, and the read-out about 200, so the estimate is ready
+about three symbols after its last symbol, and the switch to the rake window
+follows at the next symbol in flight. The interface specification gives the
+measured time from lock to the first rake symbol. Bank groups that arrive
+after the estimate symbols only move the grid.
 
-Every product is formed in two cycles, from one operand's low and high halves
-and then their sum. There are 4 multipliers of 14 x 12 bits for the
-derotation, 4 of 14 x 14 for the offset and 4 of 16 x 13 for ``W``. The
-offset's 38-bit sums and the sums of the powers ``P_h`` and ``P_d`` are added
-in two halves, the high half a cycle after the low half with its carry. The
-threshold's product ``M fp_threshold`` is formed in two cycles from the
-fraction's two 4-bit halves before the first compare. The grid adds the low 12
-bits of each move of the engine's base and takes the high bits kept,
-incremented or decremented, and the tests of a halved sum against the
-CORDIC's range and of the count for the next phasor are registered ahead of
-their use. These steps keep every carry chain within the 2.5 ns clock at the
-slow corner, and because the sums are exact the figures
-above are unchanged.
+The store is eight ``al_ram_sp`` banks of 256 words of 32 bits (section
+Memories). Each accumulation unit keeps its 32 taps in four ``al_ram_sp``
+banks of 8 words of 32 bits, by its own tap index modulo 4, read in one stage
+and written three cycles later. No bank is read and written in one cycle, and an
+assertion checks that no access comes between a read and its write. The
+per-tap state of the offset (the previous symbol, ``Z_t`` and ``P_t``) is
+kept in registers, because every tap is read and written once a symbol in a
+pipeline of seven stages.
+
+Every product is formed in two cycles, from the operands' parts and then
+their sum. The offset's products split both operands into halves and are
+registered whole before the term is added, so they end on a register with a
+wide margin. There are 16 multipliers of 12 x 14 bits for the derotation, 4
+of 14 x 14 for the offset, 16 of 16 x 13 for ``W`` and 2 of 16 x 7 for the
+centre phase. The tap sums ``Z_t``, the sum over the chosen taps and the sums
+of the powers ``P_h`` and ``P_d`` are added in two halves, the high half a
+cycle after the low half with its carry. The threshold's product
+``M fp_threshold`` is formed in two cycles from the fraction's two 4-bit
+halves before the first compare. The grid adds the low 12 bits of each move
+of the engine's base and takes the high bits kept, incremented or
+decremented, and the tests of a halved sum against the CORDIC's range and of
+the count for the next phasor are registered ahead of their use. These steps
+keep every carry chain within the 2.5 ns clock at the slow corner, and
+because the sums are exact the figures above are unchanged.
 
 Each ``cmag`` takes two stages. The first orders the parts' sizes into ``L``
 and ``S``, and the second forms the blend. The blend exceeds ``L`` exactly when
 ``floor(S / 2) > floor(L / 8)``, so that test runs beside the sum. In the
 accumulation the two stages follow the sum, so ``M`` and ``p_max`` are
-complete four cycles after the last tap's sum is written, and the read-out
-starts then. In the read-out a tap's magnitude enters the scan four cycles
-after its read is issued. Together these add two cycles to the estimate,
-which still ends within the next symbol. The bank that holds a tap's stored
-value is picked by a one-hot copy of the tap number, registered beside it,
-because the products of ``W`` follow the pick in the same stage.
+complete four cycles after the last tap's sum is written, and the two rounds
+over the four units' maxima end before the read-out starts. In
+the read-out a tap's magnitude enters the scan four cycles after its read is
+issued. The bank that holds a tap's stored value is picked by a one-hot copy
+of the tap number, registered beside it, because the products of ``W`` follow
+the pick in the same stage.
 
 Assertions check that lock comes to an idle unit with ``E`` above 0, that the
-estimate symbols follow one another, that every group starts where the grid
-says, that no group arrives while the angle, the refinement or a phasor is
-formed, that held starts leave their room, that the CIR never wraps and its
-banks never collide, that the one-hot bank pick follows the tap, that the
-fraction stays within half a sample and the
-first path in the window, and that the divider and the CORDIC are free when
-started.
+estimate symbols follow one another and the last stored symbol read back is
+estimate symbol 24, that read-back beats come only while the CIR is formed,
+that every group starts where the grid says, that the store is never read and
+written at once, that a tap's sums are never read while their update is in
+flight, that at least one tap is chosen, that the centre phase is the whole
+sum of its products, that held starts leave their room, that the CIR never
+wraps and its banks never collide, that the one-hot bank pick follows the
+tap, that the fraction stays within half a sample and the first path in the
+window, and that the divider and the CORDIC are free when started.
 
 SFD and timing (``al_rx_sfd``)
 ------------------------------
@@ -1055,10 +1100,15 @@ the pattern it decides the first path on the whole sum, computes the RMARKER
 arrival and hands the window control its event and the demodulator the
 tracking state. It steers the bank's grid by one sample whenever the path has
 moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
-and it reports a lost preamble when the rake output fades. ``al_rx_sfd_rake``
-forms the rake sums, ``al_rx_sfd_window_sum`` keeps the window sum and forms
-its magnitudes, and ``al_rx_sfd_window`` holds the weights in use and
-decides the final first path.
+and it reports a lost preamble when the rake output fades. ``al_rx_sfd``
+runs the symbol sequence and the rake output's detectors, and
+``al_rx_sfd_time`` the RMARKER arithmetic. ``al_rx_sfd_rake`` forms the rake
+sums, ``al_rx_sfd_loops`` keeps
+the phase and timing loops and the grid, ``al_rx_sfd_rule`` searches the
+polarity pattern, ``al_rx_sfd_lost`` judges a lost preamble,
+``al_rx_sfd_window_sum`` keeps the window sum and forms its magnitudes, and
+``al_rx_sfd_window`` holds the weights in use and decides the final first
+path.
 
 .. list-table::
    :header-rows: 1
@@ -1130,16 +1180,36 @@ loop holds the phase within a quarter turn.
 Loops and grid steps
 ~~~~~~~~~~~~~~~~~~~~
 
-The phase ``phi`` and the step ``D`` are kept in turns x 2^-24, starting from
-the estimate's phase of the first rake symbol and its offset. After a symbol
-decided +1,
+The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
+from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
+the first rake symbol. A phase carried over from the estimate's symbols is off
+by the estimate's error times the symbols between them, up to about 0.3 turns
+in the hardest mode, so the first rake symbol (the opening) sets the phase
+instead. It is a preamble symbol whenever the SFD can still be found, because
+the rule needs the preamble symbol before the SFD. The opening symbol is taken
+as +1 whatever its angle, and ``phi <- phi + D + e_p 2^8``, so its own angle
+replaces the start phase, while ``D`` is left alone. The next symbols average
+into the phase through the wide proportional gain below, each on its own
+decision, so an SFD symbol among them is never taken as a preamble symbol.
 
-``phi <- phi + D + (e_p 2^8) >>> 2`` and ``D <- D + (e_p 2^8) >>> 6``,
+After the opening, a symbol decided +1 updates the loop as
 
-and after a symbol decided -1, ``phi <- phi + D``. The loop is updated on the
-preamble's +1 symbols and coasts over the SFD's -1 symbols. The gains 1/4 and
-1/64 give a critically damped second-order loop with a natural frequency of
-1/8 rad a symbol.
+``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
+
+and a symbol decided -1 gives ``phi <- phi + D``, so the loop coasts over the
+SFD's -1 symbols. With ``i`` the symbols decided since the opening, ``a`` is
+1 while ``i < 32`` and 2 from then on, and ``b`` is 3 while ``i < 8``, 4
+while ``i < 32`` and 6 from then on. The wide gains pull in a residual
+offset of 0.06 turns a symbol, twice the estimate's bound, while the window
+sum is still short. The narrow gains that follow, once the window sum holds
+the opening and 32 symbols, give a critically damped loop with a natural
+frequency of 1/8 rad a symbol.
+
+The phase that each symbol adds into the window sum with, and on which its
+soft value is projected, is the prediction ``phi``, except for the opening
+symbol, which takes its own angle. The window sum, the soft values and the
+demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
+estimate's offset after the start.
 
 Symbol ``m``'s grid offset is ``o = B_m - (B_r + 1016 (m - m_r))``, from the
 base ``B_m`` of its group, the rake base ``B_r`` and the first rake symbol
@@ -1215,10 +1285,9 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The size
-``s = sat24(floor(mag(y) / 2^n_0))`` is kept beside it, and the mean
-``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)`` from ``V = |v|`` at
-the first rake symbol, each symbol's own value included.
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The opening
+symbol is projected on its own angle, so its soft value is near ``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+from ``V = |v|`` at the first rake symbol, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
 where ``j`` counts back from the newest symbol. For ``j <= 7``, ``t[j]`` is -1
@@ -1233,68 +1302,47 @@ here:
 * ``u_9[j] = -1``, the preamble seen through a loop that slipped by half a
   turn.
 
-For each alternative, with ``v[j]`` and ``s[j]`` of symbol ``m - j``,
+For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 ``S_a = sum over j with t[j] != u_a[j] of (t[j] v[j] - floor(V / 4))``,
 
-and over the whole template ``C = sum over j of t[j] v[j]`` and
-``P = sum over j of s[j]``, all exact in 29 bits. The SFD is found at symbol
-``m`` when at least nine symbols have been decided, ``S_a > 0`` for every
-``a``, and ``C >= P + floor(P / 16)``. Symbol ``m`` is then the SFD's last.
+and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
+bits. The SFD is found at symbol ``m`` when at least nine symbols have been
+decided, ``S_a > 0`` for every ``a``, ``C >= 0`` and the response test below
+holds. Symbol ``m`` is then the SFD's last. The rule is thus off for the opening symbol, which can only
+be the preamble symbol before the SFD or an earlier one.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,
-so no alignment that could explain the same nine symbols is nearer. The last
-condition asks the template to hold at least 0.65 of the nine symbols'
-magnitude (the factor 1.0625 over ``K``), which a rake output of noise alone
-seldom does. In a clean channel the SFD's last symbol gives
+so no alignment that could explain the same nine symbols is nearer. No share
+of the symbols' magnitude is asked of the template, because at the hardest
+mode's operating point any such limit rejects the true SFD in a few percent
+of windows.
+
+The response test compares the nine symbols with the response predicted for
+the weights that raked them (section Lost preamble), which noise after a cut
+of the air seldom reaches. For each symbol the lost check divides
+``|x| 2^n``, the projection undone of its halvings, by that symbol's
+reference ``R`` (section Lost preamble) and keeps
+``r = sign(x) min(floor(|x| 2^(n+4) / R), 255)``.
+Once the last nine symbols all had a reference, the test asks
+
+``sum over j of t[j] r[j] >= 118``,
+
+half of the nine symbols' predicted ``16 K`` each. It holds from the 13th
+rake symbol on and is formed and registered two cycles after the last
+symbol's ratio.
+
+In a clean channel the SFD's last symbol gives
 ``S_a = 3/4 d_a K A > 0`` for the ``d_a`` symbols where ``u_a`` differs and
 ``C`` near ``9 K A``, and every earlier symbol leaves one ``S_a`` below 0, so
 the position is exact, a single negated symbol is found and the preamble
 never matches. A polarity byte of 0 cannot be told from the preamble and is
 refused at the start.
 
-At Eb/N0 8 dB in the 512-chip, 124.8 MHz mode a preamble symbol's rake output
-is near 4 dB. A model of independent symbols with an ideal loop phase and
-random polarity bytes gives the rates below, against those of the rule that
-asked the signs of the nine symbols to match.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Rake output a symbol
-     - Rule
-     - SFD missed
-     - SFD found early
-     - Noise only, fired within 60 symbols
-   * - 4 dB
-     - soft values
-     - 1.8%
-     - 0.3%
-     - 7.8%
-   * - 4 dB
-     - signs
-     - 10.9%
-     - 1.4%
-     - 9.8%
-   * - 5 dB
-     - soft values
-     - 0.8%
-     - 0.1%
-     - 7.8%
-   * - 5 dB
-     - signs
-     - 5.4%
-     - 0.8%
-     - 9.8%
-
-Most of the remaining errors come from polarity bytes whose nearest
-alternative differs in a single symbol, which at this SNR cannot be decided
-more reliably. The loop's own phase errors add many more. In the preamble
-testbench at Eb/N0 8 dB in that mode, with 256-symbol preambles and ``FP`` of
-0x80, 240 of 600 windows locked with room for the search. The rule missed the
-SFD in 20 of them and found it at another symbol in 7, against 34 and 11 with
-the sign rule on the same windows.
+How often the rule misses the SFD, finds it early or late, at the hardest
+mode's operating point and for each polarity-byte distance, is given in the
+specification (Signal processing, SFD rule).
 
 After a decision that does not end the search, the unit gives a candidate,
 ``o_cand_start = B_r + 1016 (m + 2 - m_r) + P``, the base of the symbol after
@@ -1352,14 +1400,44 @@ control records this less ``W_ANTD``.
 The phase is relative to the CIR. The demodulator removes it together with
 ``conj(h)``, and their product follows the carrier.
 
-The magnitude ``mag(y)`` of each rake output is summed in blocks of 16 symbols
-from the first rake symbol, and the first block's sum is the reference ``R``.
-A later block whose sum is below ``floor(R / 2)`` ends the search with
-``o_lost`` at its 16th symbol, together with ``o_grid_stop``. The SFD limit
-itself is counted by the window control. Note that ``R`` is not taken again
-when the weights are reloaded. A reload scales the weights up, so in release
-1.2 the check misses a fade after the reloads unless the beacon is strong
-(Known issues, Lost-preamble check after a weight reload).
+Lost preamble
+~~~~~~~~~~~~~
+
+The lost-preamble check (``al_rx_sfd_lost``) judges every rake symbol's
+output against a reference ``R`` for the weights that raked it, so that a
+reload, which scales the weights, never shifts the judgement. At each reload
+the window unit hands over the new weights' response power ``P_r``, their
+scale ``s`` and the count ``n``. ``P_r`` is the sum of ``|h[j]|^2`` less the
+part that the noise floor puts on the kept taps, ``1.27 k (16 F / 2^s)^2 /
+2^8`` for ``k`` kept taps (4/pi times the floor's square, the floor in weight
+units with 4 fractional bits), floored at 0. The new weights' response to the
+summed path is then predicted without a further symbol as
+
+``R = floor(P_r 2^s / n)``,
+
+because ``h[j]`` is ``S[j] / 2^s`` on every kept tap and ``S[j] / n`` is the
+mean of a symbol's correlation. For the estimate's weights, before the first
+reload, ``R`` is the mean ``mag(y)`` of the first 4 rake symbols, then of the
+first 8 and then of the first 16, each taken after its last symbol.
+
+Each symbol's coherent ratio ``r`` (section SFD rule and candidates), the
+projection on the loop's phase over ``R``, is formed once ``R`` exists, and
+its size enters a line of the last 32. A symbol before the first ``R``
+enters as 26, the ratio of a symbol at the predicted response. When the line
+is full and the first reload has been predicted, a running sum below 416
+(half the predicted response on average) ends the search with ``o_lost`` at
+that symbol's decision, together with ``o_grid_stop``. The SFD limit itself
+is counted by the window control. The projection is used rather than the
+magnitude because noise alone projects to a small share of the response,
+while its magnitude at Eb/N0 8 dB in the hardest mode comes close to that of
+a weak rake output. A loop that has lost the phase also reads as a lost
+preamble, whose soft values would have missed the SFD anyway.
+
+After a cut the ratios fall to the share of noise alone, so a cut is judged
+once enough of the line holds symbols after it. Note that a cut before the
+first reload dilutes the window sum, so ``R`` predicts less than the path's
+true response, and that a cut before the first rake symbol leaves ``R`` on
+noise alone, so the check then waits for the SFD limit.
 
 Symbol schedule
 ~~~~~~~~~~~~~~~
@@ -1373,12 +1451,22 @@ that synthesis does not merge it with the channel estimate's register of the
 same result, which drives that unit's own products. The rest of a symbol is
 serial: up to 16 normalising shifts, three CORDIC passes of 35 cycles (the
 third, for the soft value, runs beside the 28-cycle division), 10 cycles of
-correlation, one symbol a cycle into the ten sums ``S_a``, ``C`` and ``P`` at
+correlation, one symbol a cycle into the sums ``S_a`` and ``C`` at
 once, and 10 steps of
 detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
-SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The 39-bit sum of a block of magnitudes is added in two
-halves with the carry registered between them, as is the arrival. The product ``rho G`` is formed from the quotient's
+SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The
+lost check divides the projection by ``R`` on a serial divider that starts
+when the projection is formed, and it predicts ``R`` on a second one that
+starts at a reload's gain step and ends well before the next symbol's
+projection. The window unit forms the floor's part of ``P_r`` in the steps
+after the reload pass. The decision waits for the projection's ratio and two cycles
+more. The first block's sum is added in two halves with the carry registered
+between them. The arrival is added in two halves
+with the carry registered between them. The first path's rake tap is taken
+into a register of the SFD unit a cycle after the final decision, and the
+position and the record's first-path index are formed from that copy, so the
+window unit's priority choice of the tap never ends in the time arithmetic. The product ``rho G`` is formed from the quotient's
 two halves in the cycle after the division, and the residual ``res`` every
 cycle from its steady inputs. The soft value's shift is set up while the
 projection is formed and applied in the scale step, so the detect step only
@@ -1416,8 +1504,13 @@ beats, that the window sum cannot overflow, that a rake group is taps 0 to 31 on
 the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
-saturates the shift of its own projection, and that every correlation takes
-nine soft values, from its first cycle on, with a steady margin.
+saturates the shift of its own projection, that every correlation takes
+nine soft values, from its first cycle on, with its end held to the
+decision, that the opening symbol's phase for the window sum is formed
+before the loop moves on, that a coherent ratio comes before its decision,
+that the lost check's dividers are free when started and never wait on a
+prediction, that the halvings and a reload's scale fit their numerators, and
+that the RMARKER steps come in order.
 
 Demodulator (``al_rx_demod``)
 -----------------------------
@@ -1521,7 +1614,8 @@ the one that the SFD claims.
      - carrier phase to remove from a burst centred at ``S_0``
    * - ``i_sfd_cfo``
      - signed, turns x 2^-12 per preamble symbol
-     - carrier-offset step over 1,016 samples
+     - carrier-offset step over 1,016 samples, the SFD unit's loop frequency
+       at the SFD (not the channel estimate's first offset)
    * - ``i_sfd_fp_tap``
      - rake tap
      - tap ``p`` of the first path's peak
@@ -2479,7 +2573,7 @@ memory, is built from the platform's one-port ``fakeram7`` macros behind
 wrapper builds the bank from flops only when that total is 4,096 bits or
 less. Otherwise it picks the macro by depth and width (``fakeram7_64x25``,
 ``fakeram7_64x28`` or ``fakeram7_256x32``) and fills unused data bits with
-zeros. The macros have no write mask, so every word is written whole.
+zeros, and a user whose word is narrower than the macro's pads it itself. The macros have no write mask, so every word is written whole.
 
 .. list-table::
    :header-rows: 1
@@ -2513,6 +2607,13 @@ zeros. The macros have no write mask, so every word is written whole.
      - 2 x 8,192
      - one 32-bit word a PSDU word
      - 2 ``fakeram7_256x32``
+   * - correlation store
+     - ``al_rx_chest``
+     - 65,536 (57,344 used)
+     - 16 symbol slots of 128 taps, one complex correlation (two 14-bit
+       parts, padded to 32 bits) a word, a bank per tap modulo 4 and group of
+       eight slots, so that a row of four taps reads four banks
+     - 8 ``fakeram7_256x32``
 
 The project's simulation models of the macros (``dv/models``) give the read
 data in the cycle after the read and hold it until the next access. A write
@@ -2551,6 +2652,11 @@ fastest word rate.
    * - energy memory
      - the row of beat ``s`` in ``b + s + 2``, bank ``s mod 2``
      - the row of beat ``s`` in ``b + s + 1``, bank ``s mod 2``
+   * - correlation store
+     - tap ``t`` of estimate symbol ``m`` (slot ``m mod 16``) in the cycle
+       after its bank beat, one word a cycle
+     - after the carrier angle, one row of four taps of one slot a cycle,
+       the four lane banks of the slot's group
 
 No access collides, for these reasons:
 
@@ -2564,6 +2670,9 @@ No access collides, for these reasons:
   row of the previous beat. Successive beats have code shifts of opposite
   parity, so the two accesses fall in different banks. The search sends the
   beats of a symbol on consecutive cycles.
+* The correlation store is written only while the estimate symbols arrive
+  and read only after their carrier angle is taken, so no cycle holds both.
+  The last 16 of the 25 estimate symbols survive in their slots.
 
 Every bank has an assertion that it is not read and written in one cycle, and
 the search asserts that a row is written only with all four chips of its
@@ -2582,7 +2691,7 @@ flops. The largest are these.
    * - Memory
      - Unit
      - Bits
-   * - CIR memory, 4 banks of 32 words of 32 bits
+   * - CIR memory, 4 units of 4 banks of 8 words of 32 bits
      - ``al_rx_chest``
      - 4,096
    * - correlation accumulators and holding registers, 128 complex taps each
@@ -2595,9 +2704,10 @@ flops. The largest are these.
        longest 32 complex words of 8-bit parts
      - ``al_rx_search``
      - 2 x 2,244
-   * - products of successive symbols, 2 banks of 16 words
+   * - carrier-offset state of the 32 span taps: the previous symbol, the
+       product sums and the energies, three register arrays
      - ``al_rx_chest``
-     - 896
+     - 896, 2,240 and 608
    * - RS decoder banks
      - ``al_rx_rs_dec``
      - 768
@@ -2625,8 +2735,11 @@ Size and timing
 load, and writes its netlist and reports to ``$(BUILD)/syn_rx``. The table
 gives its figures on release 1.1, with the search's chip and result memories
 and acquisition's energy memory in flops, then with those memories in macros
-before the synchronisation rework, and on release 1.2, which adds the window
-sum, its weight reloads and the final first-path decision of the SFD unit.
+before the synchronisation rework, on release 1.2, which adds the window
+sum, its weight reloads and the final first-path decision of the SFD unit,
+and with the carrier estimate on the path's taps, its correlation store and
+the SFD unit's split into loops, pattern rule and lost-preamble check with
+its two-symbol opening.
 
 .. list-table::
    :header-rows: 1
@@ -2635,22 +2748,33 @@ sum, its weight reloads and the final first-path decision of the SFD unit.
      - Flop memories (release 1.1)
      - Macros
      - Macros and window sum (release 1.2)
+     - Carrier estimate on the path's taps
    * - cells
      - 328,011
      - 176,969
      - 219,473
+     - 251,879
    * - registers
      - 82,243
      - 40,678
      - 50,695
+     - 57,635
    * - area (um2)
      - 49,070
      - 28,757, of which 2,429 are 26 macros
      - 35,075
+     - 42,629, of which 5,181 are 34 macros
    * - worst setup slack (SS)
      - +93.6 ps
      - +104.1 ps
      - +93.1 ps
+     - +34.3 ps
+
+On release 1.2 the worst path was the partial product of the channel
+estimate's carrier-offset multiplier. Its operands are now split in halves
+and its product is registered before the term is added, and the channel
+estimate's worst path ends at +92.2 ps, on the refinement's sum in one CIR
+lane. The receiver's worst path ends in the SFD unit's lost-preamble check.
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
 constraints (750 ps input delay), before release 1.1, the worst slacks were

@@ -87,6 +87,7 @@
 #define AL_RX_W_PHY_CODE_SHIFT       8
 #define AL_RX_W_PHY_SFD_MASK         0x00FF0000u
 #define AL_RX_W_PHY_SFD_SHIFT        16
+#define AL_RX_W_PHY_RESET            0x00170000u /* SFD 0x17, a byte of distance 4 */
 
 /* W_SCRAMBLER and W_ANTD */
 #define AL_RX_W_SCRAMBLER_MASK       0x00007FFFu
@@ -108,7 +109,7 @@
 #define AL_RX_W_CIR_FP_SHIFT         8
 #define AL_RX_W_CIR_NOISE_MASK       0x00FF0000u
 #define AL_RX_W_CIR_NOISE_SHIFT      16
-#define AL_RX_W_CIR_RESET            0x00308010u
+#define AL_RX_W_CIR_RESET            0x00305010u
 
 /* W_LEAD, in cycles */
 #define AL_RX_W_LEAD_MASK            0x00000FFFu

@@ -105,6 +105,10 @@ module al_rx_sync_tb
     output logic [               25:0] o_probe_mag,
     output logic [               25:0] o_probe_floor,
 
+    // First carrier estimate, before its refinement
+    output logic [               15:0] o_probe_cfo_first,
+    output logic                       o_probe_readback,
+
     // Per-symbol trace of the SFD unit
     output logic        o_trace_valid,
     output logic [15:0] o_trace_symbol,
@@ -368,15 +372,24 @@ module al_rx_sync_tb
 
   // Trace of every decided symbol, read through the hierarchy
   assign o_trace_valid = u_sfd.seq_r == u_sfd.SQ_LOOPS;
-  assign o_trace_symbol = u_sfd.expect_r;
-  assign o_trace_negative = !u_sfd.positive;
-  assign o_trace_phase_error = u_sfd.phase_error_r;
-  assign o_trace_detect = 16'(u_sfd.detect_r);
-  assign o_trace_offset = u_sfd.offset_r;
-  assign o_trace_tau = u_sfd.tau_r;
+  assign o_trace_symbol = u_sfd.u_loops.expect_r;
+  assign o_trace_negative = !u_sfd.u_loops.positive;
+  assign o_trace_phase_error = u_sfd.u_loops.phase_error_r;
+  assign o_trace_detect = 16'(u_sfd.u_loops.detect_r);
+  assign o_trace_offset = u_sfd.u_loops.offset_r;
+  assign o_trace_tau = u_sfd.u_loops.tau_r;
   assign o_final_frac = u_sfd.final_fp_frac;
   assign o_final_count = u_sfd.u_window.count_r;
   assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];
   assign o_probe_floor = u_sfd.u_window.floor_r;
+
+  assign o_probe_readback = u_chest.cir_valid;
+
+  // Keep the channel estimate's first offset, which the refinement replaces, read at the first CIR beat
+  always_ff @(posedge i_clk) begin
+    if (u_chest.cir_valid && u_chest.beat_first && u_chest.cir_count_r == '0) begin
+      o_probe_cfo_first <= u_chest.cfo_r;
+    end
+  end
 
 endmodule

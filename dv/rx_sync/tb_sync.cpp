@@ -1,6 +1,7 @@
 // Preamble datapath testbench
 
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <complex>
 #include <cstdint>
@@ -58,6 +59,7 @@ struct Case {
   double open_symbols = -4.0;  // window opening against the first chip's arrival, in symbols
   int64_t time_offset = 0;     // added to every time the design sees
   double silent_after = -1.0;  // frame symbols after which the samples are zero, for a lost preamble
+  double cut_after = -1.0;     // frame symbols after which the air stops and the receiver's noise goes on
   int cir_symbols = 16;
   int fp_threshold = 0x40;
   int noise_multiple = 0x30;
@@ -65,7 +67,17 @@ struct Case {
   size_t first_path = 0;            // path that the final first-path rule must find
   double estimate_strongest = 0.0;  // strongest gain in the first estimate, when a later path clears after it
   double ebn0_db = -1.0;       // noise at this Eb/N0 when not negative
-  enum class Stop { kNone, kAbortInEstimate, kResetInEstimate, kAbortInSearch, kResetInSearch } stop = Stop::kNone;
+  int sym_len = al::kSym512;   // payload mode, which sets the preamble's share of Eb/N0
+  int burst_mode = al::kPrf124;
+  bool estimate_only = false;  // end the window at the channel estimate
+  enum class Stop {
+    kNone,
+    kAbortInEstimate,
+    kResetInEstimate,
+    kAbortInSearch,
+    kResetInSearch,
+    kResetInReadback  // at the channel estimate's first read-back beat of its stored symbols
+  } stop = Stop::kNone;
 };
 
 // One decided symbol of the SFD unit
@@ -86,6 +98,7 @@ struct Observed {
   bool estimated = false;
   int64_t est_time = 0;
   int cfo = 0;
+  int cfo_first = 0;
   int phase_symbol = 0;
   int rake_symbol = 0;
   int fp_tap = 0;
@@ -124,6 +137,7 @@ struct Observed {
   std::vector<double> final_magnitudes;
   double noise_floor = 0.0;
   int lost_count = 0;
+  int64_t lost_time = 0;
   bool bank_error = false;
   int events_after_stop = 0;
   int grid_stops = 0;
@@ -185,11 +199,18 @@ class Bench {
     Observed obs;
     const Config& config = channel.config();
     const int64_t words_end = channel.word_index(end_time) + 1;
-    const int64_t stop_word = stop_time >= 0 ? channel.word_index(stop_time) : -1;
+    const bool at_readback = k.stop == Case::Stop::kResetInReadback;
+    const int64_t stop_word = stop_time >= 0 && !at_readback ? channel.word_index(stop_time) : -1;
+    readback_seen_ = false;
     const int64_t silent_word =
         k.silent_after >= 0
             ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
                                                       k.silent_after * kSymbolUnits))
+            : -1;
+    const int64_t cut_word =
+        k.cut_after >= 0
+            ? channel.word_index(static_cast<int64_t>(channel.to_rx(channel.truth().t_first + k.tau) +
+                                                      k.cut_after * kSymbolUnits))
             : -1;
 
     // Settings, restart and arm
@@ -223,7 +244,7 @@ class Bench {
     bool stopped = false;
     int64_t tail = -1;
     for (int64_t m = 0; m < words_end && !watchdog_expired(); m++) {
-      if (m == stop_word && !stopped) {
+      if ((m == stop_word || (at_readback && readback_seen_)) && !stopped) {
         apply_stop(k, obs);
         stopped = true;
       }
@@ -231,6 +252,9 @@ class Bench {
       if (m >= silent_word && silent_word >= 0) {
         w.i.fill(0);
         w.q.fill(0);
+      }
+      if (m >= cut_word && cut_word >= 0) {
+        for (int l = 0; l < kLanes; l++) channel.quantise(channel.noise(int64_t{kLanes} * m + l), w.i[l], w.q[l]);
       }
       uint32_t re = 0;
       uint32_t im = 0;
@@ -247,6 +271,7 @@ class Bench {
       step(&obs, stopped);
       advance_time();
       if (tail < 0 && (obs.sfd_count > 0 || obs.lost_count > 0)) tail = m + 400;
+      if (tail < 0 && k.estimate_only && obs.estimated) tail = m + 8;
       if (tail >= 0 && m >= tail) break;
     }
     dut_->i_arm = 0;
@@ -290,7 +315,8 @@ class Bench {
       step(nullptr);
       dut_->i_abort = 0;
       dut_->i_arm = 0;
-    } else if (k.stop == Case::Stop::kResetInEstimate || k.stop == Case::Stop::kResetInSearch) {
+    } else if (k.stop == Case::Stop::kResetInEstimate || k.stop == Case::Stop::kResetInSearch ||
+               k.stop == Case::Stop::kResetInReadback) {
       dut_->i_rst_n = 0;
       step(nullptr);
       for (int i = 0; i < 2; i++) step(&obs, true);
@@ -309,6 +335,7 @@ class Bench {
       if (!dut_->o_sfd && !dut_->o_lost) stray_stops_++;
     }
     if (obs) observe(*obs, stopped);
+    if (dut_->o_probe_readback) readback_seen_ = true;
     dut_->i_clk = 0;
     dut_->eval();
     cycles_++;
@@ -334,6 +361,7 @@ class Bench {
       obs.estimated = true;
       obs.est_time = now;
       obs.cfo = static_cast<int>(sign_extend(dut_->o_cfo, 16));
+      obs.cfo_first = static_cast<int>(sign_extend(dut_->o_probe_cfo_first, 16));
       obs.phase_symbol = dut_->o_phase_symbol;
       obs.rake_symbol = dut_->o_rake_symbol;
       obs.fp_tap = dut_->o_fp_tap;
@@ -402,7 +430,10 @@ class Bench {
       obs.final_frac = static_cast<int>(sign_extend(dut_->o_final_frac, 6));
       obs.final_count = dut_->o_final_count;
     }
-    if (dut_->o_lost) obs.lost_count++;
+    if (dut_->o_lost) {
+      obs.lost_count++;
+      obs.lost_time = static_cast<int64_t>(dut_->i_time);
+    }
   }
 
   VerilatedContext* context_;
@@ -411,6 +442,7 @@ class Bench {
   int64_t cycles_ = 0;
   int64_t watchdog_ = kWatchdogCycles;
   int grid_stops_ = 0;
+  bool readback_seen_ = false;
   int stray_stops_ = 0;
   std::deque<std::pair<uint32_t, int64_t>> pending_candidates_;
 };
@@ -420,8 +452,8 @@ Config make_config(const Case& k, std::mt19937& rng) {
   Config c;
   c.desc.timing = al::kAtTime;
   c.desc.psdu_len = 20;
-  c.desc.sym_len = al::kSym512;
-  c.desc.burst_mode = al::kPrf124;
+  c.desc.sym_len = k.sym_len;
+  c.desc.burst_mode = k.burst_mode;
   c.desc.preamble_len = k.preamble;
   c.desc.code_index = k.code;
   c.desc.sfd = k.sfd;
@@ -525,6 +557,10 @@ struct Outcome {
   bool estimated = false;
   double cfo_error = 0.0;
   double floor_ratio = -1.0;  // largest tap of the sum 4 or more taps from a single path, against the noise floor
+  bool lost = false;
+  bool room = false;  // estimated with room for the loop's opening and the pattern before the SFD
+  double rake_symbols = 0.0;  // first preamble symbol in the window to the first rake symbol
+  double lost_after = -1.0;   // symbols from the air's cut to the lost event
 };
 
 // Run a window and check everything the channel's truth fixes. A noisy window is only measured.
@@ -538,9 +574,10 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
       k.first_path == 0 ? truth.arrival_rx
                         : channel.to_rx(truth.arrival + k.paths[k.first_path].delay - k.paths.front().delay);
   const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
-  const bool expect_sfd = k.silent_after < 0 && k.stop == Case::Stop::kNone;
+  const bool expect_sfd = k.silent_after < 0 && k.cut_after < 0 && k.stop == Case::Stop::kNone;
   int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
   if (k.silent_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.silent_after + 80) * kSymbolUnits);
+  if (k.cut_after >= 0) end_time = static_cast<int64_t>(first_rx + (k.cut_after + 80) * kSymbolUnits);
   int64_t stop_time = -1;
   if (k.stop != Case::Stop::kNone) {
     // A stop in the estimate comes 50 symbols into the preamble, one in the SFD search 90 symbols in,
@@ -723,6 +760,14 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
     outcome.eligible = obs.estimated && std::fabs(cfo_error) < 1.0 / 128 && rake_symbols + 10.0 <= k.preamble;
     outcome.estimated = obs.estimated;
     outcome.cfo_error = cfo_error;
+    outcome.lost = obs.lost_count > 0;
+    outcome.room = obs.estimated && rake_symbols + 10.0 <= k.preamble;
+    outcome.rake_symbols = rake_symbols;
+    if (k.cut_after >= 0 && obs.lost_count > 0) {
+      const double cut_rx = first_rx + k.cut_after * kSymbolUnits;
+      const double lost_rx = static_cast<double>(time_difference(obs.lost_time - k.time_offset, 0));
+      outcome.lost_after = (lost_rx - cut_rx) / period_rx;
+    }
     if (obs.cir.size() == kRakeTaps && obs.fp_rake < kRakeTaps) {
       const double first = std::abs(obs.cir[obs.fp_rake]);
       for (int j = obs.fp_rake + 4; j < kRakeTaps; j++)
@@ -765,6 +810,308 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
   return {ok, obs.sfd_count == 1, arrival_error};
 }
 
+
+// Least number of the nine symbols (the preamble symbol before the SFD and the SFD) in which a polarity
+// byte's pattern differs from an alternative: the bare preamble, the negated preamble, or the pattern
+// ending one to eight symbols later. SFD symbol i is negated where bit i is set.
+int polarity_distance(uint8_t byte) {
+  std::array<int, 9> pattern{};
+  pattern[0] = 1;
+  for (int i = 0; i < 8; i++) pattern[i + 1] = ((byte >> i) & 1) ? -1 : 1;
+  int least = 9;
+  for (int sign : {1, -1}) {
+    int differ = 0;
+    for (int value : pattern) differ += value != sign;
+    least = std::min(least, differ);
+  }
+  for (int later = 1; later <= 8; later++) {
+    int differ = 0;
+    for (int j = 0; j < 9; j++) {
+      const int shifted = j - later;
+      const int value = shifted <= 0 ? 1 : pattern[shifted];
+      differ += value != pattern[j];
+    }
+    least = std::min(least, differ);
+  }
+  return least;
+}
+
+// SFD rule rates per polarity-byte distance over noisy windows, each byte drawn among those of its distance
+struct RateRow {
+  int windows = 0;
+  int locked = 0;
+  int found = 0;
+  int missed = 0;
+  int misplaced = 0;
+  int early = 0;
+  int lost = 0;
+};
+
+void measure_rates(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                   int least_distance, int fp_threshold) {
+  std::array<std::vector<uint8_t>, 5> bytes;
+  for (int b = 1; b < 256; b++) bytes[polarity_distance(static_cast<uint8_t>(b))].push_back(static_cast<uint8_t>(b));
+  printf("polarity bytes of distance 1 to 4: %zu, %zu, %zu, %zu\n", bytes[1].size(), bytes[2].size(),
+         bytes[3].size(), bytes[4].size());
+  tally.record("distance counts of the 255 polarity bytes",
+               bytes[1].size() == 36 && bytes[2].size() == 91 && bytes[3].size() == 105 && bytes[4].size() == 23);
+
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  std::array<RateRow, 5> rows;
+  const int spread = 5 - least_distance;
+  for (int i = 0; i < windows; i++) {
+    const int distance = least_distance + i % spread;
+    Case k;
+    k.name = "rates " + std::to_string(i) + ", distance " + std::to_string(distance);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = bytes[distance][bench.rng()() % bytes[distance].size()];
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = ppm(bench.rng());
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.preamble = preamble;
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    RateRow& row = rows[distance];
+    row.windows++;
+    if (!outcome.room) continue;
+    row.locked++;
+    if (outcome.lost) {
+      row.lost++;
+    } else if (!outcome.sfd) {
+      row.missed++;
+    } else if (outcome.arrival_error <= -kSymbolUnits / 2) {
+      row.early++;
+    } else if (outcome.arrival_error >= kSymbolUnits / 2) {
+      row.misplaced++;
+    } else {
+      row.found++;
+    }
+  }
+  printf("SFD rule at Eb/N0 %.1f dB, %d-symbol preambles, per polarity-byte distance "
+         "(windows, locked with room, at its symbol, missed, late, early, declared lost):\n",
+         ebn0, preamble);
+  for (int d = least_distance; d <= 4; d++) {
+    const RateRow& r = rows[d];
+    const double base = r.locked > 0 ? 100.0 / r.locked : 0.0;
+    printf("  distance %d: %d windows, %d locked, %d at its symbol, %d missed, %d late, %d early, %d lost "
+           "(missed or misplaced %.2f%%, early %.2f%%, lost %.2f%%)\n",
+           d, r.windows, r.locked, r.found, r.missed, r.misplaced, r.early, r.lost,
+           base * (r.missed + r.misplaced), base * r.early, base * r.lost);
+  }
+}
+
+// First-path timing in a two-path channel, the first path at half the later one and 5 to 25 samples
+// before it, for one first-path fraction and noise multiple
+void measure_two_path(Bench& bench, Tally& tally, Summary& summary, int windows, double ebn0, int preamble,
+                      int fp_threshold, int noise_multiple) {
+  bench.extend_watchdog(int64_t{windows} * (preamble + 140) * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  int found = 0;
+  int within_two = 0;
+  int later_path = 0;
+  for (int i = 0; i < windows; i++) {
+    Case k;
+    const int spacing = 5 + static_cast<int>(bench.rng()() % 21);
+    k.name = "two-path " + std::to_string(i) + ", spacing " + std::to_string(spacing);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = 0x17;
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = k.carrier_ppm;
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0;
+    k.fp_threshold = fp_threshold;
+    k.noise_multiple = noise_multiple;
+    k.preamble = preamble;
+    k.paths = {al_channel::Path{0.0, std::polar(0.5, phase(bench.rng()))},
+               al_channel::Path{32.0 * spacing, std::polar(1.0, phase(bench.rng()))}};
+    const Outcome outcome = run_and_check(bench, k, tally, summary);
+    if (!outcome.sfd) continue;
+    found++;
+    if (std::fabs(outcome.arrival_error) <= 64.0) within_two++;
+    if (std::fabs(outcome.arrival_error - 32.0 * spacing) <= 64.0) later_path++;
+  }
+  printf("two paths at Eb/N0 %.1f dB, FP 0x%02x, NOISE 0x%02x: SFD in %d of %d windows, first path within two "
+         "samples in %d, the later path taken in %d\n",
+         ebn0, fp_threshold, noise_multiple, found, windows, within_two, later_path);
+}
+
+// Carrier estimate and lock-to-rake budget over many windows, ended at the estimate. Every window whose
+// acquisition locked counts, a false lock included.
+struct EstimateFigures {
+  std::vector<double> first_errors;
+  std::vector<double> errors;
+  std::vector<double> lock_to_rake;
+  std::vector<double> first_to_rake;
+  int windows = 0;
+  int locked = 0;
+};
+
+EstimateFigures measure_estimates(Bench& bench, int windows, double ebn0_db, int sym_len, int burst_mode) {
+  EstimateFigures figures;
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  bench.extend_watchdog(int64_t{windows} * 140 * 450);
+  for (int i = 0; i < windows; i++) {
+    Case k;
+    k.name = "estimate " + std::to_string(i);
+    k.code = static_cast<int>(bench.rng()() % 18);
+    k.sfd = 0x17;
+    k.shape = static_cast<int>(bench.rng()() % 2);
+    k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+    k.carrier_ppm = ppm(bench.rng());
+    k.clock_ppm = ppm(bench.rng());
+    k.carrier_phase = phase(bench.rng());
+    k.open_symbols = -4.0;
+    k.ebn0_db = ebn0_db;
+    k.sym_len = sym_len;
+    k.burst_mode = burst_mode;
+    k.estimate_only = true;
+
+    Config config = make_config(k, bench.rng());
+    Channel channel(config);
+    const al_channel::Truth& truth = channel.truth();
+    const double eps = k.clock_ppm * 1e-6;
+    const double first_rx = channel.to_rx(static_cast<double>(truth.t_first) + k.tau);
+    const int64_t open_time = config.adc_start + 20 * kWordUnits + static_cast<int64_t>(bench.rng()() % kWordUnits);
+    const int64_t end_time = static_cast<int64_t>(truth.arrival_rx) + 6 * kSymbolUnits;
+    Observed obs = bench.run(k, channel, open_time, end_time, -1);
+    figures.windows++;
+    if (!obs.locked || !obs.estimated) {
+      printf("%s: %s\n", describe(k).c_str(), obs.locked ? "locked, no estimate" : "no lock");
+      continue;
+    }
+
+    // Errors against the channel's offset, and the symbols from the first one in the window
+    const double period_rx = kSymbolUnits / (1.0 + eps);
+    double first_symbol_rx = first_rx;
+    if (static_cast<double>(open_time) > first_rx)
+      first_symbol_rx = first_rx + std::ceil((static_cast<double>(open_time) - first_rx) / period_rx) * period_rx;
+    auto symbols = [&](int64_t t) { return (static_cast<double>(t) - first_symbol_rx) / period_rx; };
+    const double cfo_true = k.carrier_ppm * 1e-6 * 0.25 * kSymbolUnits;
+    const double first_error = turn_difference(obs.cfo_first / 65536.0, cfo_true);
+    const double error = turn_difference(obs.cfo / 65536.0, cfo_true);
+    figures.locked++;
+    figures.first_errors.push_back(std::fabs(first_error));
+    figures.errors.push_back(std::fabs(error));
+    figures.lock_to_rake.push_back(symbols(obs.est_time) - symbols(obs.lock_time));
+    figures.first_to_rake.push_back(symbols(obs.est_time));
+    printf("%s | lock %.1f, rake %.1f symbols, first estimate %+.4f, refined %+.4f turns\n", describe(k).c_str(),
+           symbols(obs.lock_time), symbols(obs.est_time), first_error, error);
+    fflush(stdout);
+  }
+  return figures;
+}
+
+// Percentiles and largest value of a sample
+std::string spread(std::vector<double> values, const char* format) {
+  if (values.empty()) return "none";
+  std::sort(values.begin(), values.end());
+  auto at = [&](double q) { return values[static_cast<size_t>(std::ceil(q * values.size())) - 1]; };
+  char text[200];
+  std::string f = std::string("median ") + format + ", 90%% " + format + ", 99%% " + format + ", largest " + format;
+  snprintf(text, sizeof text, f.c_str(), at(0.5), at(0.9), at(0.99), values.back());
+  return text;
+}
+
+// The estimate's figures: its error distribution against the specification's bound, and the budget per mode
+void run_estimate_figures(Bench& bench, Tally& tally, int estimate_windows, int budget_windows, double ebn0_db) {
+  constexpr double kEstimateBound = 0.03;  // turns per symbol, in 99% of locked windows
+  if (estimate_windows > 0) {
+    EstimateFigures f = measure_estimates(bench, estimate_windows, ebn0_db, al::kSym512, al::kPrf124);
+    int within = 0;
+    for (double e : f.errors)
+      if (e <= kEstimateBound) within++;
+    printf("carrier estimate, 512 chips at 124.8 MHz, Eb/N0 %.1f dB, %d of %d windows locked\n", ebn0_db, f.locked,
+           f.windows);
+    printf("  first estimate error (turns per symbol): %s\n", spread(f.first_errors, "%.4f").c_str());
+    printf("  refined estimate error (turns per symbol): %s\n", spread(f.errors, "%.4f").c_str());
+    printf("  lock to first rake symbol (symbols): %s\n", spread(f.lock_to_rake, "%.1f").c_str());
+    char text[200];
+    snprintf(text, sizeof text, "carrier estimate within %.2f turns per symbol in %d of %d locked windows", kEstimateBound,
+             within, f.locked);
+    tally.record(text, f.locked > 0 && within >= 0.99 * f.locked);
+  }
+  if (budget_windows > 0) {
+    const struct {
+      int sym_len;
+      int burst_mode;
+      const char* name;
+    } modes[4] = {{al::kSym512, al::kPrf124, "512 chips, 124.8 MHz"},
+                  {al::kSym512, al::kPrf62, "512 chips, 62.4 MHz"},
+                  {al::kSym128, al::kPrf124, "128 chips, 124.8 MHz"},
+                  {al::kSym128, al::kPrf62, "128 chips, 62.4 MHz"}};
+    for (const auto& mode : modes) {
+      EstimateFigures f = measure_estimates(bench, budget_windows, ebn0_db, mode.sym_len, mode.burst_mode);
+      printf("budget, %s, Eb/N0 %.1f dB, %d of %d windows locked\n", mode.name, ebn0_db, f.locked, f.windows);
+      printf("  lock to first rake symbol (symbols): %s\n", spread(f.lock_to_rake, "%.1f").c_str());
+      printf("  first symbol in the window to first rake symbol (symbols): %s\n", spread(f.first_to_rake, "%.1f").c_str());
+      printf("  refined estimate error (turns per symbol): %s\n", spread(f.errors, "%.4f").c_str());
+      tally.record(std::string("budget measured in ") + mode.name, f.locked > 0);
+    }
+  }
+}
+
+// Symbols from a cut of the air to the lost event, with the cut placed against the rake's start so that it
+// falls before, at and after each of the first reloads
+void measure_cuts(Bench& bench, Tally& tally, Summary& summary, int draws, double ebn0) {
+  const std::vector<double> offsets = {8.0, 20.0, 26.0, 30.0, 33.0, 36.0, 40.0, 58.0, 62.0, 65.0, 68.0, 72.0,
+                                       122.0, 126.0, 129.0, 132.0, 136.0};
+  bench.extend_watchdog(int64_t{draws} * static_cast<int64_t>(offsets.size()) * 400 * 450);
+  std::uniform_real_distribution<double> ppm(-40.0, 40.0);
+  std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+  double worst = 0.0;
+  int windows = 0;
+  int judged = 0;
+  int within = 0;
+  int missed = 0;
+  for (int d = 0; d < draws; d++) {
+    for (double offset : offsets) {
+      Case k;
+      k.name = "cut " + std::to_string(d) + " at rake symbol " + std::to_string(static_cast<int>(offset));
+      k.code = static_cast<int>(bench.rng()() % 18);
+      k.sfd = 0x17;
+      k.shape = static_cast<int>(bench.rng()() % 2);
+      k.tau = std::uniform_real_distribution<double>(0.0, 20000.0)(bench.rng());
+      k.carrier_ppm = ppm(bench.rng());
+      k.clock_ppm = ppm(bench.rng());
+      k.carrier_phase = phase(bench.rng());
+      k.open_symbols = -4.0;
+      k.ebn0_db = ebn0;
+      k.preamble = 512;
+
+      // The rake starts about 62 symbols after the first preamble symbol in the window at this level
+      k.cut_after = 62.0 + offset;
+      const Outcome outcome = run_and_check(bench, k, tally, summary);
+      windows++;
+      if (!outcome.estimated) continue;
+      judged++;
+      const double from_rake = k.cut_after - outcome.rake_symbols;
+      if (outcome.lost) {
+        printf("  cut %.1f symbols after the rake's start: lost %.1f symbols after the cut\n", from_rake,
+               outcome.lost_after);
+        worst = std::max(worst, outcome.lost_after);
+        if (outcome.lost_after <= 40.0) within++;
+      } else {
+        printf("  cut %.1f symbols after the rake's start: %s\n", from_rake, outcome.sfd ? "SFD found" : "no event");
+        missed++;
+      }
+    }
+  }
+  printf("cuts at Eb/N0 %.1f dB: %d windows, %d estimated, lost within 40 symbols of the cut in %d, "
+         "no lost event in %d, latest lost event %.1f symbols after the cut\n",
+         ebn0, windows, judged, within, missed, worst);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -780,7 +1127,37 @@ int main(int argc, char** argv) {
   bool one_crystal = false;
   int edge_draws = 1;
   bool last_tap_edge = false;
+  int rate_windows = 0;
+  double rate_ebn0 = 8.0;
+  int rate_distance = 1;
+  uint32_t rate_seed = 0;
+  int two_path_windows = 0;
+  double two_path_ebn0 = 10.0;
+  int noise_multiple = 0x30;
+  int cut_draws = 0;
+  double cut_ebn0 = 8.0;
+  int estimate_windows = 0;
+  int budget_windows = 0;
+  double estimate_ebn0 = 8.0;
   for (int a = 1; a < argc; a++) {
+    if (std::strcmp(argv[a], "--cuts") == 0 && a + 2 < argc) {
+      cut_draws = std::atoi(argv[a + 1]);
+      cut_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--two-path") == 0 && a + 2 < argc) {
+      two_path_windows = std::atoi(argv[a + 1]);
+      two_path_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--noise-multiple") == 0 && a + 1 < argc)
+      noise_multiple = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
+    if (std::strcmp(argv[a], "--rates") == 0 && a + 2 < argc) {
+      rate_windows = std::atoi(argv[a + 1]);
+      rate_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--least-distance") == 0 && a + 1 < argc)
+      rate_distance = std::min(4, std::max(1, std::atoi(argv[a + 1])));
+    if (std::strcmp(argv[a], "--rates-seed") == 0 && a + 1 < argc)
+      rate_seed = static_cast<uint32_t>(std::strtoul(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--sweep") == 0) sweep = true;
     if (std::strcmp(argv[a], "--noise") == 0 && a + 2 < argc) {
       noisy_windows = std::atoi(argv[a + 1]);
@@ -789,6 +1166,14 @@ int main(int argc, char** argv) {
     if (std::strcmp(argv[a], "--fp") == 0 && a + 1 < argc) noise_fp = static_cast<int>(std::strtol(argv[a + 1], nullptr, 0));
     if (std::strcmp(argv[a], "--preamble") == 0 && a + 1 < argc) noise_preamble = std::atoi(argv[a + 1]);
     if (std::strcmp(argv[a], "--one-crystal") == 0) one_crystal = true;
+    if (std::strcmp(argv[a], "--estimate") == 0 && a + 2 < argc) {
+      estimate_windows = std::atoi(argv[a + 1]);
+      estimate_ebn0 = std::atof(argv[a + 2]);
+    }
+    if (std::strcmp(argv[a], "--budget") == 0 && a + 2 < argc) {
+      budget_windows = std::atoi(argv[a + 1]);
+      estimate_ebn0 = std::atof(argv[a + 2]);
+    }
     if (std::strcmp(argv[a], "--edges") == 0 && a + 1 < argc) {
       edge_draws = std::max(1, std::atoi(argv[a + 1]));
       last_tap_edge = true;
@@ -797,7 +1182,33 @@ int main(int argc, char** argv) {
   Tally tally;
   Summary summary;
   Bench bench(context.get(), 4711);
+
+  // Carrier estimate's error in the hardest mode, or the lock-to-rake budget of every mode, alone
+  if (estimate_windows > 0 || budget_windows > 0) {
+    run_estimate_figures(bench, tally, estimate_windows, budget_windows, estimate_ebn0);
+    int assertion_failures = context->errorCount();
+    tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+    tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+    printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+  }
   std::uniform_real_distribution<double> phase(0.0, 2.0 * M_PI);
+
+  // The measurements run on their own, without the directed cases
+  if (rate_windows > 0 || two_path_windows > 0 || cut_draws > 0) {
+    if (rate_seed != 0) bench.rng().seed(rate_seed);
+    if (rate_windows > 0)
+      measure_rates(bench, tally, summary, rate_windows, rate_ebn0, noise_preamble, rate_distance, noise_fp);
+    if (two_path_windows > 0)
+      measure_two_path(bench, tally, summary, two_path_windows, two_path_ebn0, noise_preamble, noise_fp,
+                       noise_multiple);
+    if (cut_draws > 0) measure_cuts(bench, tally, summary, cut_draws, cut_ebn0);
+    int assertion_failures = context->errorCount();
+    tally.record("no assertion failed (" + std::to_string(assertion_failures) + ")", assertion_failures == 0);
+    tally.record("watchdog did not expire after " + std::to_string(bench.cycles()) + " cycles", !bench.watchdog_expired());
+    printf("%d passed, %d failed\n", tally.passed, tally.failed);
+    return tally.failed == 0 ? 0 : 1;
+  }
   const double offsets[3] = {0.0, 40.0, -40.0};
 
   // Every 1/16 sample fraction at every sample phase, SFD patterns with a single inverted symbol and more
@@ -973,6 +1384,28 @@ int main(int argc, char** argv) {
     run_and_check(bench, after, tally, summary);
   }
 
+  // Reset while the channel estimate reads its stored symbols back into the CIR, then a clean window,
+  // drawn from a generator of their own so that the later windows stay as they were
+  {
+    std::mt19937 own(1414);
+    std::swap(bench.rng(), own);
+    Case k;
+    k.name = "reset in the CIR read-back";
+    k.code = 10;
+    k.preamble = 256;
+    k.stop = Case::Stop::kResetInReadback;
+    run_and_check(bench, k, tally, summary);
+    Case after;
+    after.name = "clean window after the stop";
+    after.code = 11;
+    after.sfd = 0x17;
+    after.tau = 377.0;
+    after.carrier_ppm = 33.0;
+    after.carrier_phase = phase(bench.rng());
+    run_and_check(bench, after, tally, summary);
+    std::swap(bench.rng(), own);
+  }
+
   // Refined carrier offset in noise. At a preamble Es/N0 of 9.7 dB (Eb/N0 about 10.7 dB) the eight
   // products alone leave about 0.03 turns rms and the refinement over 16 symbols about 0.007. Over 32
   // symbols the refinement does better still, so the median error tells an estimate that skipped its
@@ -1142,6 +1575,7 @@ int main(int argc, char** argv) {
       k.open_symbols = -4.0;
       k.ebn0_db = noise_ebn0;
       k.fp_threshold = noise_fp;
+      k.noise_multiple = noise_multiple;
       k.preamble = noise_preamble;
       Outcome outcome = run_and_check(bench, k, tally, summary);
       if (outcome.sfd) found++;

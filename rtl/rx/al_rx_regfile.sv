@@ -138,7 +138,7 @@ module al_rx_regfile
   localparam int POLL_ENABLE_BIT = 0;
   localparam int POLL_OFFSET_LSB = 16;
   localparam logic [THRESHOLD_W-1:0] ACQ_THRESHOLD_RESET = 8'h18;
-  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h80;
+  localparam logic [THRESHOLD_W-1:0] FP_THRESHOLD_RESET = 8'h50;
   localparam logic [NOISE_W-1:0] NOISE_MULTIPLE_RESET = 8'h30;
   localparam logic [CODE_INDEX_W-1:0] CODE_LIMIT = CODE_INDEX_W'(unsigned'(CODE_COUNT));
   localparam rx_cfg_t CFG_RESET = '{
@@ -148,6 +148,7 @@ module al_rx_regfile
       cir_symbols: ACQ_SYMBOLS_W'(unsigned'(CIR_SYMBOLS_RESET)),
       fp_threshold: FP_THRESHOLD_RESET,
       noise_multiple: NOISE_MULTIPLE_RESET,
+      sfd_pol: SFD_SYMBOLS'(8'h17),
       sym_len: SYM_512,
       burst_mode: BURST_PRF62,
       default: '0
