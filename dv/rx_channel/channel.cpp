@@ -108,8 +108,10 @@ Channel::Channel(const Config& config) : config_(config) {
   for (const Path& p : config_.paths) {
     if (!(p.delay >= 0.0) || !std::isfinite(p.delay)) refuse("path delay must be finite and not negative");
     if (!std::isfinite(p.early_scale)) refuse("a path's early scale must be finite");
+    if (!std::isfinite(p.late_scale)) refuse("a path's late scale must be finite");
   }
-  if (!std::isfinite(config_.tau) || !std::isfinite(config_.carrier_ppm) || !std::isfinite(config_.clock_ppm))
+  if (!std::isfinite(config_.tau) || !std::isfinite(config_.carrier_ppm) || !std::isfinite(config_.clock_ppm) ||
+      !std::isfinite(config_.carrier_step_ppm) || !std::isfinite(config_.carrier_step_time))
     refuse("delay and offsets must be finite");
   if (!(config_.adc_rms > 0.0)) refuse("adc_rms must be positive");
   if (config_.noise && d.psdu_len == 0) refuse("Eb/N0 needs a payload");
@@ -215,19 +217,41 @@ Complex Channel::path_sum(int64_t k, size_t chip_first, size_t chip_end) const {
       } else {
         value = pulse_units(shape, static_cast<double>(whole) + (drift - table.shift));
       }
-      real += chip * value * (static_cast<size_t>(n) < path.early_chips ? path.early_scale : 1.0);
+      double scale = static_cast<size_t>(n) < path.early_chips ? path.early_scale : 1.0;
+      if (static_cast<size_t>(n) >= path.late_chips) scale *= path.late_scale;
+      real += chip * value * scale;
     }
     sum += path.gain * real;
   }
 
-  // Rotate by the carrier offset since the first chip
-  if (config_.carrier_ppm != 0.0 || config_.carrier_phase != 0.0) {
+  // Rotate by the carrier offset since the first chip, and by the step since its time
+  if (config_.carrier_ppm != 0.0 || config_.carrier_phase != 0.0 || config_.carrier_step_ppm != 0.0) {
     double rate = config_.carrier_ppm * 1e-6 * kCarrierCyclesPerUnit;
     double cycles = std::fmod(rate * static_cast<double>(offset), 1.0) + rate * drift;
+    double since_step = true_time(k) - config_.carrier_step_time;
+    if (config_.carrier_step_ppm != 0.0 && since_step > 0.0)
+      cycles += std::fmod(config_.carrier_step_ppm * 1e-6 * kCarrierCyclesPerUnit * since_step, 1.0);
     double angle = 2.0 * kPi * cycles + config_.carrier_phase;
     sum *= Complex{std::cos(angle), std::sin(angle)};
   }
   return sum;
+}
+
+void Channel::set_path_chips(size_t path, size_t early_chips, double early_scale, size_t late_chips,
+                             double late_scale) {
+  if (path >= config_.paths.size()) refuse("no such path");
+  if (!std::isfinite(early_scale) || !std::isfinite(late_scale)) refuse("a path's scales must be finite");
+  Path& p = config_.paths[path];
+  p.early_chips = early_chips;
+  p.early_scale = early_scale;
+  p.late_chips = late_chips;
+  p.late_scale = late_scale;
+}
+
+void Channel::set_carrier_step(double step_ppm, double true_time) {
+  if (!std::isfinite(step_ppm) || !std::isfinite(true_time)) refuse("carrier step must be finite");
+  config_.carrier_step_ppm = step_ppm;
+  config_.carrier_step_time = true_time;
 }
 
 Complex Channel::signal(int64_t k) const {

@@ -45,12 +45,15 @@ uint64_t splitmix64(uint64_t x);
 Complex gaussian_pair(uint64_t key, uint64_t index);  // unit variance in each of I and Q
 
 // One propagation path, delayed against the arrival delay tau. The chips before early_chips pass
-// with early_scale times the gain, as when an obstruction of the path clears during the preamble.
+// with early_scale times the gain, as when an obstruction of the path clears during the preamble,
+// and the chips from late_chips on pass with late_scale times the gain, as when it fades.
 struct Path {
   double delay = 0.0;  // units, at least 0
   Complex gain{1.0, 0.0};
   size_t early_chips = 0;
   double early_scale = 1.0;
+  size_t late_chips = SIZE_MAX;
+  double late_scale = 1.0;
 };
 
 struct Config {
@@ -66,6 +69,8 @@ struct Config {
   double carrier_ppm = 0.0;      // df = carrier_ppm * 1e-6 * 7987.2 MHz
   double carrier_phase = 0.0;    // radians at the true time of the frame's first chip
   double clock_ppm = 0.0;        // receiver sample k at adc_start + 32 k (1 + clock_ppm * 1e-6) true time
+  double carrier_step_ppm = 0.0; // added to carrier_ppm from carrier_step_time on, phase continuous
+  double carrier_step_time = 0.0;  // true time
 
   // Noise and ADC
   bool noise = false;
@@ -132,6 +137,11 @@ class Channel {
   Word word(int64_t m);
   int64_t first_signal_word() const;  // first word with a sample inside a pulse
   int64_t last_signal_word() const;   // last such word
+
+  // Move a path's gating or the carrier step once the channel is built, so that a bench can place
+  // them against what the receiver did. Only samples drawn afterwards see the change.
+  void set_path_chips(size_t path, size_t early_chips, double early_scale, size_t late_chips, double late_scale);
+  void set_carrier_step(double step_ppm, double true_time);
 
   // Convert between true time and the receiver's clock
   double to_rx(double true_time) const;

@@ -503,6 +503,40 @@ void check_structure(Draw& draw) {
   check(worst_early < 1e-12 && worst_late < 1e-12, "early scale",
         format("early symbols against the scaled path %.2e, later symbols against the path %.2e", worst_early,
                worst_late));
+
+  // A path's chips from late_chips on pass at late_scale times its gain, also when set after the build
+  Channel ch_fade(one);
+  ch_fade.set_path_chips(0, 0, 1.0, 8 * 508, 0.0);
+  double worst_before = 0.0;
+  double largest_after = 0.0;
+  for (int64_t k = 5 * first + 1016; k < 5 * first + 7 * 1016; k++)
+    worst_before = std::max(worst_before, std::abs(ch_fade.signal(k) - ch_one.signal(k)));
+  for (int64_t k = 5 * first + 9 * 1016; k < 5 * first + 13 * 1016; k++)
+    largest_after = std::max(largest_after, std::abs(ch_fade.signal(k)));
+  check(worst_before < 1e-12 && largest_after < 1e-12, "late scale",
+        format("symbols before the fade against the path %.2e, largest sample after it %.2e", worst_before,
+               largest_after));
+
+  // A carrier step turns every later sample by the step's phase since its time, and none before
+  Config stepped = one;
+  stepped.carrier_ppm = -12.0;
+  stepped.clock_ppm = 25.0;
+  Config steady = stepped;
+  Channel ch_steady(steady);
+  Channel ch_step(stepped);
+  double step_ppm = 3.69;
+  double step_time = ch_step.true_time(5 * first + 6 * 1016 + 17);
+  ch_step.set_carrier_step(step_ppm, step_time);
+  double worst_step = 0.0;
+  for (int64_t k = 5 * first + 1016; k < 5 * first + 13 * 1016; k++) {
+    double since = std::max(0.0, ch_step.true_time(k) - step_time);
+    double angle = 2.0 * kPi * step_ppm * 1e-6 * 0.25 * since;
+    Complex expected = ch_steady.signal(k) * Complex{std::cos(angle), std::sin(angle)};
+    worst_step = std::max(worst_step, std::abs(ch_step.signal(k) - expected));
+  }
+  check(worst_step < 1e-9, "carrier step",
+        format("%+.2f ppm step against the steady carrier turned from the step's time: largest difference %.2e",
+               step_ppm, worst_step));
 }
 
 }  // namespace
