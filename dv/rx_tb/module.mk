@@ -7,7 +7,7 @@ RX_TOP_SRC := dv/rx_tb/rx_bench.cpp dv/rx_tb/rx_sources.cpp dv/rx_tb/rx_host.cpp
 	dv/rx_tb/rx_status.cpp dv/rx_tb/rx_hostcases.cpp dv/rx_tb/rx_link.cpp dv/rx_tb/rx_main.cpp \
 	dv/rx_channel/channel.cpp
 RX_TOP_SRC += dv/rx_tb/rx_covercases.cpp dv/rx_tb/rx_synccases.cpp dv/rx_tb/rx_edgecases.cpp
-RX_TOP_SRC += dv/rx_tb/rx_resetcases.cpp
+RX_TOP_SRC += dv/rx_tb/rx_resetcases.cpp dv/rx_tb/rx_lockcases.cpp
 RX_TOP_HDR := dv/rx_tb/rx_bench.h dv/rx_tb/rx_sources.h dv/rx_tb/rx_host.h dv/rx_tb/rx_cases.h \
 	dv/rx_channel/channel.h dv/ahb/ahb_bfm.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/common/case_log.h \
 	dv/common/case_run.h dv/common/rx_names.h
@@ -15,11 +15,11 @@ RX_TOP_RTL := $(shell cat $(RX_TOP_F) dv/models/models.f 2>/dev/null)
 RX_TOP_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 
 # Link figures and curves outside CI: beacons at 8 dB, 512-chip 124.8 MHz beacons at each offset
-# limit, 1,024-symbol-preamble beacons at the offset limits, two-path beacons, noise-only windows,
+# limit, 1,024-symbol-preamble beacons in that mode, two-path beacons, noise-only windows,
 # and curve beacons at each Eb/N0 point
 LINK_BEACONS ?= 1000
 LINK_EDGE ?= 100
-LINK_LONG ?= 100
+LINK_LONG ?= 200
 LINK_TWO_PATH ?= 1000
 LINK_NOISE ?= 1000
 LINK_SHARDS ?= $(JOBS)
@@ -46,7 +46,8 @@ rx-top-build:
 
 # Directed cases, one process each, JOBS at a time. The cases that fail and
 # stand in the known-issues list run under test-rx-top-known.
-RX_TOP_KNOWN := edge_lost_after_reloads_12db
+RX_TOP_KNOWN := edge_lost_after_reloads_12db cut_before_reload_8db cut_at_reload_8db cut_after_reload_8db \
+	first_path_tap_0 loop_step_0p06
 
 test-rx-top: rx-top-build
 	SKIP="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"

@@ -28,6 +28,11 @@ void add_cover_cases(std::vector<Case>& list);
 void add_sync_cases(std::vector<Case>& list);
 void add_edge_cases(std::vector<Case>& list);
 void add_reset_cases(std::vector<Case>& list);
+void add_lock_cases(std::vector<Case>& list);
+
+// Least number of the SFD's symbols and the preamble symbol before it in which a polarity byte's
+// pattern differs from an alternative that explains the same symbols
+int sfd_distance(uint8_t sfd);
 
 // Link figures over many beacons in noise, outside CI
 struct LinkOptions {
@@ -43,7 +48,7 @@ struct LinkOptions {
   double ppm = 0.0;                  // fixed carrier and clock offset, used where ppm_fixed is set
   bool ppm_fixed = false;
   int edge = 0;                      // 512-chip 124.8 MHz beacons at +40 ppm, and as many at -40 ppm
-  int long_beacons = 0;              // 1,024-symbol preambles at +40 and -40 ppm over every mode
+  int long_beacons = 0;              // 1,024-symbol preambles in the 512-chip 124.8 MHz mode, SFD distance 3 or more
   std::vector<double> curve;         // Eb/N0 points of a curve run, each with the beacon count
 };
 int run_link(Bench& b, const LinkOptions& options);

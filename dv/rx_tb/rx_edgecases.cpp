@@ -1151,6 +1151,7 @@ void add_edge_cases(std::vector<Case>& list) {
   add("edge_lost_after_reloads", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4, 20.0); }, "");
   add("edge_lost_before_reload_12db", [](Bench& b) { lost_after_cut(b, 256, 19, 0, 12.0); }, "");
   add("edge_lost_after_reloads_12db", [](Bench& b) { lost_after_cut(b, kPreambleMax, 195, 4, 12.0); }, "");
+  add_lock_cases(list);
 }
 
 }  // namespace rxtb
