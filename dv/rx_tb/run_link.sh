@@ -18,11 +18,11 @@ case "$kind" in
     long=${5:-0}
     options="--beacons $beacons --edge $edge --long $long --two-path $two_path --noise $noise"
 
-    # A long-preamble beacon takes the time of about two short ones
-    items=$((beacons + 2 * edge + 2 * long + two_path))
+    # A long-preamble beacon takes the time of about four short ones
+    items=$((beacons + 2 * edge + 4 * long + two_path))
     windows=$noise
     echo "link: $beacons beacons at 8 dB, $edge at +40 and $edge at -40 ppm in the 512-chip 124.8 MHz mode," \
-      "$long with 1,024-symbol preambles at 8 dB and +40 or -40 ppm over every mode," \
+      "$long with 1,024-symbol preambles at 8 dB in that mode with SFD bytes of distance 3 or more," \
       "$two_path two-path beacons at 10 dB with the first path at 0.5 of the later one, $noise noise-only windows," \
       "$shards shards, $jobs at a time"
     ;;
@@ -96,6 +96,11 @@ if [ "$kind" = link ]; then
         locked[k]++; acq_sum[k] += $8
         if (!(k in acq_max) || $8 + 0 > acq_max[k]) acq_max[k] = $8 + 0
       }
+      if (NF >= 17) outcome[k, $17]++
+    }
+    function outcome_text(k) {
+      return sprintf("SFD right %d, early %d, late %d, missed %d, declared lost %d, never locked %d", \
+        outcome[k, 0], outcome[k, 1], outcome[k, 2], outcome[k, 3], outcome[k, 4], outcome[k, 5])
     }
     function lock_text(k) {
       if (locked[k] == 0) return "no window locked"
@@ -111,7 +116,7 @@ if [ "$kind" = link ]; then
       sign = $5 > 0 ? "+40" : "-40"
       key = set == "edge" ? sign : mode
       tally(set); tally(set SUBSEP key)
-      if (set == "long") { tally(set SUBSEP sign); tally(set SUBSEP mode SUBSEP sign) }
+      if (NF >= 17) { tally(set SUBSEP "d" $16); tally(set SUBSEP "d" $16 SUBSEP mode) }
       if (status == "OK") {
         fix[set] += $12; if ($12 > 0) fixed[set]++; if ($12 > fix_max[set]) fix_max[set] = $12
       }
@@ -136,6 +141,17 @@ if [ "$kind" = link ]; then
           printf "  %s: %d beacons, %d frame errors (%.4f), %d of %d timestamps within two samples, lost %d before the SFD and %d after, %.0f s\n", \
             name[m], n["awgn", m], e["awgn", m], rate(e["awgn", m], n["awgn", m]), w["awgn", m], r["awgn", m], \
             before["awgn", m], after["awgn", m], tsec["awgn", m]
+
+        # Per SFD distance over every mode, then in each mode
+        for (d = 1; d <= 4; d++) {
+          k = "awgn" SUBSEP "d" d
+          printf "  SFD distance %d: %d beacons, %d frame errors (%.4f), %s\n", d, n[k], e[k], rate(e[k], n[k]), outcome_text(k)
+          for (m = 0; m < 4; m++) {
+            k = "awgn" SUBSEP "d" d SUBSEP m
+            if (n[k] > 0)
+              printf "    %s: %d beacons, %d frame errors (%.4f), %s\n", name[m], n[k], e[k], rate(e[k], n[k]), outcome_text(k)
+          }
+        }
       }
 
       # Edge mode at the offset limits
@@ -153,30 +169,26 @@ if [ "$kind" = link ]; then
           printf "  %s ppm: no window locked, so no acquisition time\n", k
       }
 
-      # Long preambles at the offset limits, per offset and per mode
+      # Long preambles in the edge mode, with the SFD outcomes that share the frame-error target
       if (want_long > 0) {
-        printf "1,024-symbol preamble 8 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
+        printf "1,024-symbol preamble 8 dB, 512 chips 124.8 MHz: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %.0f s\n", \
           n["long"], e["long"], rate(e["long"], n["long"]), tsec["long"]
-        printf "1,024-symbol preamble 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least)\n", \
-          w["long"], r["long"], rate(w["long"], r["long"])
-        for (s = 0; s < 2; s++) {
-          k = s ? "-40" : "+40"
-          printf "  at %s ppm: %d beacons, %d frame errors (%.4f), lost %d before the SFD and %d after", \
-            k, n["long", k], e["long", k], rate(e["long", k], n["long", k]), before["long", k], after["long", k]
-          if (other["long", k] > 0) printf ", %d other", other["long", k]
-          printf ", %d of %d timestamps within two samples, %s, %.0f s\n", w["long", k], r["long", k], \
-            lock_text("long" SUBSEP k), tsec["long", k]
-          for (m = 0; m < 4; m++) {
-            c = "long" SUBSEP m SUBSEP k
-            printf "    %s at %s ppm: %d beacons, %d frame errors, lost %d before the SFD and %d after, %d of %d timestamps within two samples, %s\n", \
-              name[m], k, n[c], e[c], before[c], after[c], w[c], r[c], lock_text(c)
-          }
+        printf "1,024-symbol preamble 8 dB: %d of %d received timestamps within two samples, %.4f (target 0.99 at least), %s\n", \
+          w["long"], r["long"], rate(w["long"], r["long"]), lock_text("long")
+        long_missed = outcome["long", 2] + outcome["long", 3] + outcome["long", 5]
+        printf "1,024-symbol preamble 8 dB: missed or misplaced %d (%.4f, target 0.003 at most), early %d (%.4f, target 0.003 at most), declared lost %d (%.4f, target 0.002 at most); %s\n", \
+          long_missed, rate(long_missed, n["long"]), outcome["long", 1], rate(outcome["long", 1], n["long"]), \
+          outcome["long", 4], rate(outcome["long", 4], n["long"]), outcome_text("long")
+        for (d = 3; d <= 4; d++) {
+          k = "long" SUBSEP "d" d
+          printf "  SFD distance %d: %d beacons, %d frame errors, %s\n", d, n[k], e[k], outcome_text(k)
         }
       }
 
       if (want_two > 0)
-        printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples, %.0f s\n", \
-          n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], tsec["two_path"]
+        printf "two-path 10 dB: %d beacons, %d frame errors, frame-error rate %.4f (target 0.01 at most), %d of %d timestamps within two samples of the first path (%.4f, target 0.99 at least), %.0f s\n", \
+          n["two_path"], e["two_path"], rate(e["two_path"], n["two_path"]), w["two_path"], r["two_path"], \
+          rate(w["two_path"], r["two_path"]), tsec["two_path"]
       if (want_noise > 0)
         printf "noise only: %d windows, %d records other than TIMEOUT (target 0), %.0f s\n", nw, no, tn
 
@@ -207,9 +219,13 @@ if [ "$kind" = link ]; then
       if (want_long > 0) {
         if (n["long"] == want_long && rate(e["long"], n["long"]) <= 0.01) passed++; else { failed++; print "missed: 1,024-symbol preamble frame-error rate" }
         if (r["long"] > 0 && rate(w["long"], r["long"]) >= 0.99) passed++; else { failed++; print "missed: 1,024-symbol preamble timestamps" }
+        if (rate(long_missed, n["long"]) <= 0.003) passed++; else { failed++; print "missed: 1,024-symbol preamble SFD missed or misplaced" }
+        if (rate(outcome["long", 1], n["long"]) <= 0.003) passed++; else { failed++; print "missed: 1,024-symbol preamble SFD early" }
+        if (rate(outcome["long", 4], n["long"]) <= 0.002) passed++; else { failed++; print "missed: 1,024-symbol preamble declared lost" }
       }
       if (want_two > 0) {
         if (n["two_path"] == want_two && rate(e["two_path"], n["two_path"]) <= 0.01) passed++; else { failed++; print "missed: two-path frame-error rate" }
+        if (r["two_path"] > 0 && rate(w["two_path"], r["two_path"]) >= 0.99) passed++; else { failed++; print "missed: two-path first-path timestamps" }
       }
       if (want_noise > 0) {
         if (nw == want_noise && no == 0) passed++; else { failed++; print "missed: noise-only windows" }

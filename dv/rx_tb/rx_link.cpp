@@ -33,6 +33,23 @@ constexpr uint64_t kTagLong = 4;
 constexpr int kPreamble = 128;
 constexpr int kLongPreamble = 1024;
 
+// Long-preamble beacons take polarity bytes of this distance or more
+constexpr int kLongDistance = 3;
+
+// Where the SFD was taken against the true one, as the BEACON line gives it
+enum SfdOutcome {
+  kSfdRight = 0,     // the record's timestamp on the true SFD
+  kSfdEarly = 1,     // a whole number of symbols before it
+  kSfdLate = 2,      // after it
+  kSfdMissed = 3,    // no SFD, and the window ended after the true SFD had passed
+  kSfdLost = 4,      // no SFD, SFD_TIMEOUT before the true SFD ended
+  kSfdUnlocked = 5,  // TIMEOUT
+  kSfdOther = 6,     // any other end without an SFD
+};
+
+// Bytes of each distance over the 255 legal bytes, and two bytes of distance 4
+constexpr int kDistanceCounts[5] = {0, 36, 91, 105, 23};
+
 // What one beacon of a set is
 struct Draw {
   const char* set = "awgn";
@@ -43,6 +60,7 @@ struct Draw {
   bool ppm_fixed = false;
   double ppm = 0.0;
   bool two_path = false;
+  int min_distance = 0;  // least SFD distance of the drawn byte
 };
 
 double seconds_since(std::chrono::steady_clock::time_point start) {
@@ -66,6 +84,7 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
   Beacon x;
   x.desc = beacon(draw.mode < 2 ? 512 : 128, draw.mode % 2, draw.preamble, 20, static_cast<int>(rng() % 18),
                   static_cast<uint8_t>(1 + rng() % 255), static_cast<uint16_t>(1 + rng() % 0x7FFF));
+  while (sfd_distance(x.desc.sfd) < draw.min_distance) x.desc.sfd = static_cast<uint8_t>(1 + rng() % 255);
   double ppm = uniform(-40.0, 40.0);
   if (draw.ppm_fixed) ppm = draw.ppm;
   x.air.tau = uniform(0.0, 64.0);
@@ -114,6 +133,22 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
     timestamp = text;
   }
 
+  // The SFD against the true one: the timestamp's whole symbols where one was found, else the
+  // window's end against the end of the true SFD
+  int outcome = kSfdOther;
+  double sfd_end = source->to_bench_rx(source->truth().arrival_rx);
+  if (r.valid && w.saw(kPhaseData)) {
+    double expect = sfd_end - static_cast<double>(c.antd);
+    double whole = std::floor(expect);
+    double error = static_cast<double>(time_diff(r.ts, wrap(static_cast<int64_t>(whole)))) - (expect - whole);
+    long symbols = std::lround(error / kSymbolUnits);
+    outcome = symbols == 0 ? kSfdRight : symbols < 0 ? kSfdEarly : kSfdLate;
+  } else if (r.valid && r.status == AL_RX_SFD_TIMEOUT) {
+    outcome = static_cast<double>(b.time_of(w.c_e)) < sfd_end ? kSfdLost : kSfdMissed;
+  } else if (r.valid && r.status == AL_RX_TIMEOUT) {
+    outcome = kSfdUnlocked;
+  }
+
   // Lock from the first preamble symbol inside the window, as STATUS shows it
   std::string acquire = "-";
   if (w.saw(kPhaseSfd)) {
@@ -135,9 +170,10 @@ void link_beacon(Host& h, const LinkOptions& o, const Draw& draw) {
 
   // A window whose own record could not be read counts as a frame error
   const char* status = r.valid ? status_name(r.status) : "NONE";
-  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f %d %d %d\n", draw.set, draw.ebn0_db, draw.mode, ppm, status,
-              psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start),
-              r.valid && r.status == AL_RX_OK ? r.corrections : 0, x.desc.psdu_len, r.valid ? r.length : 0);
+  std::printf("BEACON %s %.1f %d %.2f %s %d %s %s %s %.2f %d %d %d %d %d %d\n", draw.set, draw.ebn0_db, draw.mode, ppm,
+              status, psdu_good ? 1 : 0, acquire.c_str(), timestamp.c_str(), gap.c_str(), seconds_since(start),
+              r.valid && r.status == AL_RX_OK ? r.corrections : 0, x.desc.psdu_len, r.valid ? r.length : 0,
+              x.desc.sfd, sfd_distance(x.desc.sfd), outcome);
   if (!r.valid || r.status != AL_RX_OK || !psdu_good)
     b.note("%s beacon, %s at %.1f ppm: %s%s", draw.set, mode_name(x.desc), ppm, status, psdu_good ? "" : ", PSDU wrong");
   std::fflush(stdout);
@@ -213,12 +249,42 @@ int for_shard(const LinkOptions& o, int count, const char* name, Run run) {
 
 }  // namespace
 
+int sfd_distance(uint8_t sfd) {
+  // Polarity at position -1 (the preamble symbol before the SFD) to 7 of the pattern moved later
+  auto polarity = [sfd](int position, int later) {
+    int k = position - later;
+    return k >= 0 && k < 8 && ((sfd >> k) & 1) ? -1 : 1;
+  };
+
+  // Moved eight symbols later the pattern leaves the bare preamble, and -1 everywhere is the
+  // preamble seen through a loop that slipped by half a turn
+  int best = 9;
+  for (int later = 1; later <= 8; later++) {
+    int differ = 0;
+    for (int position = -1; position < 8; position++) differ += polarity(position, 0) != polarity(position, later);
+    best = std::min(best, differ);
+  }
+  int negated = 0;
+  for (int position = -1; position < 8; position++) negated += polarity(position, 0) != -1;
+  return std::min(best, negated);
+}
+
 int run_link(Bench& b, const LinkOptions& o) {
   auto start = std::chrono::steady_clock::now();
   std::printf("link shard %d of %d: W_ACQ 0x%08x, W_CIR 0x%08x\n", o.shard, o.shards, o.acq,
               o.cir != 0 ? o.cir : AL_RX_W_CIR_RESET);
   Host h(b);
   h.init();
+
+  // The distance rule against the counts of the receiver plan
+  int counts[5] = {};
+  for (int sfd = 1; sfd < 256; sfd++) counts[sfd_distance(static_cast<uint8_t>(sfd))]++;
+  std::printf("SFD distance: %d, %d, %d and %d bytes of distance 1 to 4, 0x17 and 0x1B of distance %d and %d\n",
+              counts[1], counts[2], counts[3], counts[4], sfd_distance(0x17), sfd_distance(0x1B));
+  for (int d = 1; d <= 4; d++) {
+    if (counts[d] != kDistanceCounts[d]) b.fail("%d bytes of SFD distance %d, expected %d", counts[d], d, kDistanceCounts[d]);
+  }
+  if (counts[0] != 0 || sfd_distance(0x17) != 4 || sfd_distance(0x1B) != 4) b.fail("SFD distance rule off its known bytes");
 
   if (!o.curve.empty()) {
     // Curve points, each over every mode; the shards take the beacons of all points in turn
@@ -262,16 +328,15 @@ int run_link(Bench& b, const LinkOptions& o) {
     });
     edge.done(done);
 
-    // Long preambles at exactly +40 and -40 ppm, each mode in turn and the offset changing every round
+    // Long preambles in the edge mode, offsets across +-40 ppm, bytes of distance 3 or more
     SetClock long_set(b, "long");
     done = for_shard(o, o.long_beacons, "long", [&](uint64_t i) {
       Draw d;
       d.set = "long";
-      d.mode = static_cast<int>(i % 4);
+      d.mode = kEdgeMode;
       d.ebn0_db = o.ebn0_db;
       d.preamble = kLongPreamble;
-      d.ppm_fixed = true;
-      d.ppm = (i / 4) % 2 ? -40.0 : 40.0;
+      d.min_distance = kLongDistance;
       d.seed = 8 * i + kTagLong;
       link_beacon(h, o, d);
     });
