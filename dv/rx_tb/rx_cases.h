@@ -71,11 +71,10 @@ constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >
 // Lock follows the word that completes the verify integration by about 355 cycles (0.87 symbol)
 constexpr double kLockDelaySymbols = 0.87;
 
-// Nominal symbols from the lock symbol to the first symbol raked on the window, made up of the
-// estimate's first symbol, nine symbols of carrier offset, the E symbols of the first estimate and
-// the switch. It is not specified, so cases print where their events fell, and those that aim at a
+// Symbols from the lock symbol to the first symbol raked on the window, the specification's budget
+// (Lock to the first rake symbol). Cases print where their events fell, and those that aim at a
 // count of raked symbols cover a symbol either side of it.
-constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
+constexpr int64_t kLockToRake = 29;
 
 al::Desc beacon(int chips, int burst, int preamble, int psdu, int code, uint8_t sfd, uint16_t seed, int shape = 0);
 const char* mode_name(const al::Desc& d);

@@ -373,7 +373,7 @@ void expect_reset_state(Bench& b, const char* phase) {
   const Value values[] = {
       {AL_RX_STATUS_OFFSET, 0},        {AL_RX_REC_COUNT_OFFSET, 0},
       {AL_RX_REC_STATUS_OFFSET, 0},    {AL_RX_REC_TS_LO_OFFSET, 0},         {AL_RX_REC_TS_HI_OFFSET, 0},
-      {AL_RX_REC_PATH_OFFSET, 0},      {AL_RX_REC_CFO_OFFSET, 0},           {AL_RX_W_PHY_OFFSET, 0},
+      {AL_RX_REC_PATH_OFFSET, 0},      {AL_RX_REC_CFO_OFFSET, 0},           {AL_RX_W_PHY_OFFSET, AL_RX_W_PHY_RESET},
       {AL_RX_W_TIMEOUT_OFFSET, 0},     {AL_RX_W_ACQ_OFFSET, AL_RX_W_ACQ_RESET}, {AL_RX_W_CIR_OFFSET, AL_RX_W_CIR_RESET},
       {AL_RX_W_LEAD_OFFSET, 0},
   };

@@ -1036,10 +1036,9 @@ void half_sample_1024(Bench& b, double carrier, double clock) {
 
 // Cases: the lost preamble
 
-// From lock the estimate's first symbol starts within a symbol and 20 samples, nine symbols give
-// the carrier offset, E the CIR, and the switch to the rake window ends within the next symbol
-constexpr double kRakeAfterLockMin = 9 + kCirSymbols + 1;
-constexpr double kRakeAfterLockMax = 1 + 9 + kCirSymbols + 1 + 20.0 / kSymbolSamples;
+// The first rake symbol follows lock by the specification's budget, within a symbol either way
+constexpr double kRakeAfterLockMin = kLockToRake - 1;
+constexpr double kRakeAfterLockMax = kLockToRake + 1 + 20.0 / kSymbolSamples;
 
 // After the cut the rake output holds receiver noise alone, far below half the first block's
 // sum at 12 dB and above. The block that holds the cut, or else the next one, falls below half the first

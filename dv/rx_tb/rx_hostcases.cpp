@@ -418,7 +418,7 @@ void registers(Bench& b) {
       {AL_RX_IRQ_STATUS_OFFSET, 0},           {AL_RX_IRQ_ENABLE_OFFSET, 0},
       {AL_RX_ERROR_OFFSET, 0},                {AL_RX_W_OPEN_LO_OFFSET, 0},
       {AL_RX_W_OPEN_HI_OFFSET, 0},            {AL_RX_W_TIMEOUT_OFFSET, 0},
-      {AL_RX_W_PHY_OFFSET, 0},                {AL_RX_W_SCRAMBLER_OFFSET, 0},
+      {AL_RX_W_PHY_OFFSET, AL_RX_W_PHY_RESET}, {AL_RX_W_SCRAMBLER_OFFSET, 0},
       {AL_RX_W_ANTD_OFFSET, 0},               {AL_RX_W_ACQ_OFFSET, AL_RX_W_ACQ_RESET},
       {AL_RX_W_CIR_OFFSET, AL_RX_W_CIR_RESET}, {AL_RX_W_LEAD_OFFSET, 0},
       {AL_RX_REC_STATUS_OFFSET, 0},           {AL_RX_REC_COUNT_OFFSET, 0},

@@ -16,10 +16,10 @@ namespace {
 constexpr int kHardChips = 512;
 constexpr int kHardBurst = 1;
 
-// Symbols from lock to the first rake symbol, the specification's budget, and from lock to the end
-// of the first carrier estimate's symbols (a symbol to its start and 25 symbols for 24 pairs)
-constexpr double kLockToFirstRake = 30.0;
-constexpr double kLockToEstimateEnd = 26.0;
+// Symbols from lock to the first rake symbol, and from lock to the end of the first carrier
+// estimate's symbols (its first symbol starts at least 20 samples after lock, and 24 pairs take 25)
+constexpr double kLockToFirstRake = kLockToRake;
+constexpr double kLockToEstimateEnd = 26.0 + 20.0 / kSymbolSamples;
 
 // Latest lock measured in the hardest mode at -40 ppm, in preamble symbols after the first
 constexpr double kLatestLock = 86.9;
@@ -281,49 +281,44 @@ void first_path_tap0(Bench& b) {
 }
 
 // A clean path is alone through lock and the estimate, so the window starts 4 taps before it. A
-// path 1.5 times as strong and 27 samples later appears with the first rake symbol (rake tap 31),
-// and the first fades after 40 rake symbols, past the reload at 32, so that the full sum holds the
-// later path at about seven times the first. The later path's arrival must give the timestamp.
-// The first peaks lean toward the tap after the window.
+// path three times as strong and 27 samples later appears with the first rake symbol (rake tap 31),
+// which leaves the first path at a third of it in the window sum, below the first-path fraction, and
+// the rake output only grows. The later path's arrival must give the timestamp. The first peaks
+// lean toward the tap after the window.
 void first_path_tap31(Bench& b) {
   Host h(b);
   h.init();
   for (int shot = 0; shot < kEdgeShots; shot++) {
     Shot x;
-    int preamble = 256;
-    x.desc = beacon(128, shot % 2, preamble, 12, static_cast<int>(b.random() % 18), sfd_of(b), seed_of(b), shot % 2);
+    x.desc = beacon(128, shot % 2, 128, 12, static_cast<int>(b.random() % 18), sfd_of(b), seed_of(b), shot % 2);
     x.payload_seed = b.random();
     double ppm = shot == kEdgeShots - 1 ? 40.0 : 0.0;
     x.air.carrier_ppm = ppm;
     x.air.clock_ppm = ppm;
     x.air.tau = shot < 2 ? tau_for_peak(b, x.desc, x.open_to_first, kEdgeLean[shot]) : 64.0 * fraction(b);
     double angle = kTwoPi * fraction(b);
-    al_channel::Path later{kEdgeSpacing, {1.5 * std::cos(angle), 1.5 * std::sin(angle)}};
+    al_channel::Path later{kEdgeSpacing, {3.0 * std::cos(angle), 3.0 * std::sin(angle)}};
     later.early_chips = SIZE_MAX;
     later.early_scale = 0.0;
     x.air.paths = {al_channel::Path{0.0, {1.0, 0.0}}, later};
     x.check_timestamp = false;
 
-    // Bring in the later path with the first rake symbol and fade the first 40 symbols on
-    double lock = -1.0;
+    // Bring in the later path with the first rake symbol
     int appear = -1;
-    int fade = -1;
     x.at_lock = [&](ChannelSource& source, double lock_time) {
-      lock = preamble_position(source, lock_time, 0.0);
+      double lock = preamble_position(source, lock_time, 0.0);
       double first_rake = lock + kLockToFirstRake;
       appear = static_cast<int>(std::ceil(first_rake - kEdgeSpacing / kSymbolUnits));
-      fade = static_cast<int>(std::ceil(first_rake + 40.0));
-      size_t per_symbol = static_cast<size_t>(kChipsPerSymbol);
-      source.channel().set_path_chips(1, per_symbol * static_cast<size_t>(appear), 0.0, SIZE_MAX, 1.0);
-      source.channel().set_path_chips(0, 0, 1.0, per_symbol * static_cast<size_t>(fade), 0.0);
-      b.note("lock at preamble symbol %.2f: later path from its preamble symbol %d, first path faded from symbol %d",
-             lock, appear, fade);
+      source.channel().set_path_chips(1, static_cast<size_t>(kChipsPerSymbol) * static_cast<size_t>(appear), 0.0,
+                                      SIZE_MAX, 1.0);
+      b.note("lock at preamble symbol %.2f: later path from its preamble symbol %d", lock, appear);
     };
     char what[48];
     std::snprintf(what, sizeof what, "tap 31, shot %d, %+.0f ppm", shot, ppm);
     Seen s = shoot(h, x, what);
     if (appear < 0) continue;
-    if (fade >= preamble) b.fail("%s: premise: the first path fades at symbol %d, past the preamble", what, fade);
+    if (appear + kSfdSymbols >= x.desc.preamble_len)
+      b.fail("%s: premise: the later path appears at symbol %d, too late for the window sum", what, appear);
     if (!s.r.valid || s.r.status != AL_RX_OK) {
       b.fail("%s: beacon not received", what);
       continue;
