@@ -38,6 +38,8 @@ OTHER = [
     re.compile(r"^link: \d+ of \d+ beacons received.*$"),
     re.compile(r"^(PASS|FAIL) link-\d+$"),
     re.compile(r"^  FAIL \[link-\d+\] cycle \d+: .*$"),
+    re.compile(r"^SFD distance: \d+, \d+, \d+ and \d+ bytes of distance 1 to 4, .*$"),
+    re.compile(r"^exit status \d+$"),
 ]
 
 
