@@ -56,8 +56,8 @@ Units and modules
        ``al_rx_corr_bank_taps``; package ``al_rx_corr_bank_pkg``
    * - channel estimate
      - ``al_rx_chest`` over ``al_rx_chest_grid``, ``al_rx_chest_cfo``,
-       ``al_rx_chest_cir``, ``al_rx_chest_taps``, ``al_rx_chest_cordic`` and
-       ``al_rx_chest_divider``
+       ``al_rx_chest_store``, ``al_rx_chest_cir``, ``al_rx_chest_taps``,
+       ``al_rx_chest_cordic`` and ``al_rx_chest_divider``
    * - SFD and timing
      - ``al_rx_sfd`` over ``al_rx_sfd_rake``, ``al_rx_sfd_window``
        (``al_rx_sfd_window_sum``), ``al_rx_chest_cordic`` and
@@ -931,9 +931,9 @@ the store still holds, so a value of ``E`` above 16 acts as 16. They are read
 back oldest first, a row of four taps (``4 k`` to ``4 k + 3``) a cycle, into
 the four accumulation units, with 6 idle cycles after each symbol so that
 the next symbol's phasor, which the CORDIC starts at the symbol's first row,
-is ready in time.
-Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol ``25 - E' + j``) is
-derotated by the phase ``f_j``, with ``f_0 = 0`` at ``o_phase_symbol``. Its
+is ready in time. Stored symbol ``j`` (0 to ``E' - 1``, estimate symbol
+``25 - E' + j``) is derotated by the phase ``f_j``, with ``f_0 = 0`` at
+``o_phase_symbol``. Its
 phasor ``(c, s)`` has 10 fractional bits and is the CORDIC rotation of
 ``(159188, 0)`` by ``f_j``, rounded half up from 18 fractional bits. Every tap
 ``k`` gives the term
@@ -949,10 +949,9 @@ With ``E1 = floor(E' / 2)`` of at least 2, the first half also gives
 ``W = sum over j = 1..E1-1 and the chosen taps k of conj(a_{j-1}[k]) u_j[k]``
 
 in 36 bits (each unit sums its own taps, and the four sums are added in two
-registered rounds), whose
-angle is the residual step times the mean lag ``(E1 + 1) / 3``. After stored
-symbol ``E1 - 1`` the read-back pauses, ``W`` is normalised as ``Z`` was, its
-angle ``A`` is taken, and
+registered rounds), whose angle is the residual step times the mean lag
+``(E1 + 1) / 3``. After stored symbol ``E1 - 1`` the read-back pauses, ``W``
+is normalised as ``Z`` was, its angle ``A`` is taken, and
 
 ``D' = D + sign(A) floor((6 |A| + E1 + 1) / (2 (E1 + 1)))`` (modulo 2^16),
 
@@ -984,8 +983,8 @@ can lie up to 27 taps (27 ADC samples, 864 units) before the strongest path.
 The rake window starts 4 taps before the placement path and is 32 taps long,
 so the strongest path always lies in the window. The grid places the acquired
 chip at tap 32. Acquisition locks on the strongest path to within a chip, and
-the path drifts by at most a sample at 40 ppm between lock and the last
-estimate symbol, so the strongest path lies at tap 29 or later and the whole
+the path drifts by at most 1.1 samples at 40 ppm between lock and the last
+estimate symbol, so the strongest path lies at tap 28 or later and the whole
 span stays inside the CIR.
 
 With ``a``, ``b`` and ``c`` the magnitudes at ``f - 1``, ``f`` and ``f + 1``
@@ -1175,14 +1174,16 @@ The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
 from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
 the first rake symbol. A phase carried over from the estimate's symbols is off
 by the estimate's error times the symbols between them, up to about 0.3 turns
-in the hardest mode, so the first four rake symbols (the opening) set the
+in the hardest mode, so the first two rake symbols (the opening) set the
 phase instead. They are preamble symbols and are never judged. Opening symbol
-``k`` (0 to 3) is taken as +1 whatever its angle, and
+``k`` (0 or 1) is taken as +1 whatever its angle, and
 
-``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1, 2, 2,
+``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1,
 
-so the first symbol's angle replaces the start phase and the next three
-average into it, while ``D`` is left alone. After the opening, a symbol decided
+so the first symbol's angle replaces the start phase and the second averages
+into it, while ``D`` is left alone. Two symbols are used rather than four,
+so that the loop is on its own gains as soon as possible in a window whose
+rake starts late in a 128-symbol preamble. After the opening, a symbol decided
 +1 updates the loop as
 
 ``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
@@ -1196,9 +1197,9 @@ sum is still short. The narrow gains that follow, once the window sum holds
 the opening and 32 symbols, give a critically damped loop with a natural
 frequency of 1/8 rad a symbol.
 
-The phase that each symbol adds into the window sum with is the prediction
-``phi``, except for an opening symbol, which adds with its own estimate
-``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
+The phase that each symbol adds into the window sum with, and on which its
+soft value is projected, is the prediction ``phi``, except for an opening
+symbol, which takes its own estimate ``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
 demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
 estimate's offset after the start.
 
@@ -1276,10 +1277,10 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The soft
-values of the opening symbols are not kept. From the first symbol after the
-opening, the mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
-from ``V = |v|``, each symbol's own value included.
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. An opening
+symbol is projected on its own phase estimate, so its soft value is near
+``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+from ``V = |v|`` at the first rake symbol, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
 where ``j`` counts back from the newest symbol. For ``j <= 7``, ``t[j]`` is -1
@@ -1300,8 +1301,9 @@ For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
 bits. The SFD is found at symbol ``m`` when at least nine symbols have been
-kept after the opening, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol
-``m`` is then the SFD's last.
+decided, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol ``m`` is then
+the SFD's last. The rule is thus off for the two opening symbols, which can
+only be the preamble symbol before the SFD or earlier ones.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,
@@ -2629,7 +2631,8 @@ and acquisition's energy memory in flops, then with those memories in macros
 before the synchronisation rework, on release 1.2, which adds the window
 sum, its weight reloads and the final first-path decision of the SFD unit,
 and with the carrier estimate on the path's taps, its correlation store and
-the SFD unit's split into loops, pattern rule and lost-preamble check.
+the SFD unit's split into loops, pattern rule and lost-preamble check with
+its two-symbol opening.
 
 .. list-table::
    :header-rows: 1
@@ -2643,28 +2646,28 @@ the SFD unit's split into loops, pattern rule and lost-preamble check.
      - 328,011
      - 176,969
      - 219,473
-     - 251,548
+     - 251,879
    * - registers
      - 82,243
      - 40,678
      - 50,695
-     - 57,636
+     - 57,635
    * - area (um2)
      - 49,070
      - 28,757, of which 2,429 are 26 macros
      - 35,075
-     - 42,604, of which 5,181 are 34 macros
+     - 42,629, of which 5,181 are 34 macros
    * - worst setup slack (SS)
      - +93.6 ps
      - +104.1 ps
      - +93.1 ps
-     - +88.9 ps
+     - +34.3 ps
 
 On release 1.2 the worst path was the partial product of the channel
 estimate's carrier-offset multiplier. Its operands are now split in halves
 and its product is registered before the term is added, and the channel
-estimate's worst path ends at +103.7 ps, on the refinement's sum in one CIR
-lane. The receiver's worst path ends in the SFD unit's window sum.
+estimate's worst path ends at +92.2 ps, on the refinement's sum in one CIR
+lane. The receiver's worst path ends in the SFD unit's lost-preamble check.
 
 Synthesized alone at the slow corner at 399.36 MHz with the transmitter's
 constraints (750 ps input delay), before release 1.1, the worst slacks were
