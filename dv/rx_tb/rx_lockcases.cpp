@@ -29,6 +29,7 @@ constexpr double kLatestLock = 86.9;
 constexpr double kLockAfterVerify = kLockDelaySymbols;
 
 // Weight reloads by count of summed symbols
+constexpr int64_t kFirstReload = 32;
 constexpr int64_t kSecondReload = 64;
 
 // A cut preamble must end SFD_TIMEOUT within this many symbols of the cut
@@ -281,13 +282,16 @@ void first_path_tap0(Bench& b) {
 }
 
 // A clean path is alone through lock and the estimate, so the window starts 4 taps before it. A
-// path three times as strong and 27 samples later appears with the first rake symbol (rake tap 31),
-// which leaves the first path at a third of it in the window sum, below the first-path fraction, and
-// the rake output only grows. The later path's arrival must give the timestamp. The first peaks
-// lean toward the tap after the window.
-void first_path_tap31(Bench& b) {
+// later path 27 samples on (rake tap 31) appears with the first rake symbol, strong enough that the
+// first stands at 0.6 of the reset first-path fraction against it, so the later path's arrival must
+// give the timestamp. The first peaks lean toward the tap after the window. With fade set, the later
+// path is three times the first, which fades two symbols after the reload at 32. That keeps nine
+// tenths of the rake output, and the beacon must still be received.
+void first_path_tap31(Bench& b, bool fade_first) {
   Host h(b);
   h.init();
+  double fp = static_cast<double>((AL_RX_W_CIR_RESET & AL_RX_W_CIR_FP_MASK) >> AL_RX_W_CIR_FP_SHIFT) / 256.0;
+  double later_gain = fade_first ? 3.0 : 1.0 / (0.6 * fp);
   for (int shot = 0; shot < kEdgeShots; shot++) {
     Shot x;
     x.desc = beacon(128, shot % 2, 128, 12, static_cast<int>(b.random() % 18), sfd_of(b), seed_of(b), shot % 2);
@@ -297,28 +301,35 @@ void first_path_tap31(Bench& b) {
     x.air.clock_ppm = ppm;
     x.air.tau = shot < 2 ? tau_for_peak(b, x.desc, x.open_to_first, kEdgeLean[shot]) : 64.0 * fraction(b);
     double angle = kTwoPi * fraction(b);
-    al_channel::Path later{kEdgeSpacing, {3.0 * std::cos(angle), 3.0 * std::sin(angle)}};
+    al_channel::Path later{kEdgeSpacing, {later_gain * std::cos(angle), later_gain * std::sin(angle)}};
     later.early_chips = SIZE_MAX;
     later.early_scale = 0.0;
     x.air.paths = {al_channel::Path{0.0, {1.0, 0.0}}, later};
     x.check_timestamp = false;
 
-    // Bring in the later path with the first rake symbol
+    // Bring in the later path with the first rake symbol, and fade the first after the first reload
     int appear = -1;
+    int fade = -1;
     x.at_lock = [&](ChannelSource& source, double lock_time) {
       double lock = preamble_position(source, lock_time, 0.0);
       double first_rake = lock + kLockToFirstRake;
       appear = static_cast<int>(std::ceil(first_rake - kEdgeSpacing / kSymbolUnits));
-      source.channel().set_path_chips(1, static_cast<size_t>(kChipsPerSymbol) * static_cast<size_t>(appear), 0.0,
-                                      SIZE_MAX, 1.0);
-      b.note("lock at preamble symbol %.2f: later path from its preamble symbol %d", lock, appear);
+      size_t per_symbol = static_cast<size_t>(kChipsPerSymbol);
+      source.channel().set_path_chips(1, per_symbol * static_cast<size_t>(appear), 0.0, SIZE_MAX, 1.0);
+      if (fade_first) {
+        fade = static_cast<int>(std::ceil(first_rake + kFirstReload + 2));
+        source.channel().set_path_chips(0, 0, 1.0, per_symbol * static_cast<size_t>(fade), 0.0);
+      }
+      b.note("lock at preamble symbol %.2f: later path at %.2f times the first from its preamble symbol %d", lock,
+             later_gain, appear);
+      if (fade_first) b.note("first path faded from preamble symbol %d", fade);
     };
     char what[48];
     std::snprintf(what, sizeof what, "tap 31, shot %d, %+.0f ppm", shot, ppm);
     Seen s = shoot(h, x, what);
     if (appear < 0) continue;
-    if (appear + kSfdSymbols >= x.desc.preamble_len)
-      b.fail("%s: premise: the later path appears at symbol %d, too late for the window sum", what, appear);
+    if (fade + 16 >= x.desc.preamble_len)
+      b.fail("%s: premise: the first path fades at symbol %d, too late for the window sum", what, fade);
     if (!s.r.valid || s.r.status != AL_RX_OK) {
       b.fail("%s: beacon not received", what);
       continue;
@@ -397,7 +408,8 @@ void add_lock_cases(std::vector<Case>& list) {
   add("cut_at_reload_8db", [](Bench& b) { cut_at_reload(b, 0); }, "row 24");
   add("cut_after_reload_8db", [](Bench& b) { cut_at_reload(b, 6); }, "row 24");
   add("first_path_tap_0", first_path_tap0, "");
-  add("first_path_tap_31", first_path_tap31, "");
+  add("first_path_tap_31", [](Bench& b) { first_path_tap31(b, false); }, "");
+  add("lost_partial_fade", [](Bench& b) { first_path_tap31(b, true); }, "");
   add("loop_step_0p03", [](Bench& b) { loop_pull(b, 0.03); }, "row 22");
   add("loop_step_0p06", [](Bench& b) { loop_pull(b, 0.06); }, "row 22");
 }
