@@ -284,9 +284,12 @@ void first_path_tap0(Bench& b) {
 // A clean path is alone through lock and the estimate, so the window starts 4 taps before it. A
 // later path 27 samples on (rake tap 31) appears with the first rake symbol, strong enough that the
 // first stands at 0.6 of the reset first-path fraction against it, so the later path's arrival must
-// give the timestamp. The first peaks lean toward the tap after the window. With fade set, the later
-// path is three times the first, which fades two symbols after the reload at 32. That keeps nine
-// tenths of the rake output, and the beacon must still be received.
+// give the timestamp. The first peaks lean toward the tap after the window. Pulse shape 1 is used
+// because shape 0's sidelobe before its peak can reach half the reset fraction at these leans and
+// start the window a tap or two early, which would put the later path outside it. With fade set,
+// the later path is three times the first, which fades two symbols after the reload at 32. That
+// keeps nine tenths of the rake output, and the beacon must still be received. Its arrivals are
+// drawn, so that it does not repeat the lean of the timing shots.
 void first_path_tap31(Bench& b, bool fade_first) {
   Host h(b);
   h.init();
@@ -294,12 +297,13 @@ void first_path_tap31(Bench& b, bool fade_first) {
   double later_gain = fade_first ? 3.0 : 1.0 / (0.6 * fp);
   for (int shot = 0; shot < kEdgeShots; shot++) {
     Shot x;
-    x.desc = beacon(128, shot % 2, 128, 12, static_cast<int>(b.random() % 18), sfd_of(b), seed_of(b), shot % 2);
+    x.desc = beacon(128, shot % 2, 128, 12, static_cast<int>(b.random() % 18), sfd_of(b), seed_of(b), 1);
     x.payload_seed = b.random();
     double ppm = shot == kEdgeShots - 1 ? 40.0 : 0.0;
     x.air.carrier_ppm = ppm;
     x.air.clock_ppm = ppm;
-    x.air.tau = shot < 2 ? tau_for_peak(b, x.desc, x.open_to_first, kEdgeLean[shot]) : 64.0 * fraction(b);
+    bool lean = shot < 2 && !fade_first;
+    x.air.tau = lean ? tau_for_peak(b, x.desc, x.open_to_first, kEdgeLean[shot]) : 64.0 * fraction(b);
     double angle = kTwoPi * fraction(b);
     al_channel::Path later{kEdgeSpacing, {later_gain * std::cos(angle), later_gain * std::sin(angle)}};
     later.early_chips = SIZE_MAX;
