@@ -1092,8 +1092,9 @@ arrival and hands the window control its event and the demodulator the
 tracking state. It steers the bank's grid by one sample whenever the path has
 moved, so a preamble of 1,024 symbols at 40 ppm keeps the path in the window,
 and it reports a lost preamble when the rake output fades. ``al_rx_sfd``
-runs the symbol sequence, the rake output's detectors and the RMARKER
-arithmetic. ``al_rx_sfd_rake`` forms the rake sums, ``al_rx_sfd_loops`` keeps
+runs the symbol sequence and the rake output's detectors, and
+``al_rx_sfd_time`` the RMARKER arithmetic. ``al_rx_sfd_rake`` forms the rake
+sums, ``al_rx_sfd_loops`` keeps
 the phase and timing loops and the grid, ``al_rx_sfd_rule`` searches the
 polarity pattern, ``al_rx_sfd_lost`` judges a lost preamble,
 ``al_rx_sfd_window_sum`` keeps the window sum and forms its magnitudes, and
@@ -1174,17 +1175,15 @@ The phase ``phi`` and the step ``D`` are kept in turns x 2^-24. ``D`` starts
 from the estimate's offset ``o_cfo`` and ``phi`` from the estimate's phase of
 the first rake symbol. A phase carried over from the estimate's symbols is off
 by the estimate's error times the symbols between them, up to about 0.3 turns
-in the hardest mode, so the first two rake symbols (the opening) set the
-phase instead. They are preamble symbols and are never judged. Opening symbol
-``k`` (0 or 1) is taken as +1 whatever its angle, and
+in the hardest mode, so the first rake symbol (the opening) sets the phase
+instead. It is a preamble symbol whenever the SFD can still be found, because
+the rule needs the preamble symbol before the SFD. The opening symbol is taken
+as +1 whatever its angle, and ``phi <- phi + D + e_p 2^8``, so its own angle
+replaces the start phase, while ``D`` is left alone. The next symbols average
+into the phase through the wide proportional gain below, each on its own
+decision, so an SFD symbol among them is never taken as a preamble symbol.
 
-``phi <- phi + D + (e_p 2^8) >>> g_k`` with ``g_k`` = 0, 1,
-
-so the first symbol's angle replaces the start phase and the second averages
-into it, while ``D`` is left alone. Two symbols are used rather than four,
-so that the loop is on its own gains as soon as possible in a window whose
-rake starts late in a 128-symbol preamble. After the opening, a symbol decided
-+1 updates the loop as
+After the opening, a symbol decided +1 updates the loop as
 
 ``phi <- phi + D + (e_p 2^8) >>> a`` and ``D <- D + (e_p 2^8) >>> b``,
 
@@ -1198,8 +1197,8 @@ the opening and 32 symbols, give a critically damped loop with a natural
 frequency of 1/8 rad a symbol.
 
 The phase that each symbol adds into the window sum with, and on which its
-soft value is projected, is the prediction ``phi``, except for an opening
-symbol, which takes its own estimate ``phi + (e_p 2^8) >>> g_k``. The window sum, the soft values and the
+soft value is projected, is the prediction ``phi``, except for the opening
+symbol, which takes its own angle. The window sum, the soft values and the
 demodulator's hand-over all use the loop's ``phi`` and ``D``, never the
 estimate's offset after the start.
 
@@ -1277,9 +1276,8 @@ predicted for it. The CORDIC turns the halved ``y`` by ``-phi / 2^8``, and
 the first rake symbol, the soft value is ``v = sat24(x 2^(n - n_0))``, an
 arithmetic shift right when ``n < n_0``, saturating to ``+-(2^23 - 1)``. Every
 symbol of a window thus has the same scale, and a preamble symbol of amplitude
-``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. An opening
-symbol is projected on its own phase estimate, so its soft value is near
-``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
+``A`` gives ``v`` near ``K A`` and a negated one near ``-K A``. The opening
+symbol is projected on its own angle, so its soft value is near ``+K A``. The mean ``V`` of ``|v|`` follows ``V <- V + ((|v| - V) >>> 4)``
 from ``V = |v|`` at the first rake symbol, each symbol's own value included.
 
 The pattern of the last nine symbols is the template ``t[j]`` for ``j = 0..8``,
@@ -1301,16 +1299,31 @@ For each alternative, with ``v[j]`` of symbol ``m - j``,
 
 and over the whole template ``C = sum over j of t[j] v[j]``, all exact in 29
 bits. The SFD is found at symbol ``m`` when at least nine symbols have been
-decided, ``S_a > 0`` for every ``a``, and ``C >= 0``. Symbol ``m`` is then
-the SFD's last. The rule is thus off for the two opening symbols, which can
-only be the preamble symbol before the SFD or earlier ones.
+decided, ``S_a > 0`` for every ``a``, ``C >= 0`` and the response test below
+holds. Symbol ``m`` is then the SFD's last. The rule is thus off for the opening symbol, which can only
+be the preamble symbol before the SFD or an earlier one.
 
 Each ``S_a`` compares the template with one alternative on the symbols where
 the two differ, with a margin of a quarter of the mean soft value a symbol,
 so no alignment that could explain the same nine symbols is nearer. No share
 of the symbols' magnitude is asked of the template, because at the hardest
 mode's operating point any such limit rejects the true SFD in a few percent
-of windows. In a clean channel the SFD's last symbol gives
+of windows.
+
+The response test compares the nine symbols with the response predicted for
+the weights that raked them (section Lost preamble), which noise after a cut
+of the air seldom reaches. For each symbol the lost check divides
+``|x| 2^n``, the projection undone of its halvings, by that symbol's
+reference ``R`` and keeps ``r = sign(x) min(floor(|x| 2^(n+4) / R), 255)``.
+Once the last nine symbols all had a reference, the test asks
+
+``sum over j of t[j] r[j] >= 118``,
+
+half of the nine symbols' predicted ``16 K`` each. It holds from the 13th
+rake symbol on and is formed and registered two cycles after the last
+symbol's ratio.
+
+In a clean channel the SFD's last symbol gives
 ``S_a = 3/4 d_a K A > 0`` for the ``d_a`` symbols where ``u_a`` differs and
 ``C`` near ``9 K A``, and every earlier symbol leaves one ``S_a`` below 0, so
 the position is exact, a single negated symbol is found and the preamble
@@ -1391,9 +1404,10 @@ response to the summed path is then predicted without a further symbol as
 
 because ``h[j]`` is ``S[j] / 2^s`` on every kept tap and ``S[j] / n`` is the
 mean of a symbol's correlation. For the estimate's weights, before the first
-reload, ``R`` is the mean ``mag(y)`` of the first 16 rake symbols. Each
+reload, ``R`` is the mean ``mag(y)`` of the first 4 rake symbols, then of the
+first 8 and then of the first 16, each taken after its last symbol. Each
 symbol's ratio ``mag(y) 2^4 / R``, saturated to 6 bits, enters a line of the
-last 32 ratios, and a symbol of the first 16 enters as 2^4. When the line is
+last 32 ratios, and a symbol of the first four enters as 2^4. When the line is
 full and the first reload has been predicted, a running sum of the 32 ratios
 below 384 (three quarters of the predicted response on average) ends the
 search with ``o_lost`` at that symbol's decision, together with
@@ -1424,9 +1438,12 @@ detectors, loops and time arithmetic. The final decision adds about 100
 cycles, and ``o_sfd`` comes at most 220 cycles after the last beat of the
 SFD's last symbol (``test-rx-sync``), within the 406 cycles of a symbol. The
 lost check divides each magnitude by ``R`` on a serial divider that starts
-with the timing ratio's division and ends before the correlation, and it
-predicts ``R`` on a second one that starts at a reload's gain step and ends
-well before the next symbol's magnitude. The arrival is added in two halves
+with the timing ratio's division, the projection on a second one that starts
+when the projection is formed, and it predicts ``R`` on a third one that
+starts at a reload's gain step and ends well before the next symbol's
+magnitude. The decision waits for the projection's ratio and two cycles
+more. The first block's sum is added in two halves with the carry registered
+between them. The arrival is added in two halves
 with the carry registered between them. The first path's rake tap is taken
 into a register of the SFD unit a cycle after the final decision, and the
 position and the record's first-path index are formed from that copy, so the
