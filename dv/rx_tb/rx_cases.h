@@ -29,6 +29,11 @@ void add_sync_cases(std::vector<Case>& list);
 void add_edge_cases(std::vector<Case>& list);
 void add_reset_cases(std::vector<Case>& list);
 void add_poll_cases(std::vector<Case>& list);
+void add_lock_cases(std::vector<Case>& list);
+
+// Least number of the SFD's symbols and the preamble symbol before it in which a polarity byte's
+// pattern differs from an alternative that explains the same symbols
+int sfd_distance(uint8_t sfd);
 
 // Link figures over many beacons in noise, outside CI
 struct LinkOptions {
@@ -44,7 +49,7 @@ struct LinkOptions {
   double ppm = 0.0;                  // fixed carrier and clock offset, used where ppm_fixed is set
   bool ppm_fixed = false;
   int edge = 0;                      // 512-chip 124.8 MHz beacons at +40 ppm, and as many at -40 ppm
-  int long_beacons = 0;              // 1,024-symbol preambles at +40 and -40 ppm over every mode
+  int long_beacons = 0;              // 1,024-symbol preambles in the 512-chip 124.8 MHz mode, SFD distance 3 or more
   std::vector<double> curve;         // Eb/N0 points of a curve run, each with the beacon count
 };
 int run_link(Bench& b, const LinkOptions& options);
@@ -67,11 +72,10 @@ constexpr int64_t kCirSymbols = (AL_RX_W_CIR_RESET & AL_RX_W_CIR_SYMBOLS_MASK) >
 // Lock follows the word that completes the verify integration by about 355 cycles (0.87 symbol)
 constexpr double kLockDelaySymbols = 0.87;
 
-// Nominal symbols from the lock symbol to the first symbol raked on the window, made up of the
-// estimate's first symbol, nine symbols of carrier offset, the E symbols of the first estimate and
-// the switch. It is not specified, so cases print where their events fell, and those that aim at a
+// Symbols from the lock symbol to the first symbol raked on the window, the specification's budget
+// (Lock to the first rake symbol). Cases print where their events fell, and those that aim at a
 // count of raked symbols cover a symbol either side of it.
-constexpr int64_t kLockToRake = 1 + 9 + kCirSymbols + 1;
+constexpr int64_t kLockToRake = 29;
 
 al::Desc beacon(int chips, int burst, int preamble, int psdu, int code, uint8_t sfd, uint16_t seed, int shape = 0);
 const char* mode_name(const al::Desc& d);
