@@ -137,7 +137,7 @@ void test_registers(Bench& b) {
                           {AL_RX_W_OPEN_LO_OFFSET, 0},
                           {AL_RX_W_OPEN_HI_OFFSET, 0},
                           {AL_RX_W_TIMEOUT_OFFSET, 0},
-                          {AL_RX_W_PHY_OFFSET, 0},
+                          {AL_RX_W_PHY_OFFSET, AL_RX_W_PHY_RESET},
                           {AL_RX_W_SCRAMBLER_OFFSET, 0},
                           {AL_RX_W_ANTD_OFFSET, 0},
                           {AL_RX_W_ACQ_OFFSET, AL_RX_W_ACQ_RESET},
