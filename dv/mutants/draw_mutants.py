@@ -37,6 +37,7 @@ UNITS = {
     "al_slot_seq.sv": ("slot", "test-slot"),
     "al_slot_timer.sv": ("slot", "test-slot"),
     "al_test_modes.sv": ("tmodes", "test-top-modes"),
+    "al_poll_latch.sv": ("response", "test-top-response"),
     "rx/al_rx_viterbi.sv": ("rx-viterbi", "test-rx-viterbi"),
     "rx/al_rx_viterbi_trellis.sv": ("rx-viterbi", "test-rx-viterbi"),
     "rx/al_rx_rs_dec.sv": ("rx-rs", "test-rx-rs"),
@@ -73,6 +74,13 @@ UNITS = {
     "rx/al_rx_chest_taps.sv": ("rx-sync", "test-rx-sync"),
     "rx/al_rx_sfd.sv": ("rx-sync", "test-rx-sync"),
     "rx/al_rx_sfd_rake.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_chest_store.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_loops.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_lost.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_rule.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_time.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_window.sv": ("rx-sync", "test-rx-sync"),
+    "rx/al_rx_sfd_window_sum.sv": ("rx-sync", "test-rx-sync"),
 }
 
 # Fault operators, tried in this order of preference per line

@@ -41,4 +41,13 @@ TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flu
 test-top-modes: tb-build
 	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))
 
+# Response cases alone, in one process, for the mutants of the trigger latch
+TB_RESPONSE_TESTS := response_boundary response_cancel response_latch response_busy response_refused_modes \
+	response_block_limits response_queue_order response_abort_flush response_time_load response_reset \
+	response_random_1
+
+.PHONY: test-top-response
+test-top-response: tb-build
+	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_RESPONSE_TESTS))
+
 TESTS += test-top test-top-random
