@@ -338,3 +338,115 @@ the symbol budget before the SFD search held. Four faults were found.
        counted for each set. The ports do not tell the PHR's symbol errors
        apart from the payload's RS corrections, so the record count stands
        in for them. Every clean-channel case requires 0 RS corrections.
+
+Review of the second synchronisation revision
+---------------------------------------------
+
+Release 1.2 still missed the AWGN target in the 512-chip, 124.8 MHz mode.
+The receiver plan was revised again (the carrier estimate on the path's taps
+over at least 24 symbol pairs, the first CIR from the same symbols, a
+second-order phase loop, the SFD rule judged per polarity-byte distance, the
+lost-preamble reference, the window's end taps and the two-path first path)
+and reviewed once against the requirements, the plan and the receiver's
+specification and known issues. Four faults were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Hardest mode, first estimate 0.03 turns per symbol off, the bound
+       the plan allows in 99% of windows. A phase carried over from the
+       estimate's symbols starts the loop about 9.5 x 0.03 = 0.29 turns
+       off, beyond a data-aided loop's reach, so the first decisions flip
+       and the SFD is missed.
+     - critical
+     - The loop's phase starts from the angle of its first rake outputs,
+       which are preamble symbols, and its frequency from the estimate. The
+       loop is second order and pulls in from at least 0.06 turns per
+       symbol.
+     - ``test-rx-top``: loop_step_0p06 (a carrier step of 0.06 turns a
+       symbol right after the estimate's symbols, received);
+       ``test-rx-top-known``: loop_step_0p03 (a step of -0.03 turns at 8 dB
+       in one of its two beacons ends in a false SFD, Known issues);
+       ``test-rx-sync-estimate`` (the estimate's error over 1,000 windows);
+       ``test-rx-link`` (outside CI)
+   * - Lock at symbol 87 (measured at -40 ppm in the hardest mode), then
+       about 43 symbols for 24 pairs and a separate 16-symbol CIR: raking
+       starts near symbol 130, after a 128-symbol beacon's SFD has begun.
+     - major
+     - The first CIR is read back from the estimate's own symbols, kept in
+       RAM macros, so lock to the first rake symbol takes 28 symbols and
+       one more for the next symbol start.
+     - ``test-rx-top``: late_lock_87 cases (a 128-symbol beacon locked at
+       preamble symbol 87, received); ``test-rx-sync-budget`` (28.0 symbols
+       from lock to the estimate's hand-over in every payload mode)
+   * - A cut of the air 6 symbols before or after a weight reload: a
+       reference retaken on the next block measures noise or a partly faded
+       block, so the check stays silent and the window runs to the SFD limit
+       or a false SFD.
+     - major
+     - The reference is predicted at each reload from the window sum (the
+       new weights' response to the summed path, less the noise floor's
+       share), and the last 32 rake outputs projected on the loop's phase
+       are judged against it.
+     - ``test-rx-top``: cut_before_reload_8db, cut_at_reload_8db,
+       cut_after_reload_8db (SFD_TIMEOUT within 40 symbols of the cut),
+       edge_lost_after_reloads_12db, lost_partial_fade; ``make test-rx-sync
+       RX_SYNC_RUN_ARGS=".. --cuts 6 8 .."`` (Receiver interface
+       specification, Lost preamble)
+   * - 1,024-symbol set: the SFD rule may miss 1%, fire early 1% and declare
+       a preamble lost some more, each within its own figure, and still lose
+       2% against the row's 1%.
+     - minor
+     - The row's 1% is shared: at most 0.3% missed or misplaced, 0.3% early
+       and 0.2% declared lost.
+     - The rates per polarity-byte distance of ``make test-rx-sync
+       RX_SYNC_RUN_ARGS=".. --rates .."`` in the receiver interface
+       specification, and the 1,024-symbol set of ``test-rx-link`` (outside
+       CI). Both miss the shared figures (Known issues, SFD rule rates).
+
+Review of the poll response plan
+--------------------------------
+
+Before the poll response was built, its plan was reviewed once against the
+requirements, both blocks' plans and specifications, and the poll response
+plan. Two faults were found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 30 28
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A tag whose transmit path (lane bus to antenna) takes 3 ns. The poll
+       timestamp is an antenna time but the response's ``T_r`` was the
+       lane-bus time, so the anchor is told a turnaround 3 ns short and every
+       range reads about 45 cm long, which no register can remove.
+     - major
+     - In response mode ``D_ANTD`` is the transmit path. The RMARKER is
+       placed on the lane bus at ``T_p + D - T_antd``, and the recorded and
+       inserted ``T_r`` is ``T_p + D``, the antenna time, so the turnaround
+       is exactly ``D`` at the antenna.
+     - ``test-sys``: poll_response_offsets, poll_response_plus_40,
+       poll_response_minus_40 (nonzero transmit and receive paths, time of
+       flight within 32 units of the channel's delay); ``test-top``:
+       response_random_1 to response_random_4; ``test-sched`` (response
+       frames)
+   * - The least reply delay left out the receiver's antenna delay (up to
+       2 us, by which the poll time is back-dated), the transmit path and
+       the poll airtime's stretch at 40 ppm (up to about 12,400 units), and
+       the record latency varies by frame, so no exact end-to-end boundary
+       exists.
+     - minor
+     - The interface specification gives a sufficient bound with every term
+       (Poll response, Least reply delay). The exact boundary is checked
+       inside the transmitter with the event inputs driven directly.
+     - ``test-top``: response_boundary (on time with no unit to spare, LATE
+       one unit below); ``test-sched`` (response frames);
+       ``test-sys``: poll_response_least_delay (on time at the stated bound)
