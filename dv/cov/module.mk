@@ -3,7 +3,8 @@
 COV_DIR := $(BUILD)/cov
 # Split the generated functions, or the compiler spends many minutes on the one that declares the points
 COV_VERILATE := verilator --coverage-line --output-split-cfuncs 1000
-COV_SEEDS := 1001 1002
+# Two seeds whose schedules hold a reset, which the random runner requires
+COV_SEEDS := 1001 1003
 
 # Transmitter tests, the names their benches write under, and their build folders
 COV_TESTS := test-host test-fctrl test-gearbox test-preamble test-rs test-coding test-shaper test-sched test-sts test-slot \
