@@ -279,6 +279,26 @@ void test_cancel(Bench& b) {
     settle(b);
   }
 
+  // A late frame after a cancelled response keeps its LATE record, though the latch still holds the cancel
+  std::printf("  late frame after a cancelled response\n");
+  {
+    al::Desc d = response_desc();
+    Outcome o;
+    o.after = 150;
+    o.match = false;
+    int id = push_response(b, d, o, Expect::kNoPoll);
+    if (id < 0) return;
+    uint64_t record = decision_after(b.frame(id).push_cycle + static_cast<uint64_t>(o.after)) + 1;
+    if (b.cycle() < record + 2) b.idle(record + 2 - b.cycle());
+    al::Desc late = base_desc();
+    late.buffer = 0;
+    set_first(late, (b.time_at(b.cycle()) - 1000 * 80) & kMask);
+    int late_id = b.push(late);
+    if (late_id < 0) return;
+    b.frame(late_id).expect = Expect::kLate;
+    settle(b);
+  }
+
   // A second response pushed in the cycle the first one's record is written is refused, the next push is taken
   std::printf("  response pushed in the cycle of its predecessor's NO_POLL record\n");
   al::Desc d = response_desc();
