@@ -101,7 +101,7 @@ module al_rx_sync_tb
     output logic [               15:0] o_weights_im,
     output logic [                5:0] o_final_frac,
     output logic [               11:0] o_final_count,
-    input  logic [         RAKE_W-1:0] i_probe_tap,
+    input  logic [       RAKE_W:0] i_probe_tap,
     output logic [               25:0] o_probe_mag,
     output logic [               25:0] o_probe_floor,
 
@@ -230,7 +230,9 @@ module al_rx_sync_tb
   // No data symbols in this bench
   assign burst = '0;
 
-  al_rx_corr_bank u_bank (
+  al_rx_corr_bank #(
+      .EDGE_TAPS(1'b1)
+  ) u_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_abort      (i_abort),
@@ -380,7 +382,16 @@ module al_rx_sync_tb
   assign o_trace_tau = u_sfd.u_loops.tau_r;
   assign o_final_frac = u_sfd.final_fp_frac;
   assign o_final_count = u_sfd.u_window.count_r;
-  assign o_probe_mag = u_sfd.u_window.mag_r[i_probe_tap];
+  // Probe tap 0 and 33 are the taps beyond the window's ends, 1 to 32 the window's own
+  always_comb begin
+    if (i_probe_tap == '0) begin
+      o_probe_mag = u_sfd.u_window.mag_before_r;
+    end else if (i_probe_tap > (RAKE_W + 1)'(RAKE_TAPS)) begin
+      o_probe_mag = u_sfd.u_window.mag_after_r;
+    end else begin
+      o_probe_mag = u_sfd.u_window.mag_r[RAKE_W'(i_probe_tap - 1'b1)];
+    end
+  end
   assign o_probe_floor = u_sfd.u_window.floor_r;
 
   assign o_probe_readback = u_chest.cir_valid;

@@ -135,6 +135,8 @@ struct Observed {
   int weight_beats = 0;
   std::vector<std::complex<double>> final_weights;
   std::vector<double> final_magnitudes;
+  double edge_before = 0.0;
+  double edge_after = 0.0;
   double noise_floor = 0.0;
   int lost_count = 0;
   int64_t lost_time = 0;
@@ -279,10 +281,16 @@ class Bench {
 
     // Read the window sum's magnitudes and noise floor as the final decision left them
     if (obs.sfd_count == 1) {
-      for (int t = 0; t < kRakeTaps; t++) {
+      for (int t = 0; t < kRakeTaps + 2; t++) {
         dut_->i_probe_tap = static_cast<uint8_t>(t);
         dut_->eval();
-        obs.final_magnitudes.push_back(static_cast<double>(dut_->o_probe_mag));
+        const double value = static_cast<double>(dut_->o_probe_mag);
+        if (t == 0)
+          obs.edge_before = value;
+        else if (t == kRakeTaps + 1)
+          obs.edge_after = value;
+        else
+          obs.final_magnitudes.push_back(value);
       }
       obs.noise_floor = static_cast<double>(dut_->o_probe_floor);
     }
@@ -500,10 +508,12 @@ struct FirstPath {
   bool qualified = false;
 };
 
-FirstPath decide_first_path(const std::vector<int64_t>& m, int64_t floor, int fp_threshold, int noise_multiple) {
+FirstPath decide_first_path(const std::vector<int64_t>& m, int64_t before, int64_t after, int64_t floor,
+                            int fp_threshold, int noise_multiple) {
   FirstPath result;
   const int taps = static_cast<int>(m.size());
   auto at = [&](int j) { return j < 0 || j >= taps ? int64_t{0} : m[j]; };
+  auto beside = [&](int j) { return j < 0 ? before : j >= taps ? after : m[j]; };
 
   // Find the strongest tap, the earliest of equals, and both thresholds
   int strongest = 0;
@@ -522,16 +532,15 @@ FirstPath decide_first_path(const std::vector<int64_t>& m, int64_t floor, int fp
     }
   }
 
-  // Place the parabola's vertex through the tap and its neighbours, 1/32 sample
-  const int64_t a = at(result.tap - 1);
-  const int64_t b = at(result.tap);
-  const int64_t c = at(result.tap + 1);
+  // Place the parabola's vertex through the tap and its neighbours, those beyond the window included,
+  // 1/32 sample. Past an end tap the vertex may lie beyond half a sample, and it is held to 31/32.
+  const int64_t a = beside(result.tap - 1);
+  const int64_t b = beside(result.tap);
+  const int64_t c = beside(result.tap + 1);
   const int64_t curve = 2 * b - a - c;
-  if (curve != 0) {
-    const int64_t slope = c >= a ? c - a : a - c;
-    const int64_t units = (32 * slope + curve) / (2 * curve);
-    result.frac = static_cast<int>(c >= a ? units : -units);
-  }
+  const int64_t slope = c >= a ? c - a : a - c;
+  const int64_t units = curve > 0 ? std::min<int64_t>((32 * slope + curve) / (2 * curve), 31) : slope == 0 ? 0 : 31;
+  result.frac = static_cast<int>(c >= a ? units : -units);
   return result;
 }
 
@@ -676,7 +685,8 @@ Outcome run_and_check(Bench& bench, const Case& k, Tally& tally, Summary& summar
         fail("window sum magnitudes not read");
       } else {
         const FirstPath rule =
-            decide_first_path(magnitudes, static_cast<int64_t>(obs.noise_floor), k.fp_threshold, k.noise_multiple);
+            decide_first_path(magnitudes, static_cast<int64_t>(obs.edge_before), static_cast<int64_t>(obs.edge_after),
+                              static_cast<int64_t>(obs.noise_floor), k.fp_threshold, k.noise_multiple);
         const int64_t rule_peak = obs.final_count > 0 ? magnitudes[rule.tap] / obs.final_count : -1;
         if (obs.sfd_fp_rake != rule.tap || obs.final_frac != rule.frac || obs.sfd_peak != rule_peak)
           fail("first path on rake tap " + std::to_string(obs.sfd_fp_rake) + " " + std::to_string(obs.final_frac) +

@@ -4,7 +4,9 @@ module al_rx_corr_bank
   import al_pkg::*;
   import al_rx_pkg::*;
   import al_rx_corr_bank_pkg::*;
-(
+#(
+    parameter bit EDGE_TAPS = 1'b0
+) (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
     input  logic                              i_abort,
@@ -33,11 +35,12 @@ module al_rx_corr_bank
   localparam int HALF_LONG = 512;
   localparam int HALF_SHORT = 128;
   localparam logic [BLOCKS-1:0] WIDE_BLOCKS = '1;
-  localparam logic [BLOCKS-1:0] RAKE_BLOCKS = BLOCKS'(1);
+  localparam logic [BLOCKS-1:0] RAKE_BLOCKS = EDGE_TAPS ? BLOCKS'(3) : BLOCKS'(1);
   localparam logic [BLOCKS-1:0] HALF0_BLOCKS = BLOCKS'(1) << HALF0_BLOCK;
   localparam logic [BLOCKS-1:0] HALF1_BLOCKS = BLOCKS'(1) << HALF1_BLOCK;
   localparam logic [BANK_TAP_W-1:0] WIDE_LAST = BANK_TAP_W'(BANK_TAPS - 1);
   localparam logic [BANK_TAP_W-1:0] BLOCK_LAST = BANK_TAP_W'(BLOCK_TAPS - 1);
+  localparam logic [BANK_TAP_W-1:0] RAKE_LAST = BANK_TAP_W'(RAKE_TAPS - 1 + (EDGE_TAPS ? 2 : 0));
   localparam logic [POINTER_W-1:0] ENTRIES_FULL = POINTER_W'(ENTRIES);
   localparam int BLOCK_TAP_W = $clog2(BLOCK_TAPS);
 
@@ -144,7 +147,9 @@ module al_rx_corr_bank
       .o_read      (read_data)
   );
 
-  al_rx_corr_bank_preamble u_preamble (
+  al_rx_corr_bank_preamble #(
+      .EDGE_TAPS(EDGE_TAPS)
+  ) u_preamble (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_abort      (i_abort),
@@ -295,7 +300,9 @@ module al_rx_corr_bank
     );
   end
 
-  al_rx_corr_bank_taps u_taps (
+  al_rx_corr_bank_taps #(
+      .EDGE_TAPS(EDGE_TAPS)
+  ) u_taps (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_pre     (pre_beat),
@@ -335,7 +342,7 @@ module al_rx_corr_bank
 
     if (reading_r) begin
       tap_nxt = tap_r + 1'b1;
-      if (tap_r[BLOCK_TAP_W-1:0] == BLOCK_LAST[BLOCK_TAP_W-1:0]) begin
+      if (tap_r[BLOCK_TAP_W-1:0] == BLOCK_LAST[BLOCK_TAP_W-1:0] || tap_r == tap_last_r) begin
         released[read_tap[BANK_TAP_W-1-:BLOCK_W]] = 1'b1;
       end
       if (tap_r == tap_last_r) begin
@@ -347,7 +354,7 @@ module al_rx_corr_bank
       if (pending_r[G_PRE]) begin
         group_nxt          = BANK_PREAMBLE;
         group_meta_nxt     = meta_r[G_PRE];
-        tap_last_nxt       = meta_r[G_PRE].wide ? WIDE_LAST : BLOCK_LAST;
+        tap_last_nxt       = meta_r[G_PRE].wide ? WIDE_LAST : RAKE_LAST;
         pending_nxt[G_PRE] = capture[G_PRE];
       end else if (pending_r[G_HALF0]) begin
         group_nxt            = BANK_HALF0;
@@ -480,10 +487,11 @@ module al_rx_corr_bank
       o_result.kind
   ));
 
-  // A group ends on tap 31 or, for a wide symbol, on tap 127
+  // A group ends on tap 31, on the last edge tap of a rake symbol or, for a wide symbol, on tap 127
   a_result_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid |-> (!o_result.last || o_result.tap == BLOCK_LAST || o_result.tap == WIDE_LAST) &&
+    o_valid |-> (!o_result.last || o_result.tap == BLOCK_LAST || o_result.tap == RAKE_LAST
+                 || o_result.tap == WIDE_LAST) &&
                 (o_result.tap != WIDE_LAST || o_result.last) &&
                 (o_result.kind == BANK_PREAMBLE || o_result.tap <= BLOCK_LAST));
 

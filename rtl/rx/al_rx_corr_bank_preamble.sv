@@ -5,7 +5,8 @@ module al_rx_corr_bank_preamble
   import al_rx_pkg::*;
   import al_rx_corr_bank_pkg::*;
 #(
-    localparam int POS_W = 4
+    parameter  bit EDGE_TAPS = 1'b0,
+    localparam int POS_W     = 4
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -140,8 +141,10 @@ module al_rx_corr_bank_preamble
     end
   end
 
+  // Run a rake symbol one sample early when it carries the edge taps, so accumulator 0 holds the
+  // tap before the window. The group still reports the base it was given.
   always_ff @(posedge i_clk) begin
-    cmd_base_r <= i_base;
+    cmd_base_r <= i_base - SAMPLE_INDEX_W'(EDGE_TAPS && !i_wide);
     cmd_wide_r <= i_wide;
     cmd_code_r <= i_code;
   end
@@ -182,7 +185,7 @@ module al_rx_corr_bank_preamble
     beat_out_nxt.code    = window_r;
     beat_out_nxt.samples = i_read;
     beat_out_nxt.symbol  = symbol_r;
-    beat_out_nxt.start   = start_r;
+    beat_out_nxt.start   = start_r + SAMPLE_INDEX_W'(EDGE_TAPS && !wide_r);
 
     // Step the beat and, every second beat, the code window
     if (emit) begin

@@ -4,7 +4,9 @@ module al_rx_corr_bank_taps
   import al_pkg::*;
   import al_rx_pkg::*;
   import al_rx_corr_bank_pkg::*;
-(
+#(
+    parameter bit EDGE_TAPS = 1'b0
+) (
     input  logic                         i_clk,
     input  logic                         i_rst_n,
     input  pre_beat_t                    i_pre,
@@ -26,7 +28,7 @@ module al_rx_corr_bank_taps
     localparam int SLOT = a % BEAT_SAMPLES;
     localparam logic PHASE_HALF = 1'((a / BEAT_SAMPLES) % 2);
     localparam int CODE_ELEMENT = a / PRE_PHASES;
-    localparam bit RAKE = a < RAKE_TAPS;
+    localparam bit RAKE = a < RAKE_TAPS + (EDGE_TAPS ? 2 : 0);
     localparam bit SHARED = a >= HALF0_BLOCK * BLOCK_TAPS;
     localparam bit SECOND = a >= HALF1_BLOCK * BLOCK_TAPS;
     localparam int PAIR = (a % BLOCK_TAPS) / 2;

@@ -12,6 +12,7 @@ module al_rx_sfd
     localparam int TIMING_GAIN_W = 16,
     localparam int PEAK_W        = 16,
     localparam int RAKE_W        = $clog2(RAKE_TAPS),
+    localparam int SPAN_W        = $clog2(RAKE_TAPS + 2),
     localparam int TIMING_W      = 16,
     localparam int DRIFT_W       = 24,
     localparam int CIR_STREAM_W  = 16
@@ -270,12 +271,25 @@ module al_rx_sfd
     end
   endfunction
 
+  // Rake's view of a group
+  logic         rake_accept;
+  bank_result_t rake_result;
+
   assign start = seq_r == SQ_IDLE && i_est_done;
 
   // Rake groups from the first rake symbol on
   assign accept = i_bank_valid && i_bank_result.kind == BANK_PREAMBLE && $signed(
       i_bank_result.symbol - rake_symbol_r
   ) >= 0 && seq_r != SQ_IDLE && seq_r != SQ_DONE;
+
+  // Renumber the window's taps from 0 for the rake. The taps beyond the window's ends go to the
+  // window sum alone.
+  always_comb begin
+    rake_result = i_bank_result;
+    rake_result.tap = i_bank_result.tap - 1'b1;
+    rake_result.last = i_bank_result.tap == BANK_TAP_W'(RAKE_TAPS);
+    rake_accept = accept && i_bank_result.tap != '0 && i_bank_result.tap <= BANK_TAP_W'(RAKE_TAPS);
+  end
 
   al_rx_sfd_rake #(
       .H_W(H_W)
@@ -287,8 +301,8 @@ module al_rx_sfd
       .i_h_im  (weight_h_im),
       .i_d_re  (weight_d_re),
       .i_d_im  (weight_d_im),
-      .i_valid (accept),
-      .i_result(i_bank_result),
+      .i_valid (rake_accept),
+      .i_result(rake_result),
       .o_valid (rake_valid),
       .o_y_re  (rake_y_re),
       .o_y_im  (rake_y_im),
@@ -314,7 +328,7 @@ module al_rx_sfd
       .i_d_im          (i_rake_d_im),
       .i_gain          (i_gain),
       .i_beat_valid    (accept),
-      .i_beat_tap      (RAKE_W'(i_bank_result.tap)),
+      .i_beat_tap      (SPAN_W'(i_bank_result.tap)),
       .i_beat_re       (i_bank_result.re),
       .i_beat_im       (i_bank_result.im),
       .i_phase_valid   (sum_phase_valid),
@@ -350,7 +364,7 @@ module al_rx_sfd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       group_open_r <= 1'b0;
-    end else if (accept && i_bank_result.tap == '0) begin
+    end else if (rake_accept && rake_result.tap == '0) begin
       group_open_r <= 1'b1;
     end else if (rake_valid) begin
       group_open_r <= 1'b0;
@@ -358,7 +372,7 @@ module al_rx_sfd
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept && i_bank_result.tap == '0) begin
+    if (rake_accept && rake_result.tap == '0) begin
       group_gain_r <= weight_gain;
     end
   end

@@ -7,6 +7,7 @@ module al_rx_sfd_window
     parameter  int H_W      = 12,
     localparam int D_W      = H_W + 1,
     localparam int RAKE_W   = $clog2(RAKE_TAPS),
+    localparam int SPAN_W   = $clog2(RAKE_TAPS + 2),
     localparam int ANGLE_W  = 16,
     localparam int GAIN_W   = 16,
     localparam int FRAC_W   = 6,
@@ -31,9 +32,9 @@ module al_rx_sfd_window
     input logic [RAKE_TAPS-1:0][D_W-1:0] i_d_im,
     input logic [   GAIN_W-1:0]          i_gain,
 
-    // Bank results of each rake symbol, taps 0 to 31
+    // Bank results of each rake symbol, the window's taps and one beyond each end
     input logic                         i_beat_valid,
-    input logic        [    RAKE_W-1:0] i_beat_tap,
+    input logic        [    SPAN_W-1:0] i_beat_tap,
     input logic signed [BANK_ACC_W-1:0] i_beat_re,
     input logic signed [BANK_ACC_W-1:0] i_beat_im,
 
@@ -104,6 +105,8 @@ module al_rx_sfd_window
   localparam logic signed [H_W-1:0] H_MAX = {1'b0, {(H_W - 1) {1'b1}}};
   localparam logic signed [H_W-1:0] H_MIN = {1'b1, {(H_W - 1) {1'b0}}};
   localparam logic [RAKE_W-1:0] LAST_TAP = RAKE_W'(RAKE_TAPS - 1);
+  localparam logic [SPAN_W-1:0] SPAN_LAST = SPAN_W'(RAKE_TAPS + 1);
+  localparam logic signed [FRAC_W-1:0] FRAC_MAX = {1'b0, {(FRAC_W - 1) {1'b1}}};
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
@@ -155,9 +158,11 @@ module al_rx_sfd_window
 
   // Window sum results and the magnitudes
   logic                                mag_valid;
-  logic        [           RAKE_W-1:0] mag_tap;
+  logic        [           SPAN_W-1:0] mag_tap;
   logic        [            MAG_W-1:0] mag_new;
   logic        [            MAG_W-1:0] mag_r            [RAKE_TAPS];
+  logic        [            MAG_W-1:0] mag_before_r;
+  logic        [            MAG_W-1:0] mag_after_r;
   logic                                pass_done;
   logic        [            MAG_W-1:0] max_mag;
   logic        [           RAKE_W-1:0] max_tap;
@@ -257,7 +262,9 @@ module al_rx_sfd_window
   logic        [            MAG_W-1:0] right_r;
   logic        [            MAG_W+1:0] curve_r;
   logic                                slope_negative_r;
-  logic        [            MAG_W-1:0] slope_r;
+  logic        [            MAG_W-1:0] slope;
+  logic        [            MAG_W-1:0] rise_r;
+  logic        [            MAG_W-1:0] fall_r;
   logic                                flat_r;
   logic                                frac_pending_r;
   logic                                mean_pending_r;
@@ -378,10 +385,18 @@ module al_rx_sfd_window
       .o_floor_sum   (floor_sum)
   );
 
-  // Keep every tap's magnitude
+  // Keep every tap's magnitude, and apart from them the taps beyond the window's ends
   always_ff @(posedge i_clk) begin
-    if (mag_valid) begin
-      mag_r[mag_tap] <= mag_new;
+    if (mag_valid && mag_tap == '0) begin
+      mag_before_r <= mag_new;
+    end
+    if (mag_valid && mag_tap == SPAN_LAST) begin
+      mag_after_r <= mag_new;
+    end
+    for (int k = 0; k < RAKE_TAPS; k++) begin
+      if (mag_valid && mag_tap == SPAN_W'(k + 1)) begin
+        mag_r[k] <= mag_new;
+      end
     end
   end
 
@@ -620,7 +635,7 @@ module al_rx_sfd_window
       div_a_num_r <= (GAIN_NUM_W'(power_h_r) + (GAIN_NUM_W'(power_h_r) << 1)) << (GAIN_FRAC - 1);
       div_a_den_r <= power_d_r;
     end else if (state_r == ST_FINAL && f_step_r == 4'd4) begin
-      div_a_num_r <= (GAIN_NUM_W'(slope_r) << 5) + GAIN_NUM_W'(curve_r);
+      div_a_num_r <= (GAIN_NUM_W'(slope) << 5) + GAIN_NUM_W'(curve_r);
       div_a_den_r <= PD_W'(curve_r) << 1;
     end
   end
@@ -652,7 +667,10 @@ module al_rx_sfd_window
       .o_saturated(div_a_saturated)
   );
 
-  // Final decision on the whole sum: earliest local peak above both thresholds, else the strongest
+  // Final decision on the whole sum: earliest local peak above both thresholds, else the strongest.
+  // The peak test reads zero beyond the window, so a first path that has moved past an end tap is
+  // still taken there and not lost to a later path. The taps beyond the ends only place it, with a
+  // fraction that may pass half a sample and is held to 31/32.
   always_ff @(posedge i_clk) begin
     if (state_r != ST_FINAL) begin
       f_step_r <= '0;
@@ -686,17 +704,22 @@ module al_rx_sfd_window
       fp_r <= first;
     end
     if (state_r == ST_FINAL && f_step_r == 4'd2) begin
-      left_r   <= (fp_r == '0) ? '0 : mag_r[fp_r-1'b1];
+      left_r   <= (fp_r == '0) ? mag_before_r : mag_r[fp_r-1'b1];
       centre_r <= mag_r[fp_r];
-      right_r  <= (fp_r == LAST_TAP) ? '0 : mag_r[fp_r+1'b1];
+      right_r  <= (fp_r == LAST_TAP) ? mag_after_r : mag_r[fp_r+1'b1];
     end
     if (state_r == ST_FINAL && f_step_r == 4'd3) begin
       curve_r <= ((MAG_W + 2)'(centre_r) << 1) - (MAG_W + 2)'(left_r) - (MAG_W + 2)'(right_r);
       slope_negative_r <= right_r < left_r;
-      slope_r <= (right_r < left_r) ? left_r - right_r : right_r - left_r;
-      flat_r <= ((MAG_W + 2)'(centre_r) << 1) == (MAG_W + 2)'(left_r) + (MAG_W + 2)'(right_r);
+      rise_r <= right_r - left_r;
+      fall_r <= left_r - right_r;
+      flat_r <= ((MAG_W + 2)'(centre_r) << 1) <= (MAG_W + 2)'(left_r) + (MAG_W + 2)'(right_r);
     end
   end
+
+  // Form both differences beside the compare and pick one a step later, to keep the compare off the
+  // subtraction
+  assign slope = slope_negative_r ? fall_r : rise_r;
 
   // Track the three divisions of the final decision
   assign div_b_start = state_r == ST_FINAL && f_step_r == 4'd0;
@@ -710,10 +733,18 @@ module al_rx_sfd_window
     end else begin
       if (f_step_r == 4'd5 && flat_r) begin
         frac_pending_r <= 1'b0;
-        fp_frac_r <= '0;
+        if (slope == '0) begin
+          fp_frac_r <= '0;
+        end else begin
+          fp_frac_r <= slope_negative_r ? -FRAC_MAX : FRAC_MAX;
+        end
       end else if (div_a_done) begin
         frac_pending_r <= 1'b0;
-        fp_frac_r <= slope_negative_r ? -FRAC_W'(div_a_quotient) : FRAC_W'(div_a_quotient);
+        if (div_a_quotient > GAIN_W'(FRAC_MAX)) begin
+          fp_frac_r <= slope_negative_r ? -FRAC_MAX : FRAC_MAX;
+        end else begin
+          fp_frac_r <= slope_negative_r ? -FRAC_W'(div_a_quotient) : FRAC_W'(div_a_quotient);
+        end
       end
       if (div_b_done) begin
         mean_pending_r <= 1'b0;
@@ -844,12 +875,14 @@ module al_rx_sfd_window
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
                    i_add |-> count_r < COUNT_W'((1 << (SUM_W - 1)) / 5793));
 
-  // The dividers are free when started, and the gain and fraction never saturate
+  // The dividers are free when started, and the gain and fraction never saturate. Only an end tap
+  // places its first path past half a sample.
   a_div_a_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) div_a_start |-> !div_a_busy);
   a_fraction_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort)
-                   state_r == ST_FINAL && div_a_done |-> !div_a_saturated && div_a_quotient <= GAIN_W'(16));
+                   state_r == ST_FINAL && div_a_done |-> fp_r == '0 || fp_r == LAST_TAP
+                   || !div_a_saturated && div_a_quotient <= GAIN_W'(16));
   a_mean_exact :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_abort) div_b_done |-> !div_b_saturated);
   a_peak_exact :

@@ -7,6 +7,8 @@ module al_rx_sfd_window_sum
     parameter  int ANGLE_W     = 16,
     parameter  int SUM_W       = 25,
     localparam int RAKE_W      = $clog2(RAKE_TAPS),
+    localparam int SPAN_TAPS   = RAKE_TAPS + 2,
+    localparam int SPAN_W      = $clog2(SPAN_TAPS),
     localparam int MAG_W       = SUM_W + 1,
     localparam int FLOOR_SUM_W = MAG_W + RAKE_W
 ) (
@@ -17,9 +19,9 @@ module al_rx_sfd_window_sum
     // Clear the sums
     input logic i_load,
 
-    // Bank results of each rake symbol, taps 0 to 31
+    // Bank results of each rake symbol, the window's taps and one beyond each end
     input logic                         i_beat_valid,
-    input logic        [    RAKE_W-1:0] i_beat_tap,
+    input logic        [    SPAN_W-1:0] i_beat_tap,
     input logic signed [BANK_ACC_W-1:0] i_beat_re,
     input logic signed [BANK_ACC_W-1:0] i_beat_im,
 
@@ -38,9 +40,9 @@ module al_rx_sfd_window_sum
     output logic signed [ SUM_W-1:0] o_read_re,
     output logic signed [ SUM_W-1:0] o_read_im,
 
-    // Magnitude of each tap as the pass forms it
+    // Magnitude of each tap of the span as the pass forms it
     output logic              o_mag_valid,
-    output logic [RAKE_W-1:0] o_mag_tap,
+    output logic [SPAN_W-1:0] o_mag_tap,
     output logic [ MAG_W-1:0] o_mag,
 
     // Results of the last pass
@@ -63,7 +65,7 @@ module al_rx_sfd_window_sum
   localparam logic signed [XY_W-1:0] UNIT_X = XY_W'(159188);
   localparam logic signed [CORDIC_OUT_W-1:0] TRIG_HALF = CORDIC_OUT_W'(1 << (TRIG_DROP - 1));
   localparam logic signed [PRODUCT_W:0] TERM_HALF = (PRODUCT_W + 1)'(1 << (TRIG_FRAC - 1));
-  localparam logic [RAKE_W-1:0] LAST_TAP = RAKE_W'(RAKE_TAPS - 1);
+  localparam logic [SPAN_W-1:0] LAST_TAP = SPAN_W'(SPAN_TAPS - 1);
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic signed [TRIG_W-1:0] trig_t;
@@ -82,8 +84,8 @@ module al_rx_sfd_window_sum
   endfunction
 
   // Symbol buffer and phasor
-  logic signed [  BANK_ACC_W-1:0]        buf_re_r        [RAKE_TAPS];
-  logic signed [  BANK_ACC_W-1:0]        buf_im_r        [RAKE_TAPS];
+  logic signed [  BANK_ACC_W-1:0]        buf_re_r        [SPAN_TAPS];
+  logic signed [  BANK_ACC_W-1:0]        buf_im_r        [SPAN_TAPS];
   logic                                  cordic_busy;
   logic                                  cordic_done;
   logic signed [CORDIC_OUT_W-1:0]        cordic_x;
@@ -93,21 +95,22 @@ module al_rx_sfd_window_sum
   trig_t                                 sin_r;
 
   // Running sums and the sign of the symbol being added
-  sum_t                                  sum_re_r        [RAKE_TAPS];
-  sum_t                                  sum_im_r        [RAKE_TAPS];
-  sum_t                                  alt_re_r        [RAKE_TAPS];
-  sum_t                                  alt_im_r        [RAKE_TAPS];
+  sum_t                                  sum_re_r        [SPAN_TAPS];
+  sum_t                                  sum_im_r        [SPAN_TAPS];
+  sum_t                                  alt_re_r        [SPAN_TAPS];
+  sum_t                                  alt_im_r        [SPAN_TAPS];
   logic                                  negative_r;
   logic                                  alternate_r;
 
   // Pass stages: issue, products, terms, new sums, part sizes, magnitudes
-  logic        [      RAKE_W:0]          issue_r;
+  logic        [      SPAN_W:0]          issue_r;
   logic                                  a_valid_r;
-  logic        [      RAKE_W-1:0]        a_tap_r;
+  logic        [      SPAN_W-1:0]        a_tap_r;
   logic signed [  BANK_ACC_W-1:0]        a_re_r;
   logic signed [  BANK_ACC_W-1:0]        a_im_r;
   logic        [             1:0]        m_valid_r;
-  logic        [      RAKE_W-1:0]        m_tap_r         [2];
+  logic        [      SPAN_W-1:0]        m_tap_r         [2];
+  logic                                  g_inside_r;
   product_t                              p_rc;
   product_t                              p_is;
   product_t                              p_rs;
@@ -115,11 +118,11 @@ module al_rx_sfd_window_sum
   logic signed [     PRODUCT_W:0]        rot_re;
   logic signed [     PRODUCT_W:0]        rot_im;
   logic                                  t_valid_r;
-  logic        [      RAKE_W-1:0]        t_tap_r;
+  logic        [      SPAN_W-1:0]        t_tap_r;
   term_t                                 t_re_r;
   term_t                                 t_im_r;
   logic                                  v_valid_r;
-  logic        [      RAKE_W-1:0]        v_tap_r;
+  logic        [      SPAN_W-1:0]        v_tap_r;
   term_t                                 v_sum_re_r;
   term_t                                 v_sum_im_r;
   term_t                                 v_alt_re_r;
@@ -129,25 +132,28 @@ module al_rx_sfd_window_sum
   sum_t                                  v_old_alt_re_r;
   sum_t                                  v_old_alt_im_r;
   logic                                  n_valid_r;
-  logic        [      RAKE_W-1:0]        n_tap_r;
+  logic        [      SPAN_W-1:0]        n_tap_r;
   sum_t                                  n_sum_re_r;
   sum_t                                  n_sum_im_r;
   sum_t                                  n_alt_re_r;
   sum_t                                  n_alt_im_r;
   logic                                  g_valid_r;
-  logic        [      RAKE_W-1:0]        g_tap_r;
+  logic        [      SPAN_W-1:0]        g_tap_r;
   logic        [       SUM_W-1:0]        g_larger_r;
   logic        [       SUM_W-1:0]        g_smaller_r;
   logic        [       SUM_W-1:0]        g_alt_larger_r;
   logic        [       SUM_W-1:0]        g_alt_smaller_r;
   logic                                  h_valid_r;
-  logic        [      RAKE_W-1:0]        h_tap_r;
+  logic                                  h_inside_r;
+  logic        [      SPAN_W-1:0]        h_tap_r;
   logic        [       MAG_W-1:0]        h_mag_r;
   logic        [       MAG_W-1:0]        h_alt_mag_r;
   logic        [       SUM_W-1:0]        largest_r;
   logic        [       MAG_W-1:0]        max_r;
   logic        [      RAKE_W-1:0]        max_tap_r;
   logic        [ FLOOR_SUM_W-1:0]        floor_sum_r;
+  sum_t                                  window_re       [RAKE_TAPS];
+  sum_t                                  window_im       [RAKE_TAPS];
 
   // Keep the beats of the symbol until it is added
   always_ff @(posedge i_clk) begin
@@ -191,7 +197,7 @@ module al_rx_sfd_window_sum
     end
   end
 
-  // Issue the 32 taps of the pass
+  // Issue the 34 taps of the pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_abort) begin
       issue_r   <= '0;
@@ -202,17 +208,24 @@ module al_rx_sfd_window_sum
         issue_r <= '0;
         a_valid_r <= 1'b0;
       end
-      if (i_pass && issue_r != (RAKE_W + 1)'(RAKE_TAPS)) begin
+      if (i_pass && issue_r != (SPAN_W + 1)'(SPAN_TAPS)) begin
         a_valid_r <= 1'b1;
         issue_r   <= issue_r + 1'b1;
       end
     end
   end
 
+  // Select by compare, because the span is not a power of two
   always_ff @(posedge i_clk) begin
-    a_tap_r <= RAKE_W'(issue_r);
-    a_re_r  <= buf_re_r[RAKE_W'(issue_r)];
-    a_im_r  <= buf_im_r[RAKE_W'(issue_r)];
+    a_tap_r <= SPAN_W'(issue_r);
+    a_re_r  <= '0;
+    a_im_r  <= '0;
+    for (int k = 0; k < SPAN_TAPS; k++) begin
+      if (issue_r == (SPAN_W + 1)'(k)) begin
+        a_re_r <= buf_re_r[k];
+        a_im_r <= buf_im_r[k];
+      end
+    end
   end
 
   // Derotate by the phasor in two stages, both operands split to keep the partial products short
@@ -303,10 +316,18 @@ module al_rx_sfd_window_sum
   // write of its own tap. The rounded term is at most 5,793 in size, so its negation fits.
   always_ff @(posedge i_clk) begin
     v_tap_r        <= t_tap_r;
-    v_old_re_r     <= sum_re_r[t_tap_r];
-    v_old_im_r     <= sum_im_r[t_tap_r];
-    v_old_alt_re_r <= alt_re_r[t_tap_r];
-    v_old_alt_im_r <= alt_im_r[t_tap_r];
+    v_old_re_r     <= '0;
+    v_old_im_r     <= '0;
+    v_old_alt_re_r <= '0;
+    v_old_alt_im_r <= '0;
+    for (int k = 0; k < SPAN_TAPS; k++) begin
+      if (t_tap_r == SPAN_W'(k)) begin
+        v_old_re_r     <= sum_re_r[k];
+        v_old_im_r     <= sum_im_r[k];
+        v_old_alt_re_r <= alt_re_r[k];
+        v_old_alt_im_r <= alt_im_r[k];
+      end
+    end
     v_sum_re_r <= negative_r ? -t_re_r : t_re_r;
     v_sum_im_r <= negative_r ? -t_im_r : t_im_r;
     v_alt_re_r <= (negative_r ^ alternate_r) ? -t_re_r : t_re_r;
@@ -324,7 +345,7 @@ module al_rx_sfd_window_sum
     alt_re = v_old_alt_re_r + SUM_W'(v_alt_re_r);
     alt_im = v_old_alt_im_r + SUM_W'(v_alt_im_r);
     if (i_load) begin
-      for (int k = 0; k < RAKE_TAPS; k++) begin
+      for (int k = 0; k < SPAN_TAPS; k++) begin
         sum_re_r[k] <= '0;
         sum_im_r[k] <= '0;
         alt_re_r[k] <= '0;
@@ -354,16 +375,18 @@ module al_rx_sfd_window_sum
     alt_abs_re = absolute(n_alt_re_r);
     alt_abs_im = absolute(n_alt_im_r);
     g_tap_r         <= n_tap_r;
+    g_inside_r      <= n_tap_r != '0 && n_tap_r != LAST_TAP;
     g_larger_r      <= (abs_re > abs_im) ? abs_re : abs_im;
     g_smaller_r     <= (abs_re > abs_im) ? abs_im : abs_re;
     g_alt_larger_r  <= (alt_abs_re > alt_abs_im) ? alt_abs_re : alt_abs_im;
     g_alt_smaller_r <= (alt_abs_re > alt_abs_im) ? alt_abs_im : alt_abs_re;
     h_tap_r         <= g_tap_r;
+    h_inside_r      <= g_inside_r;
     h_mag_r         <= magnitude(g_larger_r, g_smaller_r);
     h_alt_mag_r     <= magnitude(g_alt_larger_r, g_alt_smaller_r);
   end
 
-  // Keep the strongest tap, the largest part and the noise floor's sum
+  // Keep the strongest tap, the largest part and the noise floor's sum over the window alone
   always_ff @(posedge i_clk) begin
     if (i_add) begin
       largest_r   <= '0;
@@ -371,22 +394,29 @@ module al_rx_sfd_window_sum
       max_tap_r   <= '0;
       floor_sum_r <= '0;
     end else begin
-      if (g_valid_r && g_larger_r > largest_r) begin
+      if (g_valid_r && g_inside_r && g_larger_r > largest_r) begin
         largest_r <= g_larger_r;
       end
-      if (h_valid_r && h_mag_r > max_r) begin
+      if (h_valid_r && h_inside_r && h_mag_r > max_r) begin
         max_r     <= h_mag_r;
-        max_tap_r <= h_tap_r;
+        max_tap_r <= RAKE_W'(h_tap_r - 1'b1);
       end
-      if (h_valid_r) begin
+      if (h_valid_r && h_inside_r) begin
         floor_sum_r <= floor_sum_r + FLOOR_SUM_W'(h_alt_mag_r);
       end
     end
   end
 
   // Outputs
-  assign o_read_re = sum_re_r[i_read_tap];
-  assign o_read_im = sum_im_r[i_read_tap];
+  always_comb begin
+    for (int k = 0; k < RAKE_TAPS; k++) begin
+      window_re[k] = sum_re_r[k+1];
+      window_im[k] = sum_im_r[k+1];
+    end
+  end
+
+  assign o_read_re = window_re[i_read_tap];
+  assign o_read_im = window_im[i_read_tap];
   assign o_mag_valid = h_valid_r;
   assign o_mag_tap = h_tap_r;
   assign o_mag = h_mag_r;

@@ -338,7 +338,9 @@ module al_uwb_rx
   );
 
   // Correlator bank, preamble engine from the channel estimate, bursts from the demodulator
-  al_rx_corr_bank u_bank (
+  al_rx_corr_bank #(
+      .EDGE_TAPS(1'b1)
+  ) u_bank (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_abort      (unit_abort),
