@@ -488,8 +488,12 @@ RMARKER's arrival is the time of the end of the SFD's last symbol at the
 peak tap of that first path, on the ADC sample grid, less
 ``PULSE_PEAK_UNITS``. Because the sum places the path where it lay on average
 over its symbols, the arrival adds the path's timing offset at the SFD less
-its mean over the summed symbols. The timestamp is that arrival less ``W_ANTD``, modulo
-2^40. The transmitter's ``T_r`` is tap 0 of the RMARKER chip and both pulse
+its mean over the summed symbols. A first path on the rake window's first or
+last tap is placed with the sum's taps on either side of the window. A path
+whose peak lies past the window's end keeps the end tap as its index, which
+therefore stays within 0 to 127, and the timestamp places it up to 31/32 of a
+sample beyond. The timestamp is that arrival less ``W_ANTD``, modulo 2^40.
+The transmitter's ``T_r`` is tap 0 of the RMARKER chip and both pulse
 shapes peak 240 units later, so a beacon whose RMARKER left the anchor at
 ``T_r`` and reached this tag's ADC through a delay ``t + W_ANTD`` reads
 ``T_r + t``, within half an ADC sample in a clean channel.
@@ -522,7 +526,7 @@ Records
      - as above once the SFD is found, else 0
    * - first-path index
      - 7
-     - tap of the first path in the correlator window, once the SFD is found, else 0
+     - tap of the first path in the correlator window (0 to 127), once the SFD is found, else 0
    * - peak magnitude
      - 16
      - magnitude of the summed channel estimate at the first path's peak tap divided by the number of

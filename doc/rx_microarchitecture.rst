@@ -599,6 +599,13 @@ Each word's index must be the previous word's plus 5 until the next abort or
 reset. After an abort the next word starts the sample window again at any
 index.
 
+The parameter ``EDGE_TAPS`` (0 by default, 1 in the receiver) adds the offset
+before and the offset after the rake window to every rake symbol. The engine
+then runs a rake symbol one sample early, from ``B_m - 1``, on accumulators 0
+to 33, so result tap ``t`` holds ``r_m[t - 1]`` relative to the base you
+gave, and the group still reports that base. Wide symbols and bursts are
+unchanged.
+
 Preamble correlation
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -692,7 +699,8 @@ Uses
 
 The engines are independent, and the receiver's three uses of the bank
 combine them. Preamble taps use accumulators 0 to 127 (wide) or 0 to 31
-(rake). The first half's burst uses accumulators 64 to 95 and the second
+(rake), 0 to 33 with the edge taps. The first half's burst uses accumulators
+64 to 95 and the second
 half's 96 to 127.
 
 .. list-table::
@@ -707,7 +715,7 @@ half's 96 to 127.
      - none
      - 16
    * - SFD search
-     - rake, taps 0 to 31
+     - rake, taps 0 to 31 and one on either side
      - a possible PHR symbol 0 for every symbol
      - 20, at most 21 where two bursts meet
    * - data
@@ -722,8 +730,9 @@ below.
 Result stream
 ~~~~~~~~~~~~~
 
-Results leave in groups, a preamble symbol (128 or 32 taps) or one half's
-burst (32 taps). A group's beats come in consecutive cycles in tap order, and
+Results leave in groups, a preamble symbol (128, 32 or, with the edge taps,
+34 taps) or one half's burst (32 taps). A group's beats come in consecutive
+cycles in tap order, and
 groups never interleave.
 
 .. list-table::
@@ -748,7 +757,8 @@ groups never interleave.
        halves.
    * - ``start``
      - 32
-     - ``B_m`` or ``S_b``, the sample index of tap 0's first term
+     - ``B_m`` or ``S_b``, the sample index of tap 0's first term (tap 1's in
+       a rake group with the edge taps)
    * - ``re``, ``im``
      - 14 each
      - ``r_m[t]`` or ``d_b[t]``, two's complement
@@ -1227,8 +1237,9 @@ symbol, and none on the symbol that finds the SFD or loses the preamble.
 Window sum and weights
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every rake symbol that the sequence decides adds its 32 bank results into a
-window sum ``S`` and an alternating sum ``Q``, both zero at the estimate. With
+Every rake symbol that the sequence decides adds its 34 bank results, the
+window's 32 taps and the edge taps ``j = -1`` and ``j = 32`` beside them, into
+a window sum ``S`` and an alternating sum ``Q``, both zero at the estimate. With
 ``phi_m`` the phase predicted for symbol ``m`` (the one its soft value uses),
 ``s_m`` = +1 for a symbol decided +1 and -1 otherwise, and ``n`` the number of
 symbols added before it,
@@ -1245,12 +1256,13 @@ path on the same rake tap, so each symbol lands within half a sample of the
 earlier ones. The paths cancel in ``Q``, which holds the same noise as ``S``,
 so the noise floor is
 
-``F = floor(sum over j of cmag(Q[j]) / 32)``,
+``F = floor(sum over j = 0..31 of cmag(Q[j]) / 32)``,
 
 the mean noise magnitude of a tap of ``S``. The count ``n``, the offset sum
 ``O = sum over m of (floor(tau_m / 2^8) - o_m 2^12)`` (each term saturated to
 18 bits, ``tau_m`` the prediction for symbol ``m``) and ``M_S``, the largest
-``cmag(S[j])``, are kept beside the sums.
+``cmag(S[j])`` of taps 0 to 31, are kept beside the sums. The edge taps take
+no part in the rake, the weights, ``F`` or ``M_S``.
 
 After the add that makes ``n`` equal to 32, 64 or a multiple of 64 from 128 on,
 the weights are reloaded from ``S``. With ``s`` the position of the largest
@@ -1345,16 +1357,27 @@ First path and RMARKER
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Once the SFD is found, its last symbol is added and the first path is decided
-on the whole sum. With ``m[j] = cmag(S[j])``, zero outside taps 0 to 31, the
-first path ``f_r`` is the earliest tap with ``m[j] > m[j-1]``,
+on the whole sum, with ``m[j] = cmag(S[j])`` for ``j = -1..32``. The first
+path ``f_r`` is the earliest of taps 0 to 31 with ``m[j] > m[j-1]``,
 ``m[j] >= m[j+1]``, ``m[j] >= floor(M_S fp_threshold / 256)`` and
-``m[j] >= floor(F NOISE / 16)``, and the tap of ``M_S`` when none qualifies.
-Its fraction ``f`` is formed from ``m[f_r - 1]``, ``m[f_r]`` and
-``m[f_r + 1]`` as the channel estimate forms its fraction. The final weights
+``m[j] >= floor(F NOISE / 16)``, where this test reads zero in place of the
+edge taps, and the tap of ``M_S`` when none qualifies. A first path whose
+peak has moved past tap 0 or tap 31 therefore stays on that tap and is not
+lost to a later path. Its fraction ``f`` is formed from ``m[f_r - 1]``,
+``m[f_r]`` and ``m[f_r + 1]``, the edge taps included, as the channel
+estimate forms its fraction, but held to ``+-31``. Only an end tap can give a
+fraction beyond 16 or ``D2 <= 0``, and for ``D2 <= 0`` the fraction is 31
+towards the larger neighbour, or 0 when the two are equal. The final weights
 are loaded from the sum as at a reload, and ``o_cir_final`` marks their stream.
 The offset mean ``O_n = trunc(O / n)`` (rounded towards zero) is the path's
 mean offset on its grid over the summed symbols, because the sum places the
 path where it lay on average.
+
+The window never meets the end of the bank. The CIR ends at tap 127 and the
+window starts at tap 96 at most, but the rake symbols are correlated from the
+rake base, so the edge tap after window tap 31 is an ordinary correlation of
+the samples after it. A first path on CIR tap 127 is placed with its true
+neighbour, and the first-path index stays within 0 to 127.
 
 The RMARKER is chip 0 of the symbol after the SFD. With ``S_0`` the last
 candidate and ``tau`` the timing state after the SFD's last symbol,
@@ -1469,7 +1492,7 @@ carry chain within the 2.5 ns clock at the slow corner, and the arithmetic
 above is unchanged.
 
 The window sum unit (``al_rx_sfd_window_sum``) adds a symbol in one pass of
-32 taps, one a cycle, after the symbol's decision. Its phasor is formed by a
+34 taps, one a cycle, after the symbol's decision. Its phasor is formed by a
 CORDIC of its own while the sequence works on the symbol, and each tap's
 derotation takes four ``al_rx_mul_split`` products in two stages, with both
 operands split, then a rounding stage, a stage that signs the term and reads
@@ -1491,7 +1514,8 @@ the earliest, then runs the fraction, ``O / n`` and the peak's division by
 Assertions check that rake sums arrive only while the unit waits and in
 symbol order, that the weights change only between rake groups, that a
 symbol is added after its phasor is formed and before the next group's
-beats, that the window sum cannot overflow, that a rake group is taps 0 to 31 on consecutive cycles, that
+beats, that the window sum cannot overflow, that a rake group is taps 0 to 31
+on consecutive cycles once the edge taps are set aside, that
 the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
