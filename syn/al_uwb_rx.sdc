@@ -2,13 +2,23 @@
 
 set clock_period 2504
 set input_max 750
-set input_min 50
 set output_max 750
 set output_min 50
 
+# Every input comes from a register of the system on this clock, whose tree
+# reaches its earliest registers no sooner than this block's own (about 130 ps
+# at the fast corner), so an input holds until 180 ps after the ideal edge.
+# With 50 ps, hold repair put over a nanosecond of buffers between the AHB-Lite
+# write data and the RX buffer macros, and that path then missed setup.
+set input_min 180
+
 # Define the clock
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clk]
+set_clock_uncertainty -setup 50 [get_clocks core_clk]
+
+# Hold is checked on one edge, so the edge-to-edge jitter in the setup figure
+# does not apply. The 20 ps left cover skew the estimate misses.
+set_clock_uncertainty -hold 20 [get_clocks core_clk]
 
 # Constrain inputs, reset included
 set data_inputs [all_inputs -no_clocks]
