@@ -3,7 +3,7 @@
 EQUIV_BUILD := $(abspath $(BUILD))/eqy
 EQUIV_JOBS ?= $(JOBS)
 
-.PHONY: equiv equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75 equiv-M83 equiv-M84
+.PHONY: equiv equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75 equiv-M83 equiv-M84 equiv-M104
 
 equiv-M14:
 	dv/mutants/equiv/M14/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
@@ -29,4 +29,7 @@ equiv-M83:
 equiv-M84:
 	dv/mutants/equiv/M84/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
 
-equiv: equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75 equiv-M83 equiv-M84
+equiv-M104:
+	dv/mutants/equiv/M104/run.sh --build $(EQUIV_BUILD) --jobs $(EQUIV_JOBS)
+
+equiv: equiv-M14 equiv-M15 equiv-M18 equiv-M38 equiv-M41 equiv-M75 equiv-M83 equiv-M84 equiv-M104
