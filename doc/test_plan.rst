@@ -1769,3 +1769,270 @@ replaced, a first-path fraction of 1/16, which lies below the sidelobe of
 pulse shape 0, placed the first path 3 samples early (timestamp error -90.7
 units), which is why ``W_CIR`` resets to a fraction of one half. This was not
 repeated on release 1.2.
+
+Synchronisation of release 1.3
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Release 1.3 estimates the carrier on the path's taps over 24 symbol pairs,
+reads the first CIR back from the same symbols, starts a second-order phase
+loop from the estimate, judges the SFD without its energy test, checks a lost
+preamble against the response predicted at each reload, and keeps one tap
+beyond each end of the rake window. These cases of ``test-rx-top`` cover it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - late_lock_87, late_lock_87_8db
+     - a 128-symbol beacon in the 512-chip, 124.8 MHz mode at -40 ppm, the
+       window opened so that lock comes at preamble symbol 87 (read from
+       ``STATUS.PHASE``), received with its PSDU exact and its timestamp
+       within the clean-channel limit, clean and at Eb/N0 8 dB
+   * - cut_before_reload_8db, cut_at_reload_8db, cut_after_reload_8db
+     - the air cut 6 symbols before, at and 6 symbols after the reload at 64
+       summed symbols, at Eb/N0 8 dB: SFD_TIMEOUT within 40 symbols of the
+       cut
+   * - first_path_tap_31, lost_partial_fade
+     - a first path on rake tap 31 timed within half a sample, and a first
+       path that fades after the first reload leaving nine tenths of the
+       rake output, received
+   * - first_path_tap_0
+     - a first path on rake tap 0 whose peak leans toward the tap outside
+       the window (a known failure, run by ``test-rx-top-known``)
+   * - loop_step_0p06, loop_step_0p03
+     - the carrier stepped by 0.06 and by 0.03 turns a symbol right after
+       the estimate's 25 symbols, both signs, received (loop_step_0p03 is a
+       known failure, run by ``test-rx-top-known``)
+   * - edge_lost_after_reloads_12db
+     - a cut after four reloads at 12 dB ends SFD_TIMEOUT (a known failure
+       in release 1.2, now in ``test-rx-top``)
+
+The preamble-path bench measures the figures below. Each ran on the
+synchronisation RTL of release 1.3 in the hardest mode (512 chips,
+124.8 MHz) at Eb/N0 8 dB, except where the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Result
+     - Make target
+   * - carrier estimate error over 1,000 windows at offsets across
+       +-40 ppm (999 locked), turns per symbol
+     - first estimate 0.0067 median, 0.0290 at the 99th percentile, 0.0573
+       at most; handed on (refined) 0.0069, 0.0263 and 0.0369
+     - ``test-rx-sync-estimate``
+   * - lock to the estimate's hand-over, 100 windows in each payload mode
+     - 28.0 symbols in every mode, the first rake symbol within one more
+       symbol; first preamble symbol in the window to hand-over 56.8 to 56.9
+       median, 88.8 at the 99th percentile and 104.8 at most in the hardest
+       mode
+     - ``test-rx-sync-budget``
+   * - SFD rule per polarity-byte distance, 128-symbol preambles
+     - missed or misplaced: distance 2, 2 of 250 locked windows (0.8%);
+       distance 3, 3 of 250 (1.2%); distance 4, 4 of 249 (1.6%); declared
+       lost 3, 4 and 1
+     - ``test-rx-sync RX_SYNC_RUN_ARGS=".. --rates 500 8 --rates-seed 1"``
+       and ``--rates-seed 2``
+   * - SFD rule per polarity-byte distance, 1,024-symbol preambles
+     - distance 3: 1 missed, 1 early and 2 declared lost of 150; distance
+       4: 1 declared lost of 150
+     - ``test-rx-sync RX_SYNC_RUN_ARGS=".. --rates 150 8 --preamble 1024
+       --least-distance 3 --rates-seed 11"`` and ``--rates-seed 12``
+   * - air cut with the receiver's noise going on, 102 windows
+     - 99 end lost within 40 symbols of the cut (22.4 median, 31.4 at most),
+       3 take a false SFD after the cut
+     - ``test-rx-sync RX_SYNC_RUN_ARGS=".. --cuts 6 8 --rates-seed 31"``
+   * - two paths, the first at half the later one and 5 to 25 samples
+       earlier, Eb/N0 10 dB, 200 windows
+     - 200 of 200 timed on the first path with the reset ``FP`` of 0x50,
+       113 of 200 with 0x80
+     - ``test-rx-sync RX_SYNC_RUN_ARGS=".. --two-path 200 10 --fp 0x50
+       --rates-seed 21"``
+   * - single path, 300 windows, largest noise tap against the floor
+     - 295 of 297 timestamps within two samples, largest noise tap 3.79
+       times the floor
+     - ``test-rx-sync RX_SYNC_RUN_ARGS=".. --noise 300 8 --fp 0x50"``
+   * - edge cases, eight arrival draws
+     - 62 of 73 checks pass (Known issues, First path at the rake window's
+       edges)
+     - ``test-rx-sync-edges``
+
+In every row ``..`` stands for ``+verilator+rand+reset+2
++verilator+seed+31``. These runs are outside CI.
+
+Poll response
+-------------
+
+The poll response joins the receiver's poll filter and event port to the
+transmitter's response mode. The transmitter's reference model gives the
+response's samples from its descriptor, the trigger time and the carrier
+estimate, the inserted block included, so every response sample is checked
+exact as for any frame.
+
+Transmitter cases
+~~~~~~~~~~~~~~~~~
+
+The response cases of ``test-top`` drive the poll inputs directly from the
+bench. ``make test-top-response`` runs them alone, for the planted faults.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - response_random_1 to response_random_4
+     - 72 outcomes each, 240 triggers on time, 15 late and 32 cancels in
+       all, over every symbol length, burst mode, STS mode, shape, gain and
+       code, preambles of 16 to 1,024 symbols, antenna delays and leads,
+       reply delays from the least on-time value up, the block at any legal
+       offset and estimates at +-2048; 22 or 23 a case cross 2^40 inside the
+       frame. Every sample, RMARKER, enable and record against the model
+   * - response_boundary
+     - on time with no unit to spare and LATE one unit below, four variants,
+       the LATE interrupt only when late
+   * - response_cancel
+     - NO_POLL in the cycle after the decision, ``STATUS``, buffer release,
+       ``DONE`` alone and ``SEQ_NEXT`` around it, a frame behind it sent
+       after it, a late frame after it still LATE, a second response refused
+       in the record's cycle and taken after it
+   * - response_latch
+     - an outcome in the push's own cycle or before it ignored, later
+       outcomes ignored, an outcome between two responses ignored, noise on
+       the poll inputs while ``i_poll_valid`` is low
+   * - response_busy
+     - ``STATUS.RESPONSE`` from the cycle after the push, ``RESPONSE_BUSY``
+       with ``PUSH_FULL`` and ``PUSH_INVALID`` taking precedence, three
+       frames behind sent in order
+   * - response_refused_modes
+     - a response refused in repeated-frame mode, a block refused outside
+       response mode, a response taken after leaving the mode
+   * - response_block_limits
+     - 16 variants: the last legal offset and one byte past it, over the
+       automatic header, PSDUs of 13 and 14 bytes, a 1,023-byte PSDU, blinks
+   * - response_queue_order
+     - a trigger latched while waiting behind a frame and at the head, a
+       cancel, a response made LATE by a late arm, frames behind in order
+   * - response_abort_flush
+     - abort with the response waiting and with its outcome latched, flush
+       while waiting and in the arm cycle, abort on the air and between arm
+       and decision
+   * - response_time_load
+     - ``TIME_LOAD`` refused while a response waits, taken after a flush
+   * - response_reset
+     - reset while waiting and on the air, a push held over reset into the
+       first cycle after it, a new response after it
+
+The register-model cases regs_random_1 to regs_random_4 also push and cancel
+responses and check NO_POLL, its arm, ``RESPONSE_BUSY`` and
+``STATUS.RESPONSE`` against the register model. They now run 16,000
+accesses each, because the new staging register moved the random stream and
+8,000 no longer reached every required outcome. ``test-sched`` (response
+frames), ``test-fctrl``, ``test-coding`` (24 response-block frames) and
+``test-host`` check the units on their own.
+
+Receiver cases
+~~~~~~~~~~~~~~
+
+A bus monitor in ``test-rx-top`` checks the event port in every case: one
+``o_poll_valid`` a taken start in cycle ``c_e + 1``, all four outputs 0
+outside it and in reset, no match when the start latched the filter off, and
+the POLL bit, timestamp and estimate of each record read back equal to its
+event, dropped records and pops in the record's cycle included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - poll_match_first_bytes, poll_match_last_bytes
+     - a match at offset 0, on the four bytes before the FCS and on the only
+       four bytes of a 6-byte PSDU
+   * - poll_offset_past_end
+     - no match when the bytes reach the FCS, at offset 1020, on a PHR-only
+       frame or on a 5-byte PSDU
+   * - poll_mask, poll_disabled
+     - a bit that differs under the mask, bytes that differ outside it, the
+       filter off, an empty mask
+   * - poll_bad_fcs, poll_after_correction
+     - matching bytes with a wrong FCS (CRC_ERROR, no match), and three
+       RS-corrected symbols in the filter's bytes (a match)
+   * - poll_written_in_window
+     - a filter written during SEARCH reaches only the next window
+   * - poll_event_statuses, poll_event_blocked_aborted, poll_event_dropped
+     - the event for TIMEOUT, SFD_TIMEOUT, PHR_ERROR, CRC_ERROR, BLOCKED and
+       ABORTED, and for a matching record dropped on a full FIFO
+   * - poll_reset_in_window
+     - reset in DATA gives no event, a start in the first cycle after reset,
+       the filter registers read after reset
+
+``test-rx-host`` runs every status with and without a match, a matched
+record dropped on a full FIFO and a pop in ``c_e + 1``, and resets in
+``c_e`` and ``c_e + 1``. ``test-rx-decode`` draws a filter for every frame
+and takes the expected match from its reference decoders' bytes.
+``formal-rx-host`` proves that POLL comes only with OK and four properties of
+the event port.
+
+System cases
+~~~~~~~~~~~~
+
+In ``test-sys`` the receiver's event port drives the transmitter's poll
+inputs. The anchor's poll is a frame of the reference model sent through the
+channel model, and the tag's response is checked exact at the lane bus
+against the model's response for the reported ``T_p`` and estimate. The tag's
+transmit and receive paths are modelled by the bench and calibrated in
+``D_ANTD`` and ``W_ANTD``. The bench computes the time of flight as an anchor
+does: with ``T1`` the poll's RMARKER and ``T4`` the response's arrival at the
+anchor, both on the channel's time, and the clock ratio
+``1 + cfo / (2^12 x 8128)`` from the inserted estimate, the flight is
+``((T4 - T1) - (T_r - T_p)(1 + cfo / (2^12 x 8128))) / 2``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Conditions
+   * - poll_response_offsets
+     - -17.5, 0 and +23 ppm, three poll modes and three response modes
+   * - poll_response_plus_40, poll_response_minus_40
+     - +40 and -40 ppm
+   * - poll_response_least_delay
+     - ``D`` at the specification's least reply delay, at -40 ppm with
+       nonzero paths and leads, and the specification's example at +40 ppm
+   * - poll_response_other_tag
+     - a poll for another tag cancels the response, the next poll is
+       answered
+   * - poll_response_reset
+     - reset with the response armed and in its preamble, accesses from the
+       last reset cycle on, a clean exchange after it
+   * - poll_response_across_wrap
+     - the 40-bit wrap in the reply delay and in the response's preamble
+   * - poll_response_8db, poll_response_8db_512_124
+     - six polls at Eb/N0 8 dB at 128 chips and three in the 512-chip,
+       124.8 MHz mode, offsets within +-40 ppm
+
+Every poll was received and answered exact. The largest time-of-flight error
+was 2.66 units in a clean channel and 5.3 units at 8 dB, against 32, and
+the receiver's event came at most 203 cycles after the poll's last chip
+reached the ADC, against 2,001 in the least reply delay.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of the poll response plan
+     - Make target
+   * - response RMARKER exactly at ``T_p + D - T_antd``, ``T_r = T_p + D``,
+       over at least 200 random triggers across the wrap
+     - ``test-top``: response_random_1 to response_random_4
+   * - response PSDU exact, block holds ``T_p``, ``T_r`` and the estimate
+     - ``test-top``, ``test-sys``
+   * - on time at the least ``D``, LATE one unit below
+     - ``test-top``: response_boundary; ``test-sched``
+   * - cancel by a timeout, a failed filter or FCS, a stopped window
+     - ``test-top``: response_cancel, response_latch; ``test-sys``:
+       poll_response_other_tag
+   * - system test, time of flight within 32 units
+     - ``test-sys``
+   * - system test at Eb/N0 8 dB, every received poll answered exact
+     - ``test-sys``: poll_response_8db, poll_response_8db_512_124
