@@ -214,6 +214,11 @@ reads for the whole window.
      - ``rx_lead``
      - window control
      - ``L``, the ``o_rx_en`` lead in cycles
+   * - ``W_POLL.ENABLE``, ``W_POLL.OFFSET``, ``W_POLL_VALUE``,
+       ``W_POLL_MASK``
+     - ``poll_enable``, ``poll_offset``, ``poll_value``, ``poll_mask``
+     - deframer
+     - the poll filter
 
 The first-path fraction must lie above the pulse's sidelobes and below the
 weakest first path you want found. Pulse shape 0 as the ADC samples it has
@@ -256,6 +261,10 @@ reach ``NOISE`` times the sum's noise floor (section Window sum and weights).
    * - RS corrections
      - ``o_done_corrections`` of the decode path
      - zero-extended from 7 bits
+   * - ``POLL``
+     - ``o_done_poll`` of the decode path
+     - set by the window control only when the decoders' end gives an OK
+       record
 
 Front (``al_rx_front``)
 -----------------------
@@ -599,6 +608,13 @@ Each word's index must be the previous word's plus 5 until the next abort or
 reset. After an abort the next word starts the sample window again at any
 index.
 
+The parameter ``EDGE_TAPS`` (0 by default, 1 in the receiver) adds the offset
+before and the offset after the rake window to every rake symbol. The engine
+then runs a rake symbol one sample early, from ``B_m - 1``, on accumulators 0
+to 33, so result tap ``t`` holds ``r_m[t - 1]`` relative to the base you
+gave, and the group still reports that base. Wide symbols and bursts are
+unchanged.
+
 Preamble correlation
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -692,7 +708,8 @@ Uses
 
 The engines are independent, and the receiver's three uses of the bank
 combine them. Preamble taps use accumulators 0 to 127 (wide) or 0 to 31
-(rake). The first half's burst uses accumulators 64 to 95 and the second
+(rake), 0 to 33 with the edge taps. The first half's burst uses accumulators
+64 to 95 and the second
 half's 96 to 127.
 
 .. list-table::
@@ -707,7 +724,7 @@ half's 96 to 127.
      - none
      - 16
    * - SFD search
-     - rake, taps 0 to 31
+     - rake, taps 0 to 31 and one on either side
      - a possible PHR symbol 0 for every symbol
      - 20, at most 21 where two bursts meet
    * - data
@@ -722,8 +739,9 @@ below.
 Result stream
 ~~~~~~~~~~~~~
 
-Results leave in groups, a preamble symbol (128 or 32 taps) or one half's
-burst (32 taps). A group's beats come in consecutive cycles in tap order, and
+Results leave in groups, a preamble symbol (128, 32 or, with the edge taps,
+34 taps) or one half's burst (32 taps). A group's beats come in consecutive
+cycles in tap order, and
 groups never interleave.
 
 .. list-table::
@@ -748,7 +766,8 @@ groups never interleave.
        halves.
    * - ``start``
      - 32
-     - ``B_m`` or ``S_b``, the sample index of tap 0's first term
+     - ``B_m`` or ``S_b``, the sample index of tap 0's first term (tap 1's in
+       a rake group with the edge taps)
    * - ``re``, ``im``
      - 14 each
      - ``r_m[t]`` or ``d_b[t]``, two's complement
@@ -1227,8 +1246,9 @@ symbol, and none on the symbol that finds the SFD or loses the preamble.
 Window sum and weights
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Every rake symbol that the sequence decides adds its 32 bank results into a
-window sum ``S`` and an alternating sum ``Q``, both zero at the estimate. With
+Every rake symbol that the sequence decides adds its 34 bank results, the
+window's 32 taps and the edge taps ``j = -1`` and ``j = 32`` beside them, into
+a window sum ``S`` and an alternating sum ``Q``, both zero at the estimate. With
 ``phi_m`` the phase predicted for symbol ``m`` (the one its soft value uses),
 ``s_m`` = +1 for a symbol decided +1 and -1 otherwise, and ``n`` the number of
 symbols added before it,
@@ -1245,12 +1265,13 @@ path on the same rake tap, so each symbol lands within half a sample of the
 earlier ones. The paths cancel in ``Q``, which holds the same noise as ``S``,
 so the noise floor is
 
-``F = floor(sum over j of cmag(Q[j]) / 32)``,
+``F = floor(sum over j = 0..31 of cmag(Q[j]) / 32)``,
 
 the mean noise magnitude of a tap of ``S``. The count ``n``, the offset sum
 ``O = sum over m of (floor(tau_m / 2^8) - o_m 2^12)`` (each term saturated to
 18 bits, ``tau_m`` the prediction for symbol ``m``) and ``M_S``, the largest
-``cmag(S[j])``, are kept beside the sums.
+``cmag(S[j])`` of taps 0 to 31, are kept beside the sums. The edge taps take
+no part in the rake, the weights, ``F`` or ``M_S``.
 
 After the add that makes ``n`` equal to 32, 64 or a multiple of 64 from 128 on,
 the weights are reloaded from ``S``. With ``s`` the position of the largest
@@ -1345,16 +1366,27 @@ First path and RMARKER
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Once the SFD is found, its last symbol is added and the first path is decided
-on the whole sum. With ``m[j] = cmag(S[j])``, zero outside taps 0 to 31, the
-first path ``f_r`` is the earliest tap with ``m[j] > m[j-1]``,
+on the whole sum, with ``m[j] = cmag(S[j])`` for ``j = -1..32``. The first
+path ``f_r`` is the earliest of taps 0 to 31 with ``m[j] > m[j-1]``,
 ``m[j] >= m[j+1]``, ``m[j] >= floor(M_S fp_threshold / 256)`` and
-``m[j] >= floor(F NOISE / 16)``, and the tap of ``M_S`` when none qualifies.
-Its fraction ``f`` is formed from ``m[f_r - 1]``, ``m[f_r]`` and
-``m[f_r + 1]`` as the channel estimate forms its fraction. The final weights
+``m[j] >= floor(F NOISE / 16)``, where this test reads zero in place of the
+edge taps, and the tap of ``M_S`` when none qualifies. A first path whose
+peak has moved past tap 0 or tap 31 therefore stays on that tap and is not
+lost to a later path. Its fraction ``f`` is formed from ``m[f_r - 1]``,
+``m[f_r]`` and ``m[f_r + 1]``, the edge taps included, as the channel
+estimate forms its fraction, but held to ``+-31``. Only an end tap can give a
+fraction beyond 16 or ``D2 <= 0``, and for ``D2 <= 0`` the fraction is 31
+towards the larger neighbour, or 0 when the two are equal. The final weights
 are loaded from the sum as at a reload, and ``o_cir_final`` marks their stream.
 The offset mean ``O_n = trunc(O / n)`` (rounded towards zero) is the path's
 mean offset on its grid over the summed symbols, because the sum places the
 path where it lay on average.
+
+The window never meets the end of the bank. The CIR ends at tap 127 and the
+window starts at tap 96 at most, but the rake symbols are correlated from the
+rake base, so the edge tap after window tap 31 is an ordinary correlation of
+the samples after it. A first path on CIR tap 127 is placed with its true
+neighbour, and the first-path index stays within 0 to 127.
 
 The RMARKER is chip 0 of the symbol after the SFD. With ``S_0`` the last
 candidate and ``tau`` the timing state after the SFD's last symbol,
@@ -1469,7 +1501,7 @@ carry chain within the 2.5 ns clock at the slow corner, and the arithmetic
 above is unchanged.
 
 The window sum unit (``al_rx_sfd_window_sum``) adds a symbol in one pass of
-32 taps, one a cycle, after the symbol's decision. Its phasor is formed by a
+34 taps, one a cycle, after the symbol's decision. Its phasor is formed by a
 CORDIC of its own while the sequence works on the symbol, and each tap's
 derotation takes four ``al_rx_mul_split`` products in two stages, with both
 operands split, then a rounding stage, a stage that signs the term and reads
@@ -1491,7 +1523,8 @@ the earliest, then runs the fraction, ``O / n`` and the peak's division by
 Assertions check that rake sums arrive only while the unit waits and in
 symbol order, that the weights change only between rake groups, that a
 symbol is added after its phasor is formed and before the next group's
-beats, that the window sum cannot overflow, that a rake group is taps 0 to 31 on consecutive cycles, that
+beats, that the window sum cannot overflow, that a rake group is taps 0 to 31
+on consecutive cycles once the edge taps are set aside, that
 the estimate is taken once, that steps are single pulses, that one event ends
 the search, that the CORDIC and the divider are free when started, that the
 soft value's CORDIC pass ends after the division, that the detect step
@@ -2180,11 +2213,40 @@ written in every case, as the RS decoder delivered them.
 frame, the PHR block included, at most 104 (4 for the PHR and 4 for each of 25
 blocks), and it does not saturate. A failed block adds 0.
 
+Poll filter
+~~~~~~~~~~~
+
+The deframer evaluates the window's poll filter on the bytes as they pass to
+the buffer, so the filter needs no buffer read. Byte ``k`` is taken into lane
+``(k - OFFSET) mod 1024`` of a 32-bit register when that distance is 0 to 3,
+which puts byte ``OFFSET`` in bits 7:0 as the specification orders them. The
+rest is registered in steps that are computed every cycle from inputs held
+for the frame:
+
+#. ``OFFSET + 6``, the bytes and the FCS,
+#. that sum at most ``P`` (the four bytes fit before the FCS), and
+   ``((B XOR VALUE) AND MASK) = 0`` on the captured lanes,
+#. ``o_done_poll``, the enable and both results.
+
+A fitting filter's last byte is at most byte ``P - 3``. The two FCS bytes
+follow it in later cycles, and the frame event comes two cycles after the
+last byte, so ``o_done_poll`` has settled at least one cycle before
+``o_done_valid``. ``o_done_poll`` reflects the decoded bytes whatever the FCS
+says, and the window control adds the OK condition. An ``OFFSET`` of 1021 to
+1023 wraps the distance and can capture a byte from the start of the PSDU,
+but such an offset never fits. The filter inputs are the taken
+configuration, which does not change before the window's record, so the
+deframer does not copy them at the start.
+
+Assertions check that a match is reported only with all four lanes taken in
+the current frame and the fit true, and that no lane is taken in the three
+cycles before the frame event of a fitting filter.
+
 Events and latency
 ~~~~~~~~~~~~~~~~~~
 
 ``o_phr_valid`` comes once per frame, also for a refused PHR. After an accepted
-PHR, ``o_done_valid`` comes once, in the cycle after the last buffer write when
+PHR, ``o_done_valid`` comes once, with ``o_done_poll``, in the cycle after the last buffer write when
 a payload follows and in the cycle after the PHR event when ``P = 0``. The
 event fields are valid in the cycle of their event. ``o_idle`` rises in the
 cycle after the frame's last event, and a start in the cycle of an event is
@@ -2258,11 +2320,15 @@ state register with the phases of ``STATUS.PHASE``.
      - the PHR's last chip has been taken
    * - ``i_air_end``
      - the frame's last chip has been taken, ``o_rx_en`` may fall
-   * - ``i_done``, ``i_done_crc_ok``, ``i_done_corrections[7:0]``
+   * - ``i_done``, ``i_done_crc_ok``, ``i_done_corrections[7:0]``,
+       ``i_done_poll``
      - the decoders and the deframer have finished, with every RS block
-       decoded and the FCS right, and the count of corrected symbols
+       decoded and the FCS right, the count of corrected symbols and the
+       poll filter's result
    * - ``o_rec_write`` and the record fields
      - the record, one cycle, in the cycle after the window ends
+   * - ``o_poll`` (``poll_event_t``)
+     - the event port, valid in the cycle of the record write
 
 Every event is a one-cycle pulse with its fields valid in that cycle. An event
 counts only in its phase: ``i_lock`` in ``SEARCH``, ``i_sfd`` and ``i_lost`` in
@@ -2311,6 +2377,26 @@ after ``i_start`` (``c_d + 4``) on. The rise is decided in ``c_r - 1``, which
 is where ``i_tx_en`` blocks a pending window. The timestamp
 ``i_sfd_arrival - W_ANTD`` is registered in the cycle of ``i_sfd``.
 
+Poll outcome and event port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The record's ``POLL`` bit is captured with ``i_done`` as ``i_done_poll`` AND
+an ending decision of status OK in the same cycle, so a PHR error or any
+other outcome can never carry it. The event port has flops of its own
+(``poll_event_t``: valid, match, 40-bit timestamp, 12-bit estimate). In the
+ending cycle ``c_e`` they load the same next-state values that the record's
+timestamp, estimate and ``POLL`` registers take, and in every other cycle they
+clear, so ``o_poll`` shows the record's values in ``c_e + 1`` and 0 otherwise.
+The event does not look at the record FIFO, which is why a dropped record
+still gives one. The timestamp subtraction feeds the record register and the
+event flops in parallel, and the ending decision only selects between that
+value and 0, so the event adds one AND level after the decision to the
+window control's paths.
+
+Assertions check that the event is valid exactly with the record write and
+carries the record's timestamp, estimate and ``POLL`` bit, that every field is
+0 outside it and after reset, and that a match comes only with an OK record.
+
 SFD limit
 ~~~~~~~~~
 
@@ -2352,6 +2438,13 @@ write in one cycle both take effect, as in the transmitter's record FIFO.
 The interrupt and error registers are the transmitter's ``al_irq_bank`` with
 two interrupt bits and six error bits.
 
+The poll filter's registers ``W_POLL``, ``W_POLL_VALUE`` and ``W_POLL_MASK``
+are staged in ``rx_cfg_t`` and taken at the start with the rest of the
+configuration. Each record entry stores the ``POLL`` bit (``i_rec_poll``)
+beside ``HELD``, and ``REC_STATUS`` shows it in bit 6. An assertion checks
+that a record written with ``POLL`` set is an OK record that holds its
+buffer.
+
 .. list-table::
    :header-rows: 1
 
@@ -2373,7 +2466,9 @@ Top (``al_uwb_rx``)
 
 The top joins the host port, the window control, the front and the signal
 path with the ports of the receiver's interface specification, and holds no
-datapath of its own. The file list ``rtl/al_uwb_rx.f`` gives the sources in
+datapath of its own. The event port ``o_poll_valid``, ``o_poll_match``,
+``o_poll_time`` and ``o_poll_cfo`` is driven straight from the window
+control's event flops. The file list ``rtl/al_uwb_rx.f`` gives the sources in
 compile order, packages first.
 
 .. list-table::
@@ -2426,8 +2521,11 @@ compile order, packages first.
      - soft pairs
    * - ``al_rx_decode``
      - ``al_rx_demod``, ``al_rx_ctrl``, ``al_rx_host``
-     - PHR event with the payload's encoder bits, frame event and buffer
-       writes
+     - PHR event with the payload's encoder bits, frame event with the poll
+       filter's result, and buffer writes
+   * - ``al_rx_ctrl``
+     - ``al_rx_host``, event port
+     - the record with its ``POLL`` bit, and the event
 
 The register file's start pulse also restarts the search and acquisition,
 which take the code index, ``N``, ``N_v`` and the threshold in that cycle, and
@@ -2484,7 +2582,11 @@ open window, that the demodulator and the decode path are idle after the
 window's abort and the decode path is idle at a start, that buffer writes go
 to the window's buffer, that an SFD comes with a window origin, that a failed
 RS block never gives a right FCS, and that neither the bank nor the
-demodulator raises its error flag.
+demodulator raises its error flag. For the event port it asserts that
+``o_poll_valid`` is high exactly in the cycles of a record write, which with
+the checks above gives one event per taken start, that ``o_poll_match`` comes
+only with an OK record whose ``POLL`` bit is set, and that every event output
+is 0 outside ``o_poll_valid``.
 
 Memories
 --------

@@ -15,6 +15,7 @@ namespace host {
 
 // Bench constants beside the register map
 constexpr int kRepeatPushWait = 4;
+constexpr size_t kDescBits = 478;
 constexpr uint64_t kTimeMask = (uint64_t{1} << 40) - 1;
 constexpr uint64_t kHalfRange = uint64_t{1} << 39;
 constexpr uint64_t kEnableLead = 64 * 80;
@@ -22,94 +23,49 @@ constexpr uint32_t kPeriodMin = 65536;
 
 // Bits a write stores, for registers that are plain storage
 inline uint32_t store_mask(uint32_t off) {
-  switch (off) {
-    case txreg::kIrqEnable: return 0x7;
-    case txreg::kTimeLoadLo: return 0xFFFFFFF0u;
-    case txreg::kTimeLoadHi: return 0xFF;
-    case txreg::kSeqNext: return 0xFF;
-    case txreg::kSlotStartLo: return 0xFFFFFFFFu;
-    case txreg::kSlotStartHi: return 0xFF;
-    case txreg::kSlotPeriod: return 0xFFFFFFFFu;
-    case txreg::kSlotCorr: return 0xFFFFFFFFu;
-    case txreg::kSlotJitterSeed: return 0xFFFF;
-    case txreg::kTestCw: return 0xFF;
-    case txreg::kTestPn: return 0x3F017FFF;
-    case txreg::kTestRepeat: return 0xFFFFFFFFu;
-    case txreg::kDTiming: return 0x3;
-    case txreg::kDTimeLo: return 0xFFFFFFFFu;
-    case txreg::kDTimeHi: return 0xFF;
-    case txreg::kDSlotOffset: return 0xFFFFFFFFu;
-    case txreg::kDFrame: return 0x113FF;
-    case txreg::kDPhy: return 0xFF1F13;
-    case txreg::kDPreamble: return 0x7FF;
-    case txreg::kDSts: return 0x33;
-    case txreg::kDShape: return 0x3F01;
-    case txreg::kDAntd: return 0xFFFF;
-    case txreg::kDTag: return 0xFFFF;
-    case txreg::kDScrambler: return 0x7FFF;
-    case txreg::kDTxEn:
-    case txreg::kDPaEn:
-    case txreg::kDLoEn: return 0x0FFF0FFF;
-    default:
-      if (off >= txreg::kDStsKey0 && off <= 0x138) return 0xFFFFFFFFu;
-      return 0;
-  }
+  if (off == txreg::kSlotCtrl || off == txreg::kTestCtrl) return 0;
+  const txreg::Register* r = txreg::find_register(off);
+  if (!r || r->access == txreg::Access::kReadOnly || r->access == txreg::Access::kClearOnWrite) return 0;
+  return r->mask;
 }
 
 // Bits that read back what was written; the STS key is write-only
 inline uint32_t rw_mask(uint32_t off) {
-  if (off >= txreg::kDStsKey0 && off <= txreg::kDStsKey3) return 0;
-  return store_mask(off);
+  const txreg::Register* r = txreg::find_register(off);
+  return r && r->access == txreg::Access::kReadWrite ? store_mask(off) : 0;
 }
 
-inline bool is_staging(uint32_t off) { return off >= txreg::kDTiming && off <= txreg::kDLoEn && store_mask(off) != 0; }
+inline bool is_staging(uint32_t off) { return txreg::is_staging(off) && store_mask(off) != 0; }
 inline bool is_slot_reg(uint32_t off) { return off >= txreg::kSlotStartLo && off <= txreg::kSlotJitterSeed; }
 
-inline bool mapped(uint32_t off) {
-  switch (off) {
-    case txreg::kId:
-    case txreg::kVersion:
-    case txreg::kCtrl:
-    case txreg::kStatus:
-    case txreg::kIrqStatus:
-    case txreg::kIrqEnable:
-    case txreg::kError:
-    case txreg::kSystimeLo:
-    case txreg::kSystimeHi:
-    case txreg::kTimeLoad:
-    case txreg::kDescPush:
-    case txreg::kQueueStatus:
-    case txreg::kRecStatus:
-    case txreg::kRecTsLo:
-    case txreg::kRecTsHi:
-    case txreg::kRecPop:
-    case txreg::kSlotCtrl:
-    case txreg::kSlotNextLo:
-    case txreg::kSlotNextHi:
-    case txreg::kTestCtrl: return true;
-    default: return store_mask(off) != 0;
-  }
-}
+inline bool mapped(uint32_t off) { return txreg::find_register(off) != nullptr; }
 
 // A descriptor as the staging words hold it
 struct Staging {
-  std::array<uint32_t, 0x60 / 4> word{};  // 0x100 to 0x15C
+  std::array<uint32_t, txreg::kStagingCount> word{};
   uint32_t& at(uint32_t off) { return word[(off - txreg::kDTiming) / 4]; }
   uint32_t get(uint32_t off) const { return word[(off - txreg::kDTiming) / 4]; }
   int buffer() const { return (get(txreg::kDFrame) >> 12) & 1; }
   int timing() const { return get(txreg::kDTiming) & 3; }
 
-  bool valid(bool slot_on) const {
+  bool valid(bool slot_on, bool repeat_mode) const {
     uint32_t psdu = get(txreg::kDFrame) & 0x3FF;
     bool autohdr = (get(txreg::kDFrame) >> 16) & 1;
     uint32_t phy = get(txreg::kDPhy);
     uint32_t r = get(txreg::kDPreamble) & 0x7FF;
-    if (timing() == 3 || (timing() == 2 && !slot_on)) return false;
+    if ((timing() == 2 && !slot_on) || (timing() == 3 && repeat_mode)) return false;
     if (psdu == 1 || (autohdr && psdu >= 1 && psdu <= 4)) return false;
     if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return false;
     if (r < 16 || r > 1024) return false;
     if ((get(txreg::kDSts) & 3) == 3 || ((get(txreg::kDSts) >> 4) & 3) == 3) return false;
     if ((get(txreg::kDScrambler) & 0x7FFF) == 0) return false;
+
+    // Response block after the header and before the FCS, in response mode only
+    const uint32_t response = get(txreg::kDResponse);
+    if (response & AL_D_RESPONSE_ENABLE) {
+      const uint32_t offset = (response & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT;
+      if (timing() != 3 || offset + 14 > psdu || (autohdr && offset < 3)) return false;
+    }
     return true;
   }
 
@@ -165,6 +121,8 @@ struct Staging {
       put(get(off) & 0xFFF, 12);
       put((get(off) >> 16) & 0xFFF, 12);
     }
+    put(get(txreg::kDResponse) & AL_D_RESPONSE_ENABLE, 1);
+    put((get(txreg::kDResponse) & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT, 10);
     return bits;
   }
 };
@@ -221,6 +179,7 @@ struct In {
   bool slot_pending = false;
   bool test_active = false;
   bool repeat_active = false;
+  bool response_active = false;  // a response queued or armed, from the bench
   bool release = false;
   int release_buffer = 0;
 };
@@ -254,7 +213,7 @@ struct Out {
 
 // Events the bench counts to show that a rule was exercised
 struct Seen {
-  long bad_access = 0, buf_owned = 0, push_full = 0, push_invalid = 0, push_ok = 0;
+  long bad_access = 0, buf_owned = 0, push_full = 0, push_invalid = 0, push_ok = 0, response_busy = 0;
   long push_full_at_pop = 0, time_load_taken = 0, time_load_busy = 0, seq_write_at_pop = 0;
   long w1c_meets_set = 0, pop_meets_write = 0, pop_meets_write_full = 0, overflow = 0, flush_records = 0, flush_at_pop = 0;
   long read_waits = 0, narrow_writes = 0, word_writes_then_read = 0, reset_held = 0, irq_high = 0;
@@ -297,7 +256,7 @@ class Model {
     o.irq = (irq_status_ & irq_enable_) != 0;
     o.abort = abort_q_;
     o.desc_valid = !queue_.empty();
-    o.desc = queue_.empty() ? std::vector<bool>(467, false) : queue_.front().pack();
+    o.desc = queue_.empty() ? std::vector<bool>(kDescBits, false) : queue_.front().pack();
     o.seq = seq_;
     if (builder_q_) {
       o.buf_rd_data = mem[builder_sel_][builder_addr_];
@@ -394,16 +353,21 @@ class Model {
         } else if (dp_.write) {
           if (off == txreg::kDescPush) {
             const bool short_interval = repeat_first_ && taken_interval_ < staging_.airtime();
+            const bool repeat_mode = mode_ == txreg::kModeRepeat;
             if (queue_.size() == txreg::kQueueDepth) {
               err_set |= txreg::kErrPushFull;
               start_error(o);
               seen.push_full++;
               if (in.desc_pop) seen.push_full_at_pop++;
-            } else if (!staging_.valid(slot_on_) || short_interval) {
+            } else if (!staging_.valid(slot_on_, repeat_mode) || short_interval) {
               err_set |= txreg::kErrPushInvalid;
               start_error(o);
               seen.push_invalid++;
-              if (short_interval && staging_.valid(slot_on_)) seen.airtime_refused++;
+              if (short_interval && staging_.valid(slot_on_, repeat_mode)) seen.airtime_refused++;
+            } else if (staging_.timing() == 3 && in.response_active) {
+              err_set |= txreg::kErrResponseBusy;
+              start_error(o);
+              seen.response_busy++;
             } else {
               push = true;
               seen.push_ok++;
@@ -737,7 +701,8 @@ class Model {
       case txreg::kStatus:
         return (busy ? txreg::kStatusBusy : 0) | (uint32_t(queue_.size()) << 1) | (uint32_t(recs_.size()) << 4) |
                (uint32_t(in.afe_en & 7) << 8) | (refs_[0] ? 1u << 11 : 0) | (refs_[1] ? 1u << 12 : 0) |
-               (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0);
+               (slot_on_ ? txreg::kStatusSlotOn : 0) | (active ? txreg::kStatusTestActive : 0) |
+               (in.response_active ? txreg::kStatusResponse : 0);
       case txreg::kIrqStatus: return irq_status_;
       case txreg::kIrqEnable: return irq_enable_;
       case txreg::kError: return error_;

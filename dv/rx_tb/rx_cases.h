@@ -28,6 +28,7 @@ void add_cover_cases(std::vector<Case>& list);
 void add_sync_cases(std::vector<Case>& list);
 void add_edge_cases(std::vector<Case>& list);
 void add_reset_cases(std::vector<Case>& list);
+void add_poll_cases(std::vector<Case>& list);
 void add_lock_cases(std::vector<Case>& list);
 
 // Least number of the SFD's symbols and the preamble symbol before it in which a polarity byte's

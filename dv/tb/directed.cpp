@@ -271,7 +271,7 @@ void test_queue_full_and_invalid(Bench& b) {
   // Every invalid field, one at a time
   std::vector<std::pair<const char*, std::function<void(al::Desc&)>>> cases = {
       {"slot timing", [](al::Desc& d) { d.timing = 2; }},
-      {"timing 3", [](al::Desc& d) { d.timing = 3; }},
+      {"response block outside response mode", [](al::Desc& d) { d.psdu_len = 30; d.resp_enable = true; }},
       {"PSDU length 1", [](al::Desc& d) { d.psdu_len = 1; }},
       {"PSDU length 4 with header", [](al::Desc& d) { d.psdu_len = 4; d.auto_hdr = true; }},
       {"PSDU length 1 with header", [](al::Desc& d) { d.psdu_len = 1; d.auto_hdr = true; }},
@@ -814,7 +814,7 @@ void test_sqnr_frame(Bench& b, const std::string& dump) {
 void test_bus(Bench& b) {
   std::printf("  ID, VERSION and reset values\n");
   if (b.expect_read(reg::kId, false, "ID") != 0x414C5558) b.fail("ID reads wrong");
-  if (b.expect_read(reg::kVersion, false, "VERSION") != 0x00010002) b.fail("VERSION reads wrong");
+  if (b.expect_read(reg::kVersion, false, "VERSION") != 0x00010003) b.fail("VERSION reads wrong");
   for (uint32_t r : {reg::kStatus, reg::kIrqStatus, reg::kError, reg::kQueueStatus, reg::kRecStatus, reg::kDTiming})
     if (b.expect_read(r, false, "reset value") != 0) b.fail("register 0x%03x not 0 after reset", r);
   for (uint8_t size : {uint8_t{0}, uint8_t{1}}) {

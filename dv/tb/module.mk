@@ -2,7 +2,7 @@
 
 TB_DIR := $(BUILD)/tb
 TB_BIN := $(TB_DIR)/Val_uwb_tx
-TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/modes.cpp dv/tb/random.cpp dv/tb/meet.cpp dv/tb/regs.cpp dv/tb/main.cpp
+TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/modes.cpp dv/tb/random.cpp dv/tb/meet.cpp dv/tb/regs.cpp dv/tb/response.cpp dv/tb/main.cpp
 TB_HDR := dv/tb/bench.h dv/tb/tests.h dv/ahb/ahb_bfm.h dv/common/tx_regs.h dv/common/case_run.h sw/al_uwb_tx_regs.h
 TB_RTL := $(shell cat rtl/al_uwb_tx.f dv/models/models.f 2>/dev/null)
 TB_ARGS := +verilator+rand+reset+2 --coef $(COEF_TABLE) --build $(TB_DIR)
@@ -40,5 +40,14 @@ TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flu
 
 test-top-modes: tb-build
 	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))
+
+# Response cases alone, in one process, for the mutants of the trigger latch
+TB_RESPONSE_TESTS := response_boundary response_cancel response_latch response_busy response_refused_modes \
+	response_block_limits response_queue_order response_abort_flush response_time_load response_reset \
+	response_random_1
+
+.PHONY: test-top-response
+test-top-response: tb-build
+	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_RESPONSE_TESTS))
 
 TESTS += test-top test-top-random

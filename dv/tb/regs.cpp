@@ -25,78 +25,13 @@ constexpr uint64_t kSymbolUnits = 32512;
 constexpr uint64_t kPnFallMin = 8;   // cycles from c_s to tap 31 of the first word's last chip
 constexpr uint64_t kPnFallMax = 10;  // cycles from the last word's tap 0 to the enables' fall
 
-enum class Access { kReadOnly, kReadWrite, kWriteOnly, kClearOnWrite };
-
-struct Register {
-  uint32_t address;
-  const char* name;
-  Access access;
-  uint32_t mask;  // bits that keep a written value
-};
-
-// The register table
-const Register kRegisters[] = {
-    {reg::kId, "ID", Access::kReadOnly, 0},
-    {reg::kVersion, "VERSION", Access::kReadOnly, 0},
-    {reg::kCtrl, "CTRL", Access::kWriteOnly, 0},
-    {reg::kStatus, "STATUS", Access::kReadOnly, 0},
-    {reg::kIrqStatus, "IRQ_STATUS", Access::kClearOnWrite, 0x7},
-    {reg::kIrqEnable, "IRQ_ENABLE", Access::kReadWrite, 0x7},
-    {reg::kError, "ERROR", Access::kClearOnWrite, 0x1FF},
-    {reg::kSystimeLo, "SYSTIME_LO", Access::kReadOnly, 0},
-    {reg::kSystimeHi, "SYSTIME_HI", Access::kReadOnly, 0},
-    {reg::kTimeLoadLo, "TIME_LOAD_LO", Access::kReadWrite, 0xFFFFFFF0},
-    {reg::kTimeLoadHi, "TIME_LOAD_HI", Access::kReadWrite, 0xFF},
-    {reg::kTimeLoad, "TIME_LOAD", Access::kWriteOnly, 0},
-    {reg::kSeqNext, "SEQ_NEXT", Access::kReadWrite, 0xFF},
-    {reg::kSlotCtrl, "SLOT_CTRL", Access::kReadWrite, 0x1F03},
-    {reg::kSlotStartLo, "SLOT_START_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotStartHi, "SLOT_START_HI", Access::kReadWrite, 0xFF},
-    {reg::kSlotPeriod, "SLOT_PERIOD", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotCorr, "SLOT_CORR", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kSlotJitterSeed, "SLOT_JITTER_SEED", Access::kReadWrite, 0xFFFF},
-    {reg::kSlotNextLo, "SLOT_NEXT_LO", Access::kReadOnly, 0},
-    {reg::kSlotNextHi, "SLOT_NEXT_HI", Access::kReadOnly, 0},
-    {reg::kTestCtrl, "TEST_CTRL", Access::kReadWrite, 0x3},
-    {reg::kTestCw, "TEST_CW", Access::kReadWrite, 0xFF},
-    {reg::kTestPn, "TEST_PN", Access::kReadWrite, 0x3F017FFF},
-    {reg::kTestRepeat, "TEST_REPEAT", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDTiming, "D_TIMING", Access::kReadWrite, 0x3},
-    {reg::kDTimeLo, "D_TIME_LO", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDTimeHi, "D_TIME_HI", Access::kReadWrite, 0xFF},
-    {reg::kDSlotOffset, "D_SLOT_OFFSET", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDFrame, "D_FRAME", Access::kReadWrite, 0x000113FF},
-    {reg::kDPhy, "D_PHY", Access::kReadWrite, 0x00FF1F13},
-    {reg::kDPreamble, "D_PREAMBLE", Access::kReadWrite, 0x7FF},
-    {reg::kDSts, "D_STS", Access::kReadWrite, 0x33},
-    {reg::kDStsKey0, "D_STS_KEY0", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey0 + 4, "D_STS_KEY1", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey0 + 8, "D_STS_KEY2", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsKey3, "D_STS_KEY3", Access::kWriteOnly, 0xFFFFFFFF},
-    {reg::kDStsIv0, "D_STS_IV0", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDStsIv0 + 4, "D_STS_IV1", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDStsIv2, "D_STS_IV2", Access::kReadWrite, 0xFFFFFFFF},
-    {reg::kDShape, "D_SHAPE", Access::kReadWrite, 0x3F01},
-    {reg::kDAntd, "D_ANTD", Access::kReadWrite, 0xFFFF},
-    {reg::kDTag, "D_TAG", Access::kReadWrite, 0xFFFF},
-    {reg::kDScrambler, "D_SCRAMBLER", Access::kReadWrite, 0x7FFF},
-    {reg::kDTxEn, "D_TX_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDPaEn, "D_PA_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDLoEn, "D_LO_EN", Access::kReadWrite, 0x0FFF0FFF},
-    {reg::kDescPush, "DESC_PUSH", Access::kWriteOnly, 0},
-    {reg::kQueueStatus, "QUEUE_STATUS", Access::kReadOnly, 0},
-    {reg::kRecStatus, "REC_STATUS", Access::kReadOnly, 0},
-    {reg::kRecTsLo, "REC_TS_LO", Access::kReadOnly, 0},
-    {reg::kRecTsHi, "REC_TS_HI", Access::kReadOnly, 0},
-    {reg::kRecPop, "REC_POP", Access::kWriteOnly, 0},
-};
-constexpr size_t kRegisterCount = sizeof(kRegisters) / sizeof(kRegisters[0]);
-
-const Register* find_register(uint32_t address) {
-  for (const Register& r : kRegisters)
-    if (r.address == address) return &r;
-  return nullptr;
-}
+using reg::Access;
+using reg::find_register;
+using reg::is_staging;
+using reg::kRegisterCount;
+using reg::kRegisters;
+using reg::kStagingCount;
+using reg::Register;
 
 const char* register_name(uint32_t address) {
   if (address >= reg::kTxBuf1) return "TX buffer 1";
@@ -105,11 +40,9 @@ const char* register_name(uint32_t address) {
   return r ? r->name : "unmapped";
 }
 
-// Staging registers D_TIMING to D_LO_EN
-constexpr size_t kStagingCount = (reg::kDLoEn - reg::kDTiming) / 4 + 1;
+// Staging registers as DESC_PUSH latches them
 using Staging = std::array<uint32_t, kStagingCount>;
 
-bool is_staging(uint32_t address) { return address >= reg::kDTiming && address <= reg::kDLoEn; }
 uint32_t& field(Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
 uint32_t field(const Staging& staging, uint32_t address) { return staging[(address - reg::kDTiming) / 4]; }
 
@@ -123,13 +56,20 @@ uint64_t staged_time(const Staging& staging) {
 }
 
 // Push checks on staged fields, the repetition interval aside
-bool fields_invalid(const Staging& staging, bool slot_on) {
+bool fields_invalid(const Staging& staging, bool slot_on, bool repeat_mode) {
   uint32_t timing = field(staging, reg::kDTiming) & 3;
-  if (timing == 3 || (timing == 2 && !slot_on)) return true;
+  if ((timing == 2 && !slot_on) || (timing == 3 && repeat_mode)) return true;
   uint32_t frame = field(staging, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
   bool header = (frame >> 16) & 1;
   if (length == 1 || (header && length >= 1 && length <= 4)) return true;
+
+  // Response block inside the PSDU, clear of the header and the FCS
+  uint32_t response = field(staging, reg::kDResponse);
+  if (response & AL_D_RESPONSE_ENABLE) {
+    int offset = static_cast<int>((response & AL_D_RESPONSE_OFFSET_MASK) >> AL_D_RESPONSE_OFFSET_SHIFT);
+    if (timing != 3 || offset + 12 > static_cast<int>(length) - 2 || (header && offset < 3)) return true;
+  }
   uint32_t phy = field(staging, reg::kDPhy);
   if ((phy & 3) == 3 || ((phy >> 8) & 0x1F) > 17 || ((phy >> 16) & 0xFF) == 0) return true;
   uint32_t preamble = field(staging, reg::kDPreamble) & 0x7FF;
@@ -214,6 +154,7 @@ struct QueueEntry {
   uint64_t t_r = 0;  // at time: T_s + T_antd
   uint32_t slot_offset = 0;
   uint32_t antd = 0;
+  bool response = false;
 };
 
 struct Completion {
@@ -267,6 +208,8 @@ struct State {
   int error_repeats = 0;
   std::array<int, 2> refs{};
   bool hold = false;
+  bool response = false;  // a response queued or armed
+  bool latched = false;   // its window outcome is latched
 };
 
 bool busy(const State& s) { return !s.queue.empty() || s.armed || s.hold || s.active; }
@@ -308,6 +251,10 @@ struct Stats {
   int push_full = 0;
   int push_invalid = 0;
   int push_interval = 0;
+  int response_pushes = 0;
+  int response_busy = 0;
+  int no_poll = 0;
+  int cancels = 0;
   int repeat_pushes = 0;
   int time_taken = 0;
   int time_refused = 0;
@@ -389,6 +336,12 @@ class Model {
   void buffer_access(const Beat& beat, uint32_t address, bool aligned, bool owned_before);
   void control(uint32_t value, uint64_t cycle);
   bool push(uint64_t cycle);
+
+ public:
+  void cancel(uint64_t cycle);
+
+ private:
+  void schedule_cancel(uint64_t arm_cycle);
   bool slot_control(uint32_t value, uint64_t cycle);
   bool test_control(uint32_t value, uint64_t cycle);
   void leave_mode(uint64_t cycle);
@@ -503,9 +456,10 @@ void Model::schedule_pn(uint64_t floor, uint64_t extra, Action apply) {
   events_.insert(at, std::move(e));
 }
 
-// Arm the queue head
+// Arm the queue head. No window outcome reaches these cases, so a response at the head waits with
+// everything behind it.
 void arm_head(State& s, uint64_t /*seen*/) {
-  if (s.armed || s.queue.empty()) return;
+  if (s.armed || s.queue.empty() || s.queue.front().response) return;
   s.armed_entry = s.queue.front();
   s.queue.pop_front();
   s.armed = true;
@@ -610,7 +564,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
     case reg::kId:
       return exact(0x414C5558);
     case reg::kVersion:
-      return exact(0x00010002);
+      return exact(0x00010003);
     case reg::kCtrl:
     case reg::kTimeLoad:
     case reg::kDescPush:
@@ -626,6 +580,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
       if (s.refs[1] > 0) value |= 1u << 12;
       if (s.slot_on) value |= 1u << 13;
       if (s.active) value |= 1u << 14;
+      if (s.response) value |= reg::kStatusResponse;
       return exact(value);
     }
     case reg::kIrqStatus:
@@ -818,7 +773,7 @@ bool Model::write_register(const Register& r, uint32_t value, uint64_t cycle) {
       s.irq_enable = value & reg::kIrqAll;
       return false;
     case reg::kError:
-      s.error &= ~(value & 0x1FF);
+      s.error &= ~(value & reg::kErrAll);
       return false;
     case reg::kTimeLoadLo:
       s.time_load_lo = value & r.mask;
@@ -935,7 +890,15 @@ void Model::control(uint32_t value, uint64_t cycle) {
       record.buffer = e.buffer;
       flushed.push_back(record);
     }
-    if (!flushed.empty()) schedule(applied + 1, applied + 1, [](State& x, uint64_t) { x.queue.clear(); });
+    bool response = std::any_of(s.queue.begin(), s.queue.end(), [](const QueueEntry& e) { return e.response; });
+    if (!flushed.empty())
+      schedule(applied + 1, applied + 1, [response](State& x, uint64_t) {
+        x.queue.clear();
+        if (response) {
+          x.response = false;
+          x.latched = false;
+        }
+      });
     for (size_t i = 0; i < flushed.size(); i++) {
       uint64_t seen = applied + 2 + static_cast<uint64_t>(aborted) + i;
       Completion record = flushed[i];
@@ -946,7 +909,10 @@ void Model::control(uint32_t value, uint64_t cycle) {
 
   // Queued descriptors are armed again when the hold ends, unless CW or PN holds them longer
   bool test_output = s.active && (s.mode == reg::kModeCw || s.mode == reg::kModePn);
-  if (abort && !flush && !s.queue.empty() && !test_output) schedule_arm(arm_free_from_);
+  if (abort && !flush && !s.queue.empty() && !test_output) {
+    if (!s.queue.front().response) schedule_arm(arm_free_from_);
+    else if (s.latched) schedule_cancel(arm_free_from_);
+  }
 }
 
 bool Model::push(uint64_t cycle) {
@@ -957,7 +923,7 @@ bool Model::push(uint64_t cycle) {
     return true;
   }
   if (s.repeat_wait) stats_.repeat_pushes++;
-  bool invalid = fields_invalid(s.staged, s.slot_on);
+  bool invalid = fields_invalid(s.staged, s.slot_on, s.mode == reg::kModeRepeat);
   if (!invalid && s.repeat_wait && s.taken_repeat < airtime(s.staged)) {
     invalid = true;
     stats_.push_interval++;
@@ -965,6 +931,12 @@ bool Model::push(uint64_t cycle) {
   if (invalid) {
     set_error(s, reg::kErrPushInvalid);
     stats_.push_invalid++;
+    return true;
+  }
+  uint32_t timing = field(s.staged, reg::kDTiming) & 3;
+  if (timing == 3 && s.response) {
+    set_error(s, reg::kErrResponseBusy);
+    stats_.response_busy++;
     return true;
   }
   if (s.repeat_wait)
@@ -977,6 +949,11 @@ bool Model::push(uint64_t cycle) {
   e.antd = field(s.staged, reg::kDAntd) & 0xFFFF;
   e.slot_offset = field(s.staged, reg::kDSlotOffset);
   e.t_r = (staged_time(s.staged) + e.antd) & kTimeRange;
+  e.response = timing == 3;
+  if (e.response) {
+    s.response = true;
+    stats_.response_pushes++;
+  }
   bool idle_before = !s.armed && s.queue.empty() && !s.active && !s.hold;
   s.queue.push_back(e);
   s.refs[static_cast<size_t>(e.buffer)]++;
@@ -991,6 +968,46 @@ bool Model::push(uint64_t cycle) {
     schedule_arm(arm);
   }
   return false;
+}
+
+// A cancel latched in a given cycle. A response alone at the head of an idle transmitter is armed
+// POLL_ARM_LATENCY later, and one behind an armed frame when an abort ends that frame.
+void Model::cancel(uint64_t cycle) {
+  State& s = state_;
+  s.latched = true;
+  if (!s.armed && !s.queue.empty() && s.queue.front().response) schedule_cancel(cycle + kPollArmLatency);
+  stats_.cancels++;
+}
+
+// NO_POLL in the cycle after the decision, then the descriptors behind it armed after that record
+void Model::schedule_cancel(uint64_t arm) {
+  uint64_t decision = arm + kDecideLatency;
+  schedule(arm + 1, arm + 1, [](State& x, uint64_t) {
+    if (x.armed || x.queue.empty() || !x.queue.front().response) return;
+    x.armed_entry = x.queue.front();
+    x.queue.pop_front();
+    x.armed = true;
+    x.armed_seq = x.seq_next;
+    x.seq_next = (x.seq_next + 1) & 0xFF;
+    x.decided = false;
+  });
+  schedule(decision + 1, decision + 1, decide_head);
+  schedule(decision + 2, decision + 2, [](State& x, uint64_t) {
+    if (!x.armed || !x.armed_entry.response) return;
+    Completion record;
+    record.status = reg::kRecNoPoll;
+    record.buffer = x.armed_entry.buffer;
+    record.seq = x.armed_seq;
+    record.timestamp = 0;
+    x.armed = false;
+    x.response = false;
+    x.latched = false;
+    write_record(x, record);
+  });
+  schedule(decision + 2, decision + 9, arm_head);
+  schedule(decision + 2 + kDecideLatency, decision + 9 + kDecideLatency, decide_head);
+  stats_.records++;
+  stats_.no_poll++;
 }
 
 bool Model::slot_control(uint32_t value, uint64_t cycle) {
@@ -1219,6 +1236,7 @@ class Traffic {
   void op_sequence();
   void op_buffer();
   void op_idle();
+  bool cancel_response();
   void op_irq_enable();
   void op_overflow();
 
@@ -1324,6 +1342,10 @@ uint32_t Traffic::staging_value(uint32_t address) {
     case reg::kDScrambler: {
       uint32_t pick = below(10);
       return pick == 0 ? 0 : pick == 1 ? 0x8000 : 1 + below(0x7FFF);
+    }
+    case reg::kDResponse: {
+      uint32_t offset = chance(50) ? below(16) : below(1024);
+      return below(2) | (offset << AL_D_RESPONSE_OFFSET_SHIFT) | (reserved & ~(AL_D_RESPONSE_ENABLE | AL_D_RESPONSE_OFFSET_MASK));
     }
     default:
       return random32();
@@ -1539,7 +1561,10 @@ void Traffic::op_time_load() {
 void Traffic::make_valid() {
   const State& s = model_.state();
   uint32_t timing = field(plan_, reg::kDTiming) & 3;
-  if (timing == 3 || (timing == 2 && !s.slot_on)) stage(reg::kDTiming, 1);
+  if ((timing == 3 && (s.mode == reg::kModeRepeat || chance(70))) || (timing == 2 && !s.slot_on)) {
+    stage(reg::kDTiming, 1);
+    timing = 1;
+  }
 
   uint32_t frame = field(plan_, reg::kDFrame);
   uint32_t length = frame & 0x3FF;
@@ -1561,6 +1586,17 @@ void Traffic::make_valid() {
   if ((sts & 3) == 3 || ((sts >> 4) & 3) == 3) stage(reg::kDSts, below(3) | (below(3) << 4));
 
   if (field(plan_, reg::kDScrambler) == 0) stage(reg::kDScrambler, 1 + below(0x7FFF));
+
+  // A response block only where it fits, else none
+  uint32_t response = field(plan_, reg::kDResponse);
+  if (response & AL_D_RESPONSE_ENABLE) {
+    uint32_t psdu = field(plan_, reg::kDFrame) & 0x3FF;
+    uint32_t first = (field(plan_, reg::kDFrame) >> 16) & 1 ? 3 : 0;
+    if (timing == 3 && psdu >= first + 14 && chance(70))
+      stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | ((first + below(psdu - first - 13)) << AL_D_RESPONSE_OFFSET_SHIFT));
+    else
+      stage(reg::kDResponse, response & ~AL_D_RESPONSE_ENABLE);
+  }
 }
 
 // One field out of range
@@ -1569,15 +1605,25 @@ void Traffic::break_field() {
   uint32_t phy = field(plan_, reg::kDPhy);
   uint32_t frame = field(plan_, reg::kDFrame) & ~0x103FFu;
   uint32_t sts = field(plan_, reg::kDSts);
+  uint32_t length = field(plan_, reg::kDFrame) & 0x3FF;
   switch (below(11)) {
     case 0:
-      stage(reg::kDTiming, 3 | (random32() & ~3u));
+      stage(reg::kDTiming, below(3) | (random32() & ~3u));
+      stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | (below(1024) << AL_D_RESPONSE_OFFSET_SHIFT));
       break;
     case 1:
-      if (!s.slot_on)
+      if (!s.slot_on) {
         stage(reg::kDTiming, 2);
-      else
+      } else {
+        // Response block one byte into the FCS, or over the header
         stage(reg::kDTiming, 3);
+        uint32_t offset = length >= 13 ? length - 13 : below(1024);
+        if (chance(50)) {
+          stage(reg::kDFrame, (field(plan_, reg::kDFrame) & ~0x3FFu) | (20 + below(1000)) | (1u << 16));
+          offset = below(3);
+        }
+        stage(reg::kDResponse, AL_D_RESPONSE_ENABLE | (offset << AL_D_RESPONSE_OFFSET_SHIFT));
+      }
       break;
     case 2:
       stage(reg::kDFrame, frame | 1 | (below(2) << 16));
@@ -1642,8 +1688,14 @@ void Traffic::op_push() {
     break_field();
   }
 
+  // On an idle transmitter, now and then a response
+  if (!busy(s) && !s.response && s.mode == 0 && chance(20)) {
+    make_valid();
+    stage(reg::kDTiming, 3);
+  }
+
   // A push the model would take: far in the future, and never a repeated descriptor
-  bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on) &&
+  bool taken = s.queue.size() < 4 && !fields_invalid(plan_, s.slot_on, s.mode == reg::kModeRepeat) &&
                !(s.repeat_wait && s.taken_repeat < airtime(plan_));
   if (taken && s.repeat_wait) break_field();
   else if (taken) make_safe();
@@ -1653,6 +1705,17 @@ void Traffic::op_push() {
   if (chance(60)) read(reg::kError);
   if (chance(50)) read(reg::kStatus);
   random_reads(static_cast<int>(below(2)));
+
+  // Most responses get their cancel soon after the push
+  int responses = model_.stats().response_pushes;
+  send();
+  if (model_.stats().response_pushes > responses && chance(70)) {
+    b_.idle(4);
+    cancel_response();
+    read(reg::kStatus);
+    read(reg::kRecStatus);
+    read(reg::kSeqNext);
+  }
 }
 
 void Traffic::op_control() {
@@ -1666,7 +1729,7 @@ void Traffic::op_control() {
   bool full = s.records.size() == 8;
   if (full && chance(70)) {
     write(reg::kIrqStatus, reg::kIrqAll);
-    if (chance(50)) write(reg::kError, 0x1FF);
+    if (chance(50)) write(reg::kError, reg::kErrAll);
   }
   static const uint32_t values[] = {1, 2, 3, 3, 3, 0};
   uint32_t value = chance(80) ? values[below(6)] : random32();
@@ -1749,7 +1812,7 @@ void Traffic::op_test_mode() {
   // Repetition interval around the airtime of the staged descriptor
   if (mode == reg::kModeRepeat && s.mode == 0 && chance(75)) {
     uint32_t interval = random32();
-    if (!fields_invalid(plan_, s.slot_on) && chance(70)) {
+    if (!fields_invalid(plan_, s.slot_on, true) && chance(70)) {
       uint64_t a = airtime(plan_);
       interval = static_cast<uint32_t>(a - 1 + below(2));
     } else if (chance(50)) {
@@ -1887,8 +1950,24 @@ void Traffic::op_buffer() {
 void Traffic::op_idle() {
   uint32_t pick = below(100);
   uint64_t cycles = pick < 70 ? 3 + below(20) : pick < 97 ? 100 + below(3000) : 20000;
+
+  cancel_response();
   b_.idle(cycles);
   model_.check_irq_line();
+}
+
+// Cancel a waiting response outside the test modes, and idle past its NO_POLL record where it is
+// armed at once
+bool Traffic::cancel_response() {
+  model_.settle(b_.cycle());
+  const State& s = model_.state();
+  bool queued = std::any_of(s.queue.begin(), s.queue.end(), [](const QueueEntry& e) { return e.response; });
+  if (model_.pending() || !queued || s.latched || s.hold || s.active || s.mode != 0) return false;
+  uint64_t at = b_.cycle() + 2;
+  b_.poll_at(at, false, 0, 0);
+  model_.cancel(at);
+  b_.idle(16);
+  return true;
 }
 
 void Traffic::op_irq_enable() {
@@ -1956,7 +2035,7 @@ void Traffic::reset() {
       write(reg::kIrqEnable, 7);
       break;
     case 6:
-      write(reg::kError, 0x1FF);
+      write(reg::kError, reg::kErrAll);
       break;
     case 7:
       write(reg::kDPhy, random32());
@@ -2042,9 +2121,14 @@ void Traffic::run() {
       {"ownership change within a buffer access", st.owned_edges},
       {"record read with the FIFO empty", st.empty_record_reads},
       {"read of a write-only register", st.write_only_reads},
-      {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy}};
+      {"SLOT_NEXT_HI read before the run's first copy", st.next_hi_before_copy},
+      {"response push", st.response_pushes},
+      {"RESPONSE_BUSY", st.response_busy},
+      {"NO_POLL record", st.no_poll}};
   for (const auto& outcome : outcomes)
     if (outcome.second == 0) b_.fail("no %s in %d accesses", outcome.first, st.accesses);
+  std::printf("  response pushes %d, RESPONSE_BUSY %d, cancels %d, NO_POLL records %d\n", st.response_pushes,
+              st.response_busy, st.cancels, st.no_poll);
   std::printf("  reads %d, writes %d, noise beats %d, buffer accesses %d, aborts %d, flushes %d, records %d, pops %d, "
               "held transfers %d\n",
               st.reads, st.writes, st.noise, st.buffer_accesses, st.aborts, st.flushes, st.records, st.popped, st.held);
@@ -2073,9 +2157,9 @@ void run_traffic(Bench& b, const Options& options) {
 
 std::vector<Test> register_tests(const std::string& /*build*/) {
   return {
-      {"regs_random_1", [](Bench& b) { run_traffic(b, {101, 8000, 2, 0.0}); }, ""},
-      {"regs_random_2", [](Bench& b) { run_traffic(b, {202, 8000, 3, 0.0}); }, ""},
-      {"regs_random_3", [](Bench& b) { run_traffic(b, {303, 8000, 8, 0.0}); }, ""},
-      {"regs_random_4", [](Bench& b) { run_traffic(b, {404, 8000, 4, 0.3}); }, ""},
+      {"regs_random_1", [](Bench& b) { run_traffic(b, {101, 16000, 2, 0.0}); }, ""},
+      {"regs_random_2", [](Bench& b) { run_traffic(b, {202, 16000, 3, 0.0}); }, ""},
+      {"regs_random_3", [](Bench& b) { run_traffic(b, {303, 16000, 8, 0.0}); }, ""},
+      {"regs_random_4", [](Bench& b) { run_traffic(b, {404, 16000, 4, 0.3}); }, ""},
   };
 }

@@ -95,6 +95,8 @@ module late_rule_tb
       .i_time           (sys_time),
       .i_arm            (i_arm),
       .i_arm_desc       (arm_desc),
+      .i_arm_poll_time  ('0),
+      .i_arm_cancel     (1'b0),
       .i_slot_cand      (slot_cand),
       .i_afe_high       (i_afe_high),
       .i_afe_high_cycles(i_afe_high_cycles),
@@ -368,6 +370,7 @@ module late_rule_tb
         assert (FRAME_MODES[TIMING_AT_SLOT] || !ref_slot_r);
         assert (u_scheduler.immediate_r == ref_immediate_r);
         assert (u_scheduler.slot_r == ref_slot_r);
+        assert (!u_scheduler.response_r && !u_scheduler.cancel_r);
         assert (u_scheduler.lead_r == ref_lead_r);
       end
       for (int k = 0; k < DECIDE_LATENCY; k++) begin
