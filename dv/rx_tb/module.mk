@@ -47,7 +47,7 @@ rx-top-build:
 
 # Directed cases, one process each, JOBS at a time. The cases that fail and
 # stand in the known-issues list run under test-rx-top-known.
-RX_TOP_KNOWN := first_path_tap_0 first_path_tap_31 sync_first_path_full_sum loop_step_0p03
+RX_TOP_KNOWN := first_path_tap_0 sync_first_path_full_sum loop_step_0p03
 
 test-rx-top: rx-top-build
 	SKIP="$(RX_TOP_KNOWN)" sh dv/tb/run_top.sh $(RX_TOP_BIN) $(RX_TOP_DIR) $(JOBS) "$(RX_TOP_ARGS)"
