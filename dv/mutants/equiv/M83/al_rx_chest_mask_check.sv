@@ -45,7 +45,7 @@ bind al_rx_chest al_rx_chest_mask_check u_mask (
     .i_rst_n       (i_rst_n),
     .i_abort       (i_abort),
     .i_idle        (state_r == ST_IDLE),
-    .i_before_angle(state_r inside {ST_IDLE, ST_PLACE, ST_CFO, ST_NORM}),
+    .i_before_angle(state_r inside {ST_IDLE, ST_PLACE, ST_CFO, ST_SELECT, ST_NORM}),
     .i_angle       (state_r == ST_ANGLE),
     .i_sum_read    (state_r == ST_R_NORM)
 );
