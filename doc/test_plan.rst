@@ -291,16 +291,22 @@ and the units that changed with them. A row whose line moved keeps its fault
 at the line's new place. Rows M85 to M89 were drawn, with the draw's
 ``--since`` option, only from the lines that the move of the search's
 memories into macros added or changed, where read and write enables count as
-control. The energy memory kept its control lines in that move, so none of
-them was drawn. Three drawn rows have left the table: M26, whose line
-in the scheduler was rewritten for slot frames, M50, whose out-of-range
-select in the test-mode unit does not build in slang or synthesis, and M73,
-whose line in the RS decoder is gone. In CI six survivors are proved
+control. Rows M90 to M101 were drawn in the same way from the lines of the
+poll response, and M102 to M109 from those of the second synchronisation
+revision. Four drawn rows have left the table: M26, whose line in the
+scheduler was rewritten for slot frames, M50, whose out-of-range select in
+the test-mode unit does not build in slang or synthesis, M73, whose line in
+the RS decoder is gone, and M10, whose line in the register file was
+rewritten for the response push check. In CI six survivors are proved
 equivalent by eqy (M14, M15, M18, M38, M41 and M75), M83 by a property proof
 (``make equiv-M83``), and two are waived as equivalent with their reasons in
-the table (M03 and M09). M84 runs outside CI, by eqy (``make equiv-M84``),
-which proved it equivalent on release 1.2 in 27 minutes (Known issues,
-Planted faults outside CI and the measure-flag proof).
+the table (M03 and M09). M84 and M104 run outside CI, by eqy (``make
+equiv-M84`` and ``make equiv-M104``): M84 was proved on release 1.2 in 27
+minutes and M104 on release 1.3 in about 14. M91, M95, M102, M105 and M107
+survive their tests and stay out of CI (Known issues, Planted faults of the
+poll response not resolved, and of the synchronisation rework). The
+trigger latch's rows would run ``make test-top-response``, the response
+cases of ``test-top`` alone.
 
 Beacon receiver
 ---------------
@@ -1482,9 +1488,29 @@ Targets of the receiver plan
    * - AWGN at Eb/N0 8 dB over both rates and burst modes, 1,000 beacons:
        at most 1% frame errors and 99% of timestamps within two samples
      - ``test-rx-link`` (outside CI), run at the full count
-   * - two-path channel within the rake window at Eb/N0 10 dB: at most 1%
-       frame errors
+   * - AWGN as above, reported per payload mode and per polarity-byte
+       distance
      - ``test-rx-link`` (outside CI), run at the full count
+   * - two-path channel within the rake window at Eb/N0 10 dB: at most 1%
+       frame errors and 99% of timestamps within two samples of the first
+       path
+     - ``test-rx-link`` (outside CI), run at the full count
+   * - 1,024-symbol preambles in the hardest mode at Eb/N0 8 dB, polarity
+       bytes of distance 3 or more, 200 beacons: at most 1% frame errors
+     - ``test-rx-link`` (outside CI), run at the full count
+   * - carrier estimate within 0.03 turns per symbol in 99% of locked
+       windows in the hardest mode at Eb/N0 8 dB
+     - ``test-rx-sync-estimate`` (outside CI)
+   * - SFD rule in the hardest mode at Eb/N0 8 dB: 128-symbol preambles,
+       distance 2 or more, at most 1% missed or misplaced; 1,024-symbol
+       preambles, distance 3 or more, at most 0.3% missed or misplaced, 0.3%
+       early and 0.2% declared lost
+     - ``make test-rx-sync`` with ``--rates`` (outside CI), and the
+       1,024-symbol set of ``test-rx-link``
+   * - a cut of the air ends SFD_TIMEOUT within 40 symbols at Eb/N0 8 dB
+       and above, wherever it falls against the reloads
+     - ``test-rx-top``: cut_before_reload_8db, cut_at_reload_8db,
+       cut_after_reload_8db; ``make test-rx-sync`` with ``--cuts``
    * - noise only, 1,000 windows of 100 us: no record but TIMEOUT
      - ``test-rx-link`` (outside CI), run at the full count
    * - record within 2,000 cycles of the frame's last chip
@@ -1596,6 +1622,52 @@ noise mode of ``test-rx-sync`` (600 windows at Eb/N0 8 dB in the 512-chip,
 values missing or misplacing the SFD in 27 of 240 locked windows, against 45
 of 240 for the earlier rule of hard signs on the same windows. This was not
 repeated on release 1.2.
+
+The link figures of release 1.3 come from one run of ``test-rx-link`` at the
+plan's full counts (``make test-rx-link LINK_SHARDS=8 JOBS=4``), four shards
+at a time on an 8-core machine shared with other runs: 470 million cycles
+and 5,707 s of shard time. The AWGN set draws a random polarity byte for
+each beacon and reports it by the byte's distance, which the bench computes
+from the plan's definition (36, 91, 105 and 23 bytes at distances 1 to 4).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of the receiver plan
+     - Result
+   * - AWGN 8 dB, 1,000 beacons, frame-error rate at most 1%
+     - met: 3 of 1,000 lost (0.3%, 1,899 s of shard time), all in the
+       512-chip 124.8 MHz mode (3 of its 250, all before the SFD). The other
+       three modes received 750 of 750.
+   * - AWGN 8 dB, 99% of timestamps within two samples
+     - met: 997 of 997 received
+   * - AWGN 8 dB per polarity-byte distance
+     - distance 1: 144 beacons, 0 lost; distance 2: 374, 1 lost (a missed
+       SFD); distance 3: 381, 0 lost; distance 4: 101, 2 lost (missed SFDs),
+       all three in the 512-chip 124.8 MHz mode
+   * - 512-chip 124.8 MHz mode at +40 and -40 ppm, 100 beacons at each
+     - 100 and 98 locked, lock 35.5 and 36.4 symbols after the first
+       preamble symbol in the window on average, 62.4 and 86.9 at most; 8
+       and 9 lost, 4 and 6 of them before the SFD; 89 of 92 and 90 of 91
+       received timestamps within two samples (399 s)
+   * - 1,024-symbol preambles in the 512-chip 124.8 MHz mode, offsets across
+       +-40 ppm, bytes of distance 3 or more, 200 beacons, at most 1%
+     - missed: 5 lost (2.5%, 1,296 s), SFD early in 1 (0.5% against 0.3%),
+       declared lost in 4 (2.0% against 0.2%), missed or misplaced in none
+       (0.3% allowed); 195 of 195 timestamps within two samples; lock 32.2
+       symbols on average and 81.0 at most
+   * - two-path 10 dB, 1,000 beacons, first path at half the later one and
+       5 to 25 samples earlier, at most 1% frame errors and 99% of
+       timestamps within two samples of the first path
+     - met: 0 lost, 1,000 of 1,000 timestamps within two samples of the
+       first path (1,671 s)
+   * - noise only, 1,000 windows, no record but TIMEOUT
+     - met: 1,000 of 1,000 TIMEOUT (441 s)
+   * - record within 2,000 cycles of the ADC word of the last chip
+     - met: 2,375 windows ran to the decoders, the latest ended 204 cycles
+       after the word
+
+The release 1.2 figures below are kept for comparison.
 
 The link figures below come from one run of ``test-rx-link`` at the plan's
 full counts on release 1.2, in 28 shards (``LINK_SHARDS=28``), seven and
