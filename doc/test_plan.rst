@@ -1756,6 +1756,11 @@ of the true arrival.
      - 35 windows ran to the decoders, the latest ended 203 cycles after the
        word
 
+On release 1.3, ``test-rx-curves`` with ``CURVE_BEACONS=20`` (13.7 million
+cycles, 103 s of shard time, 33 s on four processes) lost 14, 2, 0, 0 and 0
+of 20 beacons at 4, 6, 8, 10 and 12 dB, and placed every received timestamp
+within one sample (rms 9.9, 4.9, 5.0, 3.5 and 4.4 units).
+
 ``test-rx-curves`` with ``CURVE_BEACONS=20`` on release 1.2 (five beacons of
 each rate and burst mode at each point, offsets across +-40 ppm, 15.0
 million cycles, 3,417 s of shard time, 1,085 s on four processes) gave the
