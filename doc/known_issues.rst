@@ -5,11 +5,12 @@ This list holds every missed target, every failing or missing test and every
 weakness found in the code on the main line, one line and a reason each.
 ``dv/known_failures.txt`` names the test targets that are expected to fail,
 at present ``test-rx-sync-edges`` (First path at the rake window's edges,
-below) and ``test-rx-top-known`` (Lost-preamble check after a weight reload,
-below). Every feature of the transmitter's requirements and of the
-beacon receiver's plan is built. Release 1.2 misses the receiver's AWGN
-target in the 512-chip, 124.8 MHz mode, and its lost-preamble check misses a
-fade after the weight reloads unless the beacon is strong, as listed under
+below) and ``test-rx-top-known`` (the cases named under First path at the
+rake window's edges, Loop start at the estimate's bound and First-path case
+written for the old fraction, below). Every feature of the transmitter's
+requirements, of the beacon receiver's plan and of the poll response plan is
+built. Release 1.3 misses the SFD rule's rates per polarity-byte distance
+and the 1,024-symbol preamble target of the receiver plan, as listed under
 Beacon receiver.
 
 Transmitter weaknesses
@@ -85,12 +86,38 @@ Transmitter weaknesses
        30, and the late-rule tasks have no limit. Each limit is at least
        five times the longest time seen under a full CI load, and a mutant's
        equivalence proof stops at the proof's own limit. The last run for
-       release 1.2 took 22.2 minutes on an idle 8-core machine, within the
-       requirements' aim of half an hour. The slots were full for most of
-       the 18 minutes after the builds, so the run needs about two and a
-       half CPU hours, and a 2-core machine would take about 80 minutes,
-       well inside CI's limit of two hours but not the aim. This was
-       estimated from the 8-core run and not measured.
+       release 1.3 took 14.6 minutes on an 8-core machine with little else
+       running, within the requirements' aim of half an hour, and used about
+       86 minutes of processor time, so a 2-core machine would take about
+       45 to 50 minutes, inside CI's limit of two hours but not the aim. This
+       was estimated from the 8-core run and not measured.
+   * - Least reply delay is a loose bound
+     - The least reply delay of the interface specification (Poll response)
+       counts the receiver's whole record latency bound of 2,000 cycles. In
+       ``test-sys`` the receiver's event came at most 203 cycles after the
+       poll's last chip reached the ADC, so a response at the bound is
+       decided with 4.5 to 5.9 us to spare.
+   * - Limits of the response cases
+     - The random responses of ``test-top`` start on an idle transmitter with
+       the response at the head of the queue, and responses queued behind
+       other frames are covered by directed cases only. The random register
+       traffic cancels responses but never triggers one. A push held over a
+       reset sees the reset staging values, so it can only show
+       ``PUSH_INVALID``. ``STATUS.RESPONSE`` falling is pinned to its cycle
+       for NO_POLL records only.
+   * - Planted faults of the poll response not resolved
+     - Of the 12 rows drawn from the poll response's lines, M91 and M95 in
+       frame control survive their tests and are left out of CI. M91 ORs the
+       cancel into the tag of any frame in its arm cycle, but that tag is
+       pushed in the arm cycle only with an abort, whose ABORTED record does
+       not read the bit. M95 resets the armed frame's response flag to 1,
+       but every path that reads it passes an arm that loads it first. Both
+       were read as equivalent from the code. An eqy proof over the frame
+       control's tag FIFO did not close, so neither is proved.
+   * - Register file size
+     - ``al_regfile`` holds about 830 lines of logic with its ports and
+       declarations, past the house limit of about 600, and grew with the
+       response staging register and push checks.
 
 Beacon receiver
 ---------------
@@ -100,91 +127,71 @@ Beacon receiver
 
    * - Item
      - Reason and effect
-   * - AWGN target missed
-     - ``test-rx-link`` at the plan's full counts on release 1.2 lost 30 of
-       1,000 beacons at Eb/N0 8 dB with offsets across +/-40 ppm, a
-       frame-error rate of 3.0% against at most 1%. All 30 were in the
-       512-chip, 124.8 MHz mode (30 of its 250, 12.0%, 3 before the SFD and
-       27 after it), and the other three modes received 750 of 750. Every
-       received timestamp (970 of 970) was within two samples. At exactly
-       +40 and -40 ppm in that mode 22 and 27 of 100 beacons were lost. Two
-       changes to the revised synchronisation path were tried against the
-       miss: the window sum with reloaded weights and the final first-path
-       rule, and then the demodulator's timing hand-over at the SFD. The
-       3.0% is the only figure at the full counts. A reduced run before the
-       hand-over (``test-rx-link`` with ``LINK_BEACONS=120 LINK_EDGE=20
-       LINK_TWO_PATH=60 LINK_NOISE=100``) lost 6 of 120 (5.0%), 6 of 30 in
-       the same mode. The link run's set of 40 beacons with 1,024-symbol
-       preambles at exactly +40 and -40 ppm (``LINK_LONG=40``, the other sets
-       at 0) lost 5, all in the same mode (5 of its 10), 4 of them
-       PHR_ERROR after a false SFD 299 to 931 symbols before the true one,
-       and received the other three modes' 30 of 30, every timestamp within
-       two samples. It is not mended in release 1.2. A fix must remove the
-       causes that the next row names.
-   * - Cause of the remaining losses
-     - Of the 30 AWGN losses, 26 took a false SFD (17 in the PHR or payload,
-       7 after the frame, 2 in the preamble), 1 took the SFD 4 symbols early
-       and 3 ended SFD_TIMEOUT (``dv/rx_tb/link_losses.py`` on the run's
-       logs). Ten lost beacons were traced in simulation with probes bound
-       to the design, the RTL unchanged. The probes and the replay model
-       used below are not in the repository, and no make target reproduces
-       the traced or replayed figures of this row or the next. In seven,
-       the channel estimate's
-       first carrier-offset estimate (8 symbol pairs on taps 16 to 47, most
-       of them noise) was 0.08 to 0.23 turns per symbol off, against about
-       0.03 rms in the plan and 0.087 rms over 24 recorded windows. The
-       refinement left 0.038 to 0.17, and the SFD unit's phase loop, which
-       pulled in only below about 0.035, never locked, so the soft values
-       were random and the true SFD was missed. In the other three the loop
-       had locked, and the SFD rule's energy test (the candidate at least
-       17/16 of the best alternative) rejected the right symbol. Replayed on
-       the recorded values, a first estimate over 24 symbol pairs, or on the
-       strongest taps only, left a refined error of 0.012 rms and at most
-       0.03 in 24 windows, and an energy limit of 3/4 found the SFD in 28 of
-       29 locked windows but fired one other SFD 28 symbols early. These
-       are replays in a model, not runs of the RTL. Why the 512-chip, 62.4
-       MHz mode loses nothing was not measured.
-   * - Lost-preamble check after a weight reload
-     - The SFD unit sums the rake output's magnitude in blocks of 16
-       symbols and reports a lost preamble when a block falls below half the
-       first block, which is raked with the estimate's weights. Every reload
-       scales the weights to a fixed range, 5 to 30 times larger in windows
-       traced with probes that are not in the repository, so after the
-       reloads a block of noise alone reaches half the reference unless the
-       beacon was strong. In ``test-rx-top``, a beacon whose air is cut about
-       19 raked symbols in, before the first reload, ends SFD_TIMEOUT 13.4
-       symbols after the cut at 20 dB and at 12 dB
-       (``edge_lost_before_reload`` and ``edge_lost_before_reload_12db``).
-       Cut after four reloads, the window ends 29.4 symbols after the cut at
-       20 dB (``edge_lost_after_reloads``, within its bound of 34), but at
-       12 dB it runs on to the SFD limit, 810 symbols after the cut
-       (``edge_lost_after_reloads_12db``, a known failure that
-       ``test-rx-top-known`` runs), and two trial draws at 12 dB ran on to a
-       false SFD and a PHR_ERROR record. At 8 dB, two trial draws of the cut
-       before the first reload also ran on, so at the link run's level even
-       the first block's reference does not detect a fade. These trial draws
-       are not a committed case. A missed SFD therefore runs on until the
-       pattern matches by chance in the frame or after it (55 of the link
-       run's 81 lost beacons ended PHR_ERROR that way) or until the SFD
-       limit. It costs no beacon, since the SFD was already missed, and no OK
-       record in the run carried a wrong PSDU, but the window stays open and
-       the record's status is PHR_ERROR rather than SFD_TIMEOUT. The
-       reference must be taken again after each reload or the magnitude
-       scaled to the weights, and the rule needs a lower fraction at 8 dB.
-       It is not mended in release 1.2.
-   * - First-path timestamps in the two-path channel
-     - Two-path beacons at Eb/N0 10 dB whose first path is half the later
-       one, 5 to 25 samples earlier, met the frame-error target in
-       ``test-rx-link`` at the plan's full counts (2 of 1,000 lost), but
-       only 498 of 998 timestamps were within two samples of the first
-       path, and every other one lay 5 to 25 samples late, the spread
-       of the drawn spacing. The final decision thus took the later path in
-       about half the windows. The reset first-path fraction (``W_CIR``
-       ``FP`` of one half) sits exactly at the first path's amplitude, so
-       noise decides. A lower ``FP`` finds it, at the cost of more noise
-       taps, which the noise multiple then has to reject. This was read from
-       the error distribution, and the decision itself was not probed. No
-       reset value was chosen for this case.
+   * - 1,024-symbol preamble target missed
+     - ``test-rx-link`` at the plan's full counts on release 1.3 lost 5 of 200
+       beacons with 1,024-symbol preambles in the 512-chip, 124.8 MHz mode at
+       Eb/N0 8 dB, with offsets across +/-40 ppm and polarity bytes of
+       distance 3 or more, a frame-error rate of 2.5% against at most 1%. The
+       SFD fired early in 1 (0.5% against 0.3%), the preamble was declared
+       lost in 4 (2.0% against 0.2%), and none was missed or misplaced.
+       Every received timestamp (195 of 195) was within two samples. Two
+       attempts were made against the miss (the pattern's response test and
+       the lost check on coherent ratios of the rake outputs to their
+       predicted response). The link run's losses were not traced. In the
+       preamble bench's rate runs, one declared-lost window was the timing
+       loop running away where clock and carrier offsets differ, and the
+       other misses there were false SFDs a few symbols early.
+   * - SFD rule's rates per polarity-byte distance
+     - In the preamble bench's rate mode (Test plan, Synchronisation of
+       release 1.3), the SFD rule missed or misplaced the SFD in 0.8% of
+       locked windows of 128-symbol preambles at distance 2, 1.2% at
+       distance 3 and 1.6% at distance 4, against at most 1% for distance 2
+       or more. The receiver interface specification gives the rates. All
+       but one of the misses traced there were false SFDs a few symbols
+       early. In the link run the AWGN set, over all modes, lost 1 of 374
+       beacons at distance 2 and 2 of 101 at distance 4, and none at
+       distances 1 and 3.
+   * - Edge of the clock offset in the hardest mode
+     - At exactly +40 and -40 ppm in the 512-chip, 124.8 MHz mode at Eb/N0
+       8 dB, ``test-rx-link`` lost 8 and 9 of 100 beacons (4 and 6 before
+       the SFD), with lock at 35.5 and 36.4 symbols on average and 62.4 and
+       86.9 at most. The plan sets no target for this set, and the AWGN
+       set across +/-40 ppm met its 1% (3 of 1,000 lost).
+   * - Lost preamble after a cut before the first reload
+     - The lost check judges the last 32 rake outputs, projected on the
+       loop's phase, against the response predicted at each reload, and the
+       first 16 raked symbols count as full strength. A cut before the 16th
+       raked symbol is therefore found only at or after the first reload, and
+       a cut before the first rake symbol waits for a false SFD or the SFD
+       limit. With the receiver's noise going on after a cut, 3 of 102 windows
+       took a false SFD after the cut (``make test-rx-sync
+       RX_SYNC_RUN_ARGS="+verilator+rand+reset+2 +verilator+seed+31 --cuts 6
+       8 --rates-seed 31"``), and 99 ended lost within 40 symbols.
+   * - Pattern's response test
+     - Besides the match of its nine symbols, the SFD rule needs them to
+       reach half the response predicted for the weights in use. Without it,
+       27 of 102 cut windows ended in a false SFD. It is not a test on the
+       candidate's share of the symbols' energy, but it can reject a true SFD
+       while the phase loop is not locked. How often it does so at the
+       operating point was not measured apart from the rates below.
+   * - Phase loop opens on one rake symbol
+     - The plan starts the loop's phase from the angle of the first two to
+       four rake outputs. The loop opens on the first rake output alone,
+       because a longer opening took SFD symbols from a 128-symbol beacon
+       whose rake starts late, and the opening symbol's soft value is kept
+       on its own phase estimate so that the rule can read it. The pull-in
+       of 0.06 turns per symbol rests on loop_step_0p06 in ``test-rx-top``
+       and on a model of the loop, not on a sweep of the RTL.
+   * - Loop start at the estimate's bound
+     - loop_step_0p03 steps the carrier by 0.03 turns a symbol right after
+       the estimate's symbols at Eb/N0 8 dB. Its beacon at -0.03 turns (byte
+       0x4F, distance 4, -26.7 ppm) takes a false SFD 34 symbols early and
+       ends PHR_ERROR; the one at +0.03 turns is received. The cause was not
+       traced. The case is a known failure run by ``test-rx-top-known``.
+   * - Timing loop with unequal clock and carrier offsets
+     - One declared-lost window of the SFD rule's rate runs was the timing
+       loop running away (its detector saturated and the offset reached 4
+       samples) in a channel whose clock and carrier offsets differ.
    * - Noise multiple from a short measurement
      - The reset ``NOISE`` of 3.0 was chosen before release 1.2 from 53
        windows of ``test-rx-sync``'s noise mode at an Eb/N0 that was not
@@ -209,17 +216,21 @@ Beacon receiver
        symbol raked with new weights, from that one symbol, so it is noisy at
        low SNR.
    * - Timing margin of the receiver
-     - Synthesis meets 399.36 MHz with +93.1 ps (``make synth-rx``) and the
-       layout with +229.0 ps (``make pnr-rx``), but the channel estimate's
-       carrier-offset multiplier has come within 1 ps after synthesis with
-       unrelated edits elsewhere, and synthesis's estimate of the layout
-       left only 8 ps on the path from the window unit's first-path index to
-       the SFD unit's position register.
-   * - Size of the window unit
-     - ``al_rx_sfd_window`` holds about 570 lines of logic (670 with its
-       ports and assertions), near the house limit of about 600.
-       ``test-rx-sync`` reads three of its registers by hierarchical path,
-       which ties its structure to the bench.
+     - Synthesis meets 399.36 MHz with +57.7 ps (``make synth-rx``), above the
+       30 ps kept for every receiver path. The carrier-offset multiplier of
+       the channel estimate and the path from the first-path index to the
+       SFD unit's position register are now pipelined.
+   * - Size of the synchronisation units
+     - ``al_rx_sfd_window`` holds about 790 lines with its ports and
+       declarations, ``al_rx_chest`` about 870 and ``al_rx_sfd`` about 690,
+       of which about 570, 565 and 400 are logic, near or past the house
+       limit of about 600. ``test-rx-sync`` reads registers of the window
+       unit by hierarchical path, which ties its structure to the bench.
+   * - Channel estimate's refinement and CIR length
+     - The refinement over 8 symbols can move a good first estimate by up to
+       0.02 turns per symbol in a single window, although it lowers the 99th
+       percentile and the largest error. The first CIR takes at most 16
+       stored symbols, so a ``W_CIR.SYMBOLS`` above 16 acts as 16.
    * - Window unit lines not reached
      - ``test-rx-sync`` decides first paths on rake tap 0, and only
        ``test-rx-sync-edges`` also on rake tap 31. Tap 31
@@ -227,29 +238,34 @@ Beacon receiver
        starts no earlier than 27 taps before the strongest path. Two arms
        of ``al_rx_sfd_window`` stay unreached because no input can reach
        them. The flat-curve arm of the final fraction needs a zero
-       curvature, but a qualifying tap exceeds its left neighbour and the
-       strongest tap is the earliest of its value, so the curvature is zero
-       only for an all-zero sum, which a window that finds the SFD does
-       not hold. The negative saturation of a reloaded weight needs a part
+       curvature, which only an end tap whose two neighbours equal it can
+       give (coverage exclusion list). The negative saturation of a reloaded weight needs a part
        below -2048 after the shift, which the shift taken from the largest
        part's magnitude never leaves. Both are excluded from the coverage
        figures with this reason.
    * - First path at the rake window's edges
-     - The final fraction takes the neighbour outside the window as zero,
-       which moves a first path on rake tap 31 early and one on tap 0 late.
-       Over eight arrival draws of ``test-rx-sync-edges``, a first path on
-       tap 31 gave RMARKERs 12 to 27 units early and PHR starts 0.37 to 0.86
-       sample early, and one on tap 0 (27 samples before a stronger path)
-       gave PHR starts up to 0.60 sample late. These miss the bench's limit
-       of a quarter sample in 8 and 4 of the draws. ``test-rx-sync-edges``
-       runs these cases in ``make ci`` and is listed as a known failure.
-       ``test-rx-sync`` runs the first draw of the other three edge cases,
-       which pass. With a stronger path that
-       clears between lock and estimate, a first path on rake taps 0 to 2
-       started 0.10 to 0.30 sample late, beyond a quarter sample in 5 draws,
-       and its peak field fell 20% short in one, for reasons not yet found.
-       Where such a path lands on bank tap 127, the last tap of a window
-       clamped at 96, the preamble was reported lost in 2 of 8 draws.
+     - The window sum keeps one tap beyond each end, and the final first
+       path is placed between its true neighbours, but the local-peak test
+       still takes the taps beyond the ends as zero and the timing detector
+       sees no result outside the window. ``test-rx-sync-edges`` passes 62
+       of its 73 checks and is listed as a known failure. A path on rake tap
+       31 is now timed within 7 units, but its peak field fails in 5 of 8
+       draws because the timing loop lets the path drift to about tap 31.7.
+       A path on bank tap 127 of a window at 96 is still reported lost in 2
+       of 8 draws. A first path on rake taps 0 to 2 behind a stronger path
+       that clears between lock and estimate starts about 0.27 sample late
+       in 4 draws. A timing detector that also read the edge results fixed
+       the first two and broke the third, so it was not kept. In
+       ``test-rx-top``, first_path_tap_31 passes, and first_path_tap_0 (a
+       peak 15 units before rake tap 0) takes the later path and is a known
+       failure run by ``test-rx-top-known``.
+   * - First-path case written for the old fraction
+     - sync_first_path_full_sum needs a first path that lies below the
+       first-path fraction at ``E`` = 16 and above it in the full sum. Its
+       path at 0.375 of the strongest clears the new reset fraction of
+       0x50 (0.31) already at ``E`` = 16, so the case's premise fails. It is
+       run by ``test-rx-top-known`` until it is drawn again for the new
+       fraction.
    * - Peak field in one sweep window
      - ``test-rx-sync-sweep``, outside CI, failed one of its 98 clean
        windows on release 1.2: a single path, the window opened 39.7 symbols
@@ -287,19 +303,34 @@ Beacon receiver
    * - Planted faults outside CI and the measure-flag proof
      - M84 survives its test, because it changes the code port only while
        the unit is idle. ``make equiv-M84`` runs outside ``make mutants``,
-       because it takes 27 minutes, and proved M84 equivalent in that
-       context on release 1.2. M83 (the measure
-       flag's reset value) is now proved
-       in seconds by ``make equiv-M83``, which shows with a property proof
-       that the unit is idle in the cycle after every reset or abort and
-       clears the measure sum before it is read. That the flag has no other
-       reader was read from the code, not proved, so a change to its readers
-       must repeat the argument.
+       because it took 27 minutes, and proved M84 equivalent on release 1.2.
+       It was not run again on the channel estimate of release 1.3. M83 (the
+       measure flag's reset value) is proved by ``make equiv-M83`` with a
+       property proof that the unit is idle in the cycle after every reset or
+       abort and clears the measure sum before it is read. That the flag has
+       no other reader was read from the code, not proved.
+   * - Planted faults of the synchronisation rework not resolved
+     - Of the 8 rows drawn from the rework's lines, M102 (the loop's gain
+       step one symbol later), M105 (the read-back slot of the stored
+       symbols, which gives the same slot at the reset ``E`` of 16) and M107
+       (the opening symbol's phase for the window sum) survive
+       ``test-rx-sync`` and are left out of CI, with no new test or proof.
+       M104 (a limit that gives the same value at its edge) is proved
+       equivalent by ``make equiv-M104``, outside CI because it took about 14
+       minutes.
    * - Mutant runner trusts one clean run of each test
      - ``make mutants`` runs each test once on the unchanged design and counts
        a later failure on a mutated copy as a kill. A test whose result varies
        between runs of the same build could pass its clean run and then fail
        on a mutated copy for a reason of its own, which would count as a kill.
+   * - Hold requirement on the inputs
+     - The receiver's constraints take every input as held for 180 ps after
+       the clock edge, as a register on a clock tree like the receiver's own
+       holds it (Synthesis and layout, Receiver). With the transmitter's
+       50 ps and 50 ps of hold uncertainty, the layout of release 1.3 missed
+       setup by 30.5 ps, because hold buffers behind the AHB-Lite write data
+       delayed it into the RX buffer macros. A system that launches the
+       inputs from an earlier clock leaf must meet this.
    * - Memories left in flops
      - The correlator bank's 128 accumulators and 128 holding registers
        (3,584 bits each) stay in flops, because up to 20 taps add into them
@@ -326,9 +357,9 @@ Beacon receiver
    * - Top-level synchronisation cases lean on nominal timing
      - The ``sync_`` cases of ``test-rx-top`` place reloads, limits and the
        SFD against a lock about 0.87 symbol after the verify integration and
-       27 symbols from lock to the first raked symbol, which the
-       specification does not give. Each case checks its own premise and
-       fails if the timing moves.
+       the specification's 28 symbols from lock to the estimate's hand-over
+       and one more to the first raked symbol. Each case checks its own
+       premise and fails if the timing moves.
    * - Timing tracking before the rake
      - Tracking of the path starts at the first rake symbol rather than at
        lock. The drift before it, at most about 1.1 samples, is absorbed by
@@ -345,11 +376,6 @@ Beacon receiver
        the channel model's noise floor with 20% margins at fixed seeds. An
        SFD decided in exactly the limit cycle is checked only by
        ``test-rx-host``, with the signal units left free.
-   * - System bench without wait states
-     - A bus master that ignores ``HREADY`` passes both ``test-sys`` cases,
-       because no access in them meets a wait state (a planted fault in a
-       copy of the bench). The shared bus model's own wait-state checks run
-       in the host and top-level benches.
    * - Proof time limit of the planted faults
      - An equivalence proof of a surviving planted fault stops at its own
        limit of 40 minutes and runs with two jobs on one slot. The longest
@@ -369,10 +395,12 @@ Beacon receiver
        it was left as it is.
    * - Repeated code left
      - The receiver's reset-value table stands in both its host bench and
-       the top-level host cases, the transmitter's field masks are written
-       in the register bench's table and in the host model, the gearbox
+       the top-level host cases, the gearbox
        watch and the receiver host check each have the same 16-bit LFSR, and
        the saturating scale functions of ``al_rx_sfd_window`` and
-       ``al_rx_chest_taps`` are alike (one rounds). The three ``fakeram7``
+       ``al_rx_chest_taps`` are alike (one rounds). The preamble-path
+       bench's measurement modes (estimate, budget, rates, cuts, two paths)
+       repeat their window set-up and result loops, and the response cases
+       of ``test-top`` repeat the set-up of a cancelled response. The three ``fakeram7``
        models are thin named shims around one body, which keep the
        platform's pin names.

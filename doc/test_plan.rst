@@ -1837,9 +1837,8 @@ not repeated on release 1.2, except where a row gives a release 1.2 figure.
    * - SFD_TIMEOUT of the 1,150-symbol preamble
      - 5 cycles after the ADC word of window sample ``1016 x 1040``
    * - run time of ``test-rx-top``
-     - 16.6 minutes for 109 cases in the last release 1.2 CI run, slot
-       waits included (overview, Building and testing); no case took more
-       than 31 s (psdu_1023_plus_40, 1.05 million cycles)
+     - 11.2 minutes for 129 cases in the last release 1.3 CI run, slot
+       waits included (overview, Building and testing)
 
 On release 1.1 or earlier, on the synchronisation path that release 1.2
 replaced, a first-path fraction of 1/16, which lies below the sidelobe of

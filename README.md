@@ -1,9 +1,11 @@
 # Alloa-UWB transmit baseband and beacon receiver
 
-Release 1.2 of the transmitter and the beacon receiver (`VERSION` reads
-0x00010002 in both). It brings the receiver's reworked synchronisation path
-and its search and acquisition memories in RAM macros, and the host blocks
-that both share.
+Release 1.3 of the transmitter and the beacon receiver (`VERSION` reads
+0x00010003 in both). It brings the poll response for two-way ranging (the
+receiver's poll filter and event port, the transmitter's response mode) and
+the receiver's second synchronisation revision. It also mends a fault of
+release 1.2, in which a PSDU of 1,023 bytes without the automatic header read
+no TX buffer word and the chip path ran dry.
 
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
@@ -18,6 +20,7 @@ ASAP7.
              |            completion records, slot-timer and test-mode registers        |
              |     | desc                      | TX buffer                              |
              |     v                           v                                        |
+ i_poll_* -->| trigger latch (poll outcome, T_p, estimate) --> frame control, builder   |
              | frame control --arm--> scheduler (40-bit time, late rule, lane, phase)   |
              |  | (repeat context)         ^  | go                                      |
              |  |          slot timer -----+  v                                         |
@@ -58,6 +61,11 @@ ASAP7.
   they can meet.
 - Test modes: CW on all five lanes, a PN pulse stream through the shaper, and
   repeated frames at a fixed interval, each with its own record and timestamp.
+- Poll response: a response descriptor waits for the beacon receiver's
+  window outcome, and on a matching poll its RMARKER leaves the antenna exactly
+  a programmed reply delay after the poll's arrival, with the poll's
+  timestamp, its own and the carrier estimate written into its PSDU before
+  the FCS. A poll that does not match cancels it with a NO_POLL record.
 
 ## Documents
 
@@ -101,39 +109,33 @@ lies several times above its longest time under a full load, so that only a
 hang reaches it. A case stopped by its limit fails the run, even where its
 target is a known failure.
 
-The table gives the last `.ci/run` of release 1.2, on a clean clone with an
-empty HOME, on an otherwise idle 8-core machine. A target's time runs from its
-start to its end, slot waits included, so the shorter targets show the time
-they waited behind the long cases.
+The table gives the last `.ci/run` of release 1.3, on a clean clone with an
+empty HOME, on an 8-core machine with little else running. A target's time
+runs from its start to its end, slot waits included, so the shorter targets
+show the time they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 4.5 min |
-| `coverage` | 17.7 min |
-| `test-rx-top` (109 cases) | 16.6 min |
-| `mutants` (85 rows, and the 19 tests they name on the unchanged design) | 16.1 min |
-| `test-top` (69 cases) | 14.9 min |
-| `test-rx-demod-sweep` (200 frames) | 12.8 min |
-| `test-sys` (3 cases) | 8.4 min |
-| `test-rx-sync-edges` (a known failure) | 8.3 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 7.7 min |
-| longest proof task (`formal-gearbox-cover`) | 7.3 min |
-| `test-rx-top-known` (one case, a known failure) | 2.6 min |
-| `lint`, `elab`, `sqnr` | 4.3, 9.4 and 0.4 min |
-| `make ci` in all (`.ci/run`) | 22.2 min |
-
-The run took 54.2 minutes before six assertions were rewritten, five in the
-RTL and one in the system bench. Their forms had made the simulator run
-every bench that held them, the top-level and system benches among them, in
-a general engine 10 to 15 times slower than its usual one (Microarchitecture,
-Assertions). Every case, seed and count is the same as in that run.
+| packages, Python environment and bench builds before the run | about 3 min |
+| `coverage` | 11.6 min |
+| `test-rx-top` (129 cases) | 11.2 min |
+| `test-top` (83 cases) | 10.7 min |
+| `mutants` (98 rows, and the 19 tests they name on the unchanged design) | 8.7 min |
+| `test-rx-top-known` (three cases, known failures) | 8.7 min |
+| longest proof task (`formal-late-small`) | 7.8 min |
+| `test-sys` (12 cases) | 7.1 min |
+| `test-rx-demod-sweep` (200 frames) | 4.5 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 3.9 min |
+| `test-rx-sync-edges` (a known failure) | 2.7 min |
+| `lint`, `elab`, `sqnr` | 3.1, 6.3 and 0.1 min |
+| `make ci` in all (`.ci/run`) | 14.6 min |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
 corner, and `make pnr-tx` and `make pnr-rx` run synthesis, the gate-level
 checks, layout and equivalence of each (`make pnr` runs both). Both blocks are
 laid out whole. The receiver's link figures run
-under `make test-rx-link` and `make test-rx-curves`, which take hours at
+under `make test-rx-link` and `make test-rx-curves`, which take over an hour of CPU time at
 their full counts. The
 commands of the simulator, synthesis, the router and the equivalence checker
 are in `tools/`. The Python checks need NumPy, SciPy, galois, reedsolo and
@@ -147,20 +149,24 @@ the host opens, finds an anchor's beacon in the ADC samples (998.4 MS/s,
 five complex 6-bit samples every second clock), decodes its PHR and PSDU
 into one of two RX buffers, and reports the RMARKER's arrival on the
 transmitter's system-time grid, which it takes from the transmitter's
-`o_time`. It meets its clean-channel, two-path and noise-only targets, but
-it misses the AWGN target: at Eb/N0 8 dB 30 of 1,000 beacons were lost
-(3.0% against at most 1%), all in the 512-chip, 124.8 MHz mode, and 5 of 40
-beacons with 1,024-symbol preambles were lost in the same mode. Known
-issues lists what else is open, of which these matter most:
+`o_time`. Its event port hands each window's outcome to the transmitter for
+the poll response. It meets its clean-channel, AWGN, two-path and noise-only
+targets: at Eb/N0 8 dB 3 of 1,000 beacons were lost (0.3% against at most
+1%), and every timestamp of the two-path set lay within two samples of the
+first path. It misses the 1,024-symbol preamble target (5 of 200 lost in the
+hardest mode, 2.5% against at most 1%) and the SFD rule's rates per
+polarity-byte distance. Known issues lists what else is open, of which these
+matter most:
 
-- The lost-preamble check misses a fade after the weight reloads unless the
-  beacon is strong (`edge_lost_after_reloads_12db`, run by
-  `test-rx-top-known`, is a known failure in CI).
-- `test-rx-sync-edges` is a known failure in CI. With the first path on the
-  rake window's edge taps (0 or 31), the PHR starts up to 0.86 sample off,
-  against the bench's limit of a quarter sample.
-- In the two-path channel only 498 of 998 timestamps were within two samples
-  of the first path. The others were taken on the later path.
+- `test-rx-sync-edges` is a known failure in CI. The window sum now keeps
+  the taps beyond the rake window's ends, but a path on the last tap fails
+  its peak-field check in 5 of 8 draws and a path on bank tap 127 is still
+  lost in 2.
+- `test-rx-top-known` runs three known failures: a first path on rake tap 0
+  whose peak leans outside the window, a carrier step of -0.03 turns a
+  symbol after the estimate, and a first-path case written for the old
+  reset fraction.
+- The phase loop opens on one rake symbol, not the plan's two to four.
 
 ```
               +------------------------------- al_uwb_rx ---------------------------------+
@@ -172,16 +178,20 @@ issues lists what else is open, of which these matter most:
               |       \-> correlator bank (128 taps) --> channel estimate (CFO, CIR, first  |
               |            path) --> SFD (rake, phase loop, RMARKER time)                   |
               |                  \--> demodulator (bursts, rake, soft bits, tracking)       |
-              |                         --> Viterbi --> RS decoder --> deframer --> buffer |
+              |                         --> Viterbi --> RS decoder --> deframer --> buffer |--> o_poll_*
               +----------------------------------------------------------------------------+
 ```
 
 - Acquisition over all 508 chip-rate hypotheses of every preamble symbol,
   for all 18 codes, with energy integration and verification.
-- Carrier-offset estimate, coherent CIR that places a 32-tap rake window,
-  a window sum kept over every preamble symbol until the SFD with rake
-  weights reloaded from it, SFD search, and a first path decided on the whole
-  sum by a fraction of the strongest path and a multiple of the noise floor.
+- Carrier-offset estimate over 24 symbol pairs on the taps that carry the
+  path, a first CIR read back from the same symbols kept in RAM macros, which
+  places a 32-tap rake window, a second-order phase loop started from the
+  estimate, a window sum kept over every preamble symbol until the SFD with
+  rake weights reloaded from it and one tap beyond each end, an SFD rule
+  judged on soft values, a lost-preamble check against the response predicted
+  at each reload, and a first path decided on the whole sum by a fraction of
+  the strongest path and a multiple of the noise floor.
 - A timestamp that subtracts the specified pulse delay and the RX antenna
   delay, corrected by the timing loop's mean offset over the sum.
 - Search chip and result memories and the acquisition energy memory in RAM
@@ -191,26 +201,33 @@ issues lists what else is open, of which these matter most:
   CRC-16/KERMIT.
 - Every status of the specification: OK, TIMEOUT, SFD_TIMEOUT, PHR_ERROR,
   CRC_ERROR, BLOCKED, ABORTED, and record overflow.
+- A poll filter latched with each window (a masked 32-bit compare at a PSDU
+  offset, captured as the bytes are decoded), a POLL bit in the record, and
+  an event port that gives the transmitter each window's outcome, timestamp
+  and carrier estimate in the cycle its record is written.
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits | 109 of 109 pass, and `edge_lost_after_reloads_12db` fails as a known failure (`test-rx-top-known`); each clean-channel timestamp checked within 32 units, 1,024-symbol preambles at +/-40 ppm, SFD limits, reloads in the SFD | within 32 units | `test-rx-top` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits, lock at preamble symbol 87, cuts around a reload, the poll filter and the event port | 129 of 129 pass, and 3 known failures run by `test-rx-top-known` (first_path_tap_0, loop_step_0p03, sync_first_path_full_sum); each clean-channel timestamp checked within 32 units | within 32 units | `test-rx-top` |
 | Record after the ADC word of the frame's last chip | checked on every window that runs to the decoders | 2,000 cycles | `test-rx-top` |
-| Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus | every sample exact, 3 of 3 cases (one with both blocks reset in the slot frame) | exact | `test-sys` |
-| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU | 1,000 beacons: 30 frame errors (3.0%, missed), all in the 512-chip, 124.8 MHz mode (30 of 250); 970 of 970 received timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
-| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 100 beacons at each limit, 100 and 98 locked (34.9 and 36.1 symbols mean, 62.4 and 86.9 at most); 22 and 27 lost, 6 and 5 of them before the SFD | | `test-rx-link` (outside CI) |
-| 1,024-symbol preambles at Eb/N0 8 dB at exactly +40 and -40 ppm, every rate and burst mode | 40 beacons, 5 per mode and limit: 5 frame errors (12.5%, missed), all in the 512-chip, 124.8 MHz mode (2 of 5 at +40 and 3 of 5 at -40 ppm), 4 of them PHR_ERROR from a false SFD in the preamble and 1 SFD_TIMEOUT; 35 of 35 received timestamps within two samples; 51 min on four processes, 11,894 s of shard time. PHR symbol errors cannot be told apart from payload corrections at the ports, so PHR_ERROR records are counted instead | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link LINK_BEACONS=0 LINK_EDGE=0 LINK_TWO_PATH=0 LINK_NOISE=0 LINK_LONG=40` (outside CI) |
-| Two-path channel at Eb/N0 10 dB, first path at half the later one | 1,000 beacons: 2 frame errors (0.2%), 498 of 998 timestamps within two samples of the first path | at most 1% frame errors | `test-rx-link` (outside CI) |
+| Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus; poll and response | every sample exact, 12 of 12 (three slot cases, one with both blocks reset in the slot frame, and nine poll cases) cases | exact | `test-sys` |
+| Carrier estimate in the hardest mode at Eb/N0 8 dB, 1,000 windows | 99% within 0.0263 turns per symbol, 0.0369 at most | 0.03 in 99% of locked windows | `test-rx-sync-estimate` (outside CI) |
+| Lock to the estimate's hand-over, every payload mode | 28.0 symbols | about 30 | `test-rx-sync-budget` (outside CI) |
+| AWGN at Eb/N0 8 dB, offsets across +/-40 ppm, 20-byte PSDU, random polarity bytes | 1,000 beacons: 3 frame errors (0.3%), all in the 512-chip, 124.8 MHz mode (3 of 250, before the SFD), none in the other modes; 997 of 997 timestamps within two samples | at most 1% frame errors, 99% of timestamps within two samples | `test-rx-link` (outside CI) |
+| The same set per polarity-byte distance | distance 1: 0 of 144 lost; 2: 1 of 374; 3: 0 of 381; 4: 2 of 101 | each figure given with its count | `test-rx-link` (outside CI) |
+| 512-chip, 124.8 MHz mode at Eb/N0 8 dB at +40 and -40 ppm | 100 beacons at each limit, 100 and 98 locked (35.5 and 36.4 symbols mean, 62.4 and 86.9 at most); 8 and 9 lost, 4 and 6 of them before the SFD | | `test-rx-link` (outside CI) |
+| 1,024-symbol preambles in the 512-chip, 124.8 MHz mode at Eb/N0 8 dB, offsets across +/-40 ppm, polarity bytes of distance 3 or more | 200 beacons: 5 frame errors (2.5%, missed); SFD early 1 (0.5%), declared lost 4 (2.0%), missed or misplaced 0; 195 of 195 timestamps within two samples | at most 1% frame errors (0.3% missed or misplaced, 0.3% early, 0.2% declared lost) | `test-rx-link` (outside CI) |
+| Two-path channel at Eb/N0 10 dB, first path at half the later one | 1,000 beacons: 0 frame errors, 1,000 of 1,000 timestamps within two samples of the first path | at most 1% frame errors, 99% of timestamps within two samples of the first path | `test-rx-link` (outside CI) |
 | Noise only, windows of 100 us at the 8 dB noise level | 1,000 windows, 1,000 TIMEOUT, no other record | no record but TIMEOUT | `test-rx-link` (outside CI) |
-| Record after the ADC word of the frame's last chip, link run | 2,119 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
-| Run time of the link figures at the plan's full counts | 369 million cycles, 58,938 s of shard time, 2 h 14 min on 7 to 12 processes of a shared 8-core machine | | `test-rx-link` (outside CI) |
-| Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 55%, 20%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 1,085 s on four processes (Test plan, Measured figures of the receiver benches) | | `test-rx-curves CURVE_BEACONS=20` (outside CI) |
-| Line and branch coverage of the receiver's RTL (Verilator, 78 points excluded with reasons) | 99.8% lines (4,315 of 4,322), 99.4% branches (1,568 of 1,578) | 90% each | `coverage` |
-| Proofs | buffer ownership, at most one record per window, record order, unbounded (abc pdr) at the shipped sizes | | `formal` |
-| Cells, area (slow corner) | 219,473 cells, 35,075 um^2 (328,011 cells and 49,070 um^2 with the search and acquisition memories in flops at release 1.1) | | `synth-rx` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +93.1 ps | >= 0 | `synth-rx` |
-| Routed nets, router DRC, block laid out whole | 255,151 of 255,151, 0 | all, 0 | `pnr-rx` |
-| Setup and hold slack after layout, WC and BC | +229.0 / +598.1 ps setup, +43.5 / +11.1 ps hold | >= 0 | `pnr-rx` |
+| Record after the ADC word of the frame's last chip, link run | 2,375 windows to the decoders, 204 cycles at most | 2,000 cycles | `test-rx-link` (outside CI) |
+| Run time of the link figures at the plan's full counts | 470 million cycles, 5,707 s of shard time, 24 min on 4 processes beside other runs | | `test-rx-link` (outside CI) |
+| Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 70%, 10%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 103 s of shard time, 33 s on four processes | | `test-rx-curves CURVE_BEACONS=20` (outside CI) |
+| Line and branch coverage of the receiver's RTL (Verilator, 84 points excluded with reasons) | 99.8% lines (4,757 of 4,767), 99.0% branches (1,759 of 1,776) | 90% each | `coverage` |
+| Proofs | buffer ownership, at most one record per window, record order, POLL only with OK and the event port, unbounded (abc pdr) at the shipped sizes | | `formal` |
+| Cells, area (slow corner) | 255,782 cells, 43,223 um^2 (219,473 cells and 35,075 um^2 at release 1.2) | | `synth-rx` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +57.7 ps | >= 0 | `synth-rx` |
+| Routed nets, router DRC, block laid out whole | 299,110 of 299,110, 0 | all, 0 | `pnr-rx` |
+| Setup and hold slack after layout, WC and BC | +37.3 / +421.0 ps setup, +54.6 / +15.1 ps hold | >= 0 | `pnr-rx` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr-rx` |
 | Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr-rx` |
 
@@ -221,13 +238,16 @@ issues lists what else is open, of which these matter most:
 | RMARKER and timestamp exact over random schedules, every mode, STS and slot frames included | 2,000 of 2,000 exact | 2,000 schedules, every one exact | `test-top-random` |
 | Slot starts over 10^6 slots of 100 us at +200, -200 and 0 ppm, jitter at full width, across 40-bit wraps | bit exact, about 0.5 s each | bit exact at +/-200 ppm | `test-slot` |
 | Frame 2 us after the previous frame's last pulse (an STS after its payload), mode, shape, gain and key change queued, 5 us lo_en lead | on time, every sample exact | on time | `test-top` (sts_back_to_back) |
+| Response RMARKER on the lane bus at `T_p + D - T_antd`, recorded and inserted `T_r = T_p + D`, over random triggers across the 40-bit wrap, every response mode, preamble lengths, antenna delays and reply delays from the least on-time value up | 240 triggers on time, every sample exact, 15 late and 32 cancels as the model gives | at least 200 triggers, every one exact | `test-top` (response_random_1 to response_random_4) |
+| Response on time with no unit to spare, LATE one unit below | pass | pass | `test-top` (response_boundary) |
+| Time of flight from the inserted timestamps and estimate, clean channel across +/-40 ppm, nonzero tag path delays | within 2.66 units of the channel's delay; at Eb/N0 8 dB every received poll answered exact, within 5.3 units | within 32 units | `test-sys` |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the transmitter's RTL (Verilator, 146 points excluded with reasons) | 100% lines (2,290), 100% branches (939) | 90% each | `coverage` |
-| Planted faults (86 deliberate test bugs, 50 in the transmitter and 36 in the receiver's units and the RAM wrapper) | 85 in CI: 76 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; M84 outside CI: proved equivalent by eqy on release 1.2 in 27 minutes | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 168 points excluded with reasons) | 100% lines (2,390), 100% branches (983) | 90% each | `coverage` |
+| Planted faults (105 deliberate test bugs, 58 in the transmitter and 47 in the receiver's units and the RAM wrapper) | 98 in CI: 89 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; outside CI M84 (release 1.2) and M104 proved equivalent by eqy; M91, M95, M102, M105 and M107 survive, not in CI (Known issues) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84`, `equiv-M104` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
-| Cells, area (slow corner) | 41,686 cells, 6,514 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +120.0 ps | >= 0 | `synth` |
-| Routed nets, router DRC, block laid out whole | 61,691 of 61,691, 0 | all, 0 | `pnr-tx` |
-| Setup and hold slack after layout, WC and BC | +74.1 / +546.1 ps setup, +31.9 / +15.5 ps hold | >= 0 | `pnr-tx` |
+| Cells, area (slow corner) | 42,425 cells, 6,723 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +113.5 ps | >= 0 | `synth` |
+| Routed nets, router DRC, block laid out whole | 63,770 of 63,770, 0 | all, 0 | `pnr-tx` |
+| Setup and hold slack after layout, WC and BC | +127.8 / +544.6 ps setup, +46.6 / +16.3 ps hold | >= 0 | `pnr-tx` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr-tx` |
 | Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr-tx` |
