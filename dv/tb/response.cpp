@@ -74,6 +74,16 @@ int push_response(Bench& b, al::Desc d, const Outcome& o, Expect expect, uint64_
   return id;
 }
 
+// Push a response that a cancel ends 150 cycles later, and give the cycle of its NO_POLL record (0 if refused)
+uint64_t push_cancelled(Bench& b, const al::Desc& d) {
+  Outcome o;
+  o.after = 150;
+  o.match = false;
+  int id = push_response(b, d, o, Expect::kNoPoll);
+  if (id < 0) return 0;
+  return decision_after(b.frame(id).push_cycle + static_cast<uint64_t>(o.after)) + 1;
+}
+
 // Reads of one register with data phases in two consecutive cycles
 std::pair<uint32_t, uint32_t> read_twice(Bench& b, uint64_t data_cycle, uint32_t address, const char* what) {
   if (b.cycle() + 1 > data_cycle) {
@@ -247,14 +257,9 @@ void test_cancel(Bench& b) {
     b.expect_write(reg::kIrqStatus, reg::kIrqAll, false, "IRQ_STATUS clear");
     al::Desc d = response_desc();
     d.buffer = 1;
-    Outcome o;
-    o.after = 150;
-    o.match = false;
     int seq_before = static_cast<int>(b.expect_read(reg::kSeqNext, false, "SEQ_NEXT"));
-    int id = push_response(b, d, o, Expect::kNoPoll);
-    if (id < 0) return;
-    uint64_t outcome = b.frame(id).push_cycle + static_cast<uint64_t>(o.after);
-    uint64_t record = decision_after(outcome) + 1;
+    uint64_t record = push_cancelled(b, d);
+    if (record == 0) return;
     if (behind) {
       al::Desc n = base_desc();
       n.buffer = 0;
@@ -282,13 +287,8 @@ void test_cancel(Bench& b) {
   // A late frame after a cancelled response keeps its LATE record, though the latch still holds the cancel
   std::printf("  late frame after a cancelled response\n");
   {
-    al::Desc d = response_desc();
-    Outcome o;
-    o.after = 150;
-    o.match = false;
-    int id = push_response(b, d, o, Expect::kNoPoll);
-    if (id < 0) return;
-    uint64_t record = decision_after(b.frame(id).push_cycle + static_cast<uint64_t>(o.after)) + 1;
+    uint64_t record = push_cancelled(b, response_desc());
+    if (record == 0) return;
     if (b.cycle() < record + 2) b.idle(record + 2 - b.cycle());
     al::Desc late = base_desc();
     late.buffer = 0;
@@ -301,13 +301,8 @@ void test_cancel(Bench& b) {
 
   // A second response pushed in the cycle the first one's record is written is refused, the next push is taken
   std::printf("  response pushed in the cycle of its predecessor's NO_POLL record\n");
-  al::Desc d = response_desc();
-  Outcome o;
-  o.after = 150;
-  o.match = false;
-  int id = push_response(b, d, o, Expect::kNoPoll);
-  if (id < 0) return;
-  uint64_t record = decision_after(b.frame(id).push_cycle + static_cast<uint64_t>(o.after)) + 1;
+  uint64_t record = push_cancelled(b, response_desc());
+  if (record == 0) return;
   al::Desc second = response_desc();
   second.buffer = 1;
   second.sched_time = 700000;
