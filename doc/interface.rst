@@ -437,7 +437,7 @@ makes.
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010003
+     - 0x00010004
      - 15:0 minor, 31:16 major
    * - 0x008
      - ``CTRL``

@@ -35,7 +35,7 @@
 
 /* Identification, version 0.1 */
 #define AL_RX_ID_VALUE               0x414C5552u
-#define AL_RX_VERSION_VALUE          0x00010003u
+#define AL_RX_VERSION_VALUE          0x00010004u
 #define AL_RX_VERSION_MINOR_MASK     0x0000FFFFu
 #define AL_RX_VERSION_MINOR_SHIFT    0
 #define AL_RX_VERSION_MAJOR_MASK     0xFFFF0000u

@@ -58,7 +58,7 @@
 
 /* Identification */
 #define AL_ID_VALUE                  0x414C5558u
-#define AL_VERSION_VALUE             0x00010003u
+#define AL_VERSION_VALUE             0x00010004u
 #define AL_VERSION_MINOR_MASK        0x0000FFFFu
 #define AL_VERSION_MINOR_SHIFT       0
 #define AL_VERSION_MAJOR_MASK        0xFFFF0000u

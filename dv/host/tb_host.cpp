@@ -20,7 +20,7 @@
 namespace {
 
 // Check the firmware header's identification and slot limits
-static_assert(AL_ID_VALUE == 0x414C5558u && AL_VERSION_VALUE == 0x00010003u, "header");
+static_assert(AL_ID_VALUE == 0x414C5558u && AL_VERSION_VALUE == 0x00010004u, "header");
 static_assert(AL_SLOT_PERIOD_MIN == host::kPeriodMin && AL_SLOT_ENABLE_LEAD_UNITS == host::kEnableLead, "header");
 
 using host::In;
@@ -696,7 +696,7 @@ void test_reset_values(Bench& b) {
   struct {
     uint32_t off, value;
   } expect[] = {
-      {txreg::kId, 0x414C5558},    {txreg::kVersion, 0x00010003}, {txreg::kCtrl, 0},       {txreg::kStatus, 0},
+      {txreg::kId, 0x414C5558},    {txreg::kVersion, 0x00010004}, {txreg::kCtrl, 0},       {txreg::kStatus, 0},
       {txreg::kIrqStatus, 0},      {txreg::kIrqEnable, 0},        {txreg::kError, 0},      {txreg::kSystimeHi, 0},
       {txreg::kTimeLoadLo, 0},     {txreg::kTimeLoadHi, 0},       {txreg::kSeqNext, 0},    {txreg::kQueueStatus, 0},
       {txreg::kRecStatus, 0},      {txreg::kRecTsLo, 0},          {txreg::kRecTsHi, 0},    {txreg::kSlotCtrl, 0},
@@ -775,7 +775,7 @@ void test_register_rw(Bench& b) {
   auto half = b.access(txreg::kVersion + 2, false, 0, 1);
   b.drain();
   b.expect_read(byte, 0x414C5558, "byte read of ID");
-  b.expect_read(half, 0x00010003, "halfword read of VERSION");
+  b.expect_read(half, 0x00010004, "halfword read of VERSION");
 
   // SYSTIME_HI holds bits 39:32 from the last SYSTIME_LO read
   b.wr(txreg::kTimeLoadLo, 0xFFFFFF00u);

@@ -17,7 +17,7 @@
 using namespace rx;
 
 // Check the firmware header's identification, latencies and status codes
-static_assert(AL_RX_ID_VALUE == 0x414C5552u && AL_RX_VERSION_VALUE == 0x00010003u, "header");
+static_assert(AL_RX_ID_VALUE == 0x414C5552u && AL_RX_VERSION_VALUE == 0x00010004u, "header");
 static_assert(AL_RX_START_LATENCY == kStartLatency && AL_RX_END_LATENCY == kEndLatency, "header");
 static_assert(AL_RX_OK == kOk && AL_RX_TIMEOUT == kTimeout && AL_RX_SFD_TIMEOUT == kSfdTimeout, "header");
 static_assert(AL_RX_PHR_ERROR == kPhrError && AL_RX_CRC_ERROR == kCrcError && AL_RX_BLOCKED == kBlocked, "header");

@@ -564,7 +564,7 @@ std::vector<Alternative> Model::alternatives(const State& s, uint32_t address, u
     case reg::kId:
       return exact(0x414C5558);
     case reg::kVersion:
-      return exact(0x00010003);
+      return exact(0x00010004);
     case reg::kCtrl:
     case reg::kTimeLoad:
     case reg::kDescPush:

@@ -99,7 +99,7 @@ module al_rx_regfile
   localparam logic [REG_ADDR_W-1:0] ADDR_REC_COUNT = 11'h198;
 
   localparam logic [31:0] ID_VALUE = 32'h414C_5552;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0003;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0004;
 
   // Interrupt and error bits
   localparam int IRQ_W = 2;
