@@ -161,9 +161,10 @@ then any value to ``TIME_LOAD``. The load is taken only while the transmitter
 is idle (``STATUS.BUSY`` is 0) and the slot timer is off. Otherwise the load
 is ignored and ``ERROR.TIME_LOAD_BUSY`` is set. The transmitter is busy while
 the descriptor queue is not empty, while a frame is armed, in flight or waiting
-for its record, and while a test mode is on or still winding down
-(``TEST_CTRL.ACTIVE``). An abort applied in cycle ``c_a`` also makes it busy
-in cycles ``c_a + 1`` to ``c_a + ABORT_HOLD - 1``. A taken load makes the system time read
+for its record (the enable lag after its record does not count), and while a
+test mode is on or still winding down (``TEST_CTRL.ACTIVE``). An abort
+applied in cycle ``c_a`` also makes it busy in cycles ``c_a + 1`` to
+``c_a + ABORT_HOLD - 1``. A taken load makes the system time read
 ``{TIME_LOAD_HI[7:0], TIME_LOAD_LO[31:4], 4'b0}`` in the cycle after the
 data phase of the ``TIME_LOAD`` write.
 
@@ -217,8 +218,9 @@ offers its starts, which is from ``SLOT_READY_LATENCY`` cycles after the
 enabling write. A response at the head of the queue is not armed before the
 trigger latch holds a window outcome, and the descriptors behind it wait with
 it. Repetitions in repeated-frame mode follow their own rule
-(section Test modes). In the arm cycle ``c_arm`` the descriptor leaves the queue and
-its sequence number is taken from ``SEQ_NEXT``, which then increments by one
+(section Test modes). Nothing is armed either while eight decided frames wait
+for their records. In the arm cycle ``c_arm`` the descriptor leaves the queue
+and its sequence number is taken from ``SEQ_NEXT``, which then increments by one
 modulo 256. With the transmitter idle, ``c_arm`` is exactly ``ARM_LATENCY``
 cycles after the data phase of the ``DESC_PUSH`` write. With the
 transmitter idle and a response at the head, ``c_arm`` is exactly
@@ -240,7 +242,8 @@ response is late when ``d >= 2^39`` (the start is in the past) or
 An immediate frame is never late, and a slot frame is late only when both of
 its candidates are. A late frame emits nothing, does not move
 the AFE enables, releases its buffer reference, and gets a LATE record in arm
-order. The next descriptor is then armed.
+order. The next descriptor is then armed in the cycle after the decision,
+unless one of the holds above keeps it.
 
 The need rule counts how long an enable has been high, so that an enable left
 high by the lag of an earlier or an aborted frame waives only the part of the
@@ -259,9 +262,9 @@ is the OR of the windows of all frames, so overlapping or touching windows
 merge. Leads and lags are 12-bit cycle counts, 0 to 4095.
 
 After an abort applied in cycle ``c_a``, the window of every aborted frame
-that has not reached its ``c31`` ends at cycle ``c_a + ABORT_TAIL + lag_e``.
-A window that has not opened by ``c_a`` never opens. A window already past
-its ``c31`` keeps its end.
+whose ``c31`` is not before ``c_a`` ends at cycle ``c_a + ABORT_TAIL + lag_e``.
+A window that has not opened by ``c_a`` never opens. A window whose ``c31`` is
+before ``c_a`` keeps its end.
 
 Frame format
 ------------
@@ -417,9 +420,9 @@ Registers
 All registers are 32 bits wide at word addresses. Reserved bits read 0 and
 ignore writes. A read of any size, of a register or of a TX buffer, returns
 the whole addressed word on all four byte lanes. Register writes must be 32
-bits wide. A write-only register reads 0, and a read that gets OKAY has no
-effect other than the copy that a ``SYSTIME_LO`` or ``SLOT_NEXT_LO`` read
-makes.
+bits wide. Writes to read-only registers are ignored with OKAY. A write-only
+register reads 0, and a read that gets OKAY has no effect other than the copy
+that a ``SYSTIME_LO`` or ``SLOT_NEXT_LO`` read makes.
 
 .. list-table::
    :header-rows: 1
@@ -773,16 +776,18 @@ of repeated-frame mode, which ends in one record per repetition.
      - Written
    * - ``SENT``
      - 0
-     - within ``RECORD_LATENCY`` cycles after the frame's last sample is on the lane bus
+     - readable within ``RECORD_LATENCY`` cycles after the frame's last sample is on the lane bus
    * - ``LATE``
      - 1
      - after its predecessor's record, or in the cycle after its decision when there is none
    * - ``ABORTED``
      - 2
-     - one per cycle from the cycle after the abort is applied
+     - one per cycle from the cycle after the abort is applied, in the order
+       of section Abort and flush
    * - ``FLUSHED``
      - 3
-     - one per cycle from the cycle after the flush is applied
+     - one per cycle from the cycle after the flush is applied, in the order
+       of section Abort and flush
    * - ``UNDERRUN``
      - 4
      - when the chip path ran dry (never expected)
@@ -799,8 +804,9 @@ record has timestamp 0 and the sequence number taken at arm. A
 ``FLUSHED`` record has sequence number 0 and timestamp 0. Records of armed
 frames are written in arm order. The buffer reference of a frame is released
 in the cycle its record is written (repetitions keep theirs, see section
-Test modes), and ``IRQ_STATUS.DONE`` (and ``LATE`` for a
-LATE record, but not for ``NO_POLL``) is set in that cycle. The record FIFO holds 8 records. A record
+Test modes). ``IRQ_STATUS.DONE`` (and ``LATE`` for a LATE record, but not for
+``NO_POLL``) is set with the record, so it reads 1 and, when enabled,
+``o_irq`` rises from the next cycle. The record FIFO holds 8 records. A record
 that finds it full is dropped. It sets ``ERROR.RECORD_OVF``, and so
 ``IRQ_STATUS.ERROR``, but neither ``DONE`` nor ``LATE``, and its buffer
 reference is still released.
@@ -826,10 +832,15 @@ descriptor still in the queue in that cycle is dropped with a FLUSHED record,
 in queue order, and its buffer reference released. A descriptor armed in that
 cycle is not in the queue and is not flushed. A flushed response ends its
 response state in ``c_a``: ``STATUS.RESPONSE`` reads 0 from ``c_a + 1``, and
-a latched outcome is dropped with it. FLUSHED records are written when
-the flush is applied and can therefore precede the record of a frame that is
-still on the air. With both bits set, the abort is applied and then the flush,
-and the ABORTED records come before the FLUSHED ones.
+a latched outcome is dropped with it. ``QUEUE_STATUS`` and the queue count of
+``STATUS`` read 0 from ``c_a + 1``, or 1 when a push with data phase ``c_a`` is
+taken. FLUSHED records are written from the cycle after the flush is applied
+and can therefore precede the record of a frame that is still on the air.
+Pending FLUSHED records are written ahead of every other record, which waits
+behind them, so a SENT record can then become readable later than
+``RECORD_LATENCY``. With both bits set in one
+write, the abort is applied and then the flush, and the ABORTED records and
+any LATE or SENT records still pending go first.
 
 Where requests meet
 -------------------
@@ -857,8 +868,10 @@ Where requests meet
        on an idle transmitter (the arm cycle), or falls between that arm and
        its decision
      - the push is seen first, so the load is ignored with ``TIME_LOAD_BUSY``
-   * - abort in the same cycle as an arm, or between an arm and its decision
-     - the armed frame is aborted
+   * - abort in the same cycle as an arm, between an arm and its decision, or
+       in its decision cycle
+     - the armed frame is aborted; aborted in its decision cycle, it counts as
+       aborted before its decision (which sets its timestamp)
    * - flush in the same cycle as an arm
      - the armed descriptor is not flushed
    * - ``SEQ_NEXT`` write in an arm cycle
@@ -868,8 +881,10 @@ Where requests meet
    * - event that sets an ``ERROR`` bit that is already set
      - ``IRQ_STATUS.ERROR`` is set again
    * - ``DESC_PUSH`` whose data phase is the cycle ``c_a`` in which an abort
-       is applied, on an otherwise idle transmitter
-     - taken and queued, and armed in ``c_a + ABORT_HOLD``
+       or a flush is applied
+     - taken and queued (checked against the queue count before the flush),
+       not flushed, and after an abort on an otherwise idle transmitter armed
+       in ``c_a + ABORT_HOLD``
    * - ``TIME_LOAD`` or a write that enters a test mode, with its data phase
        in ``c_a``, on an otherwise idle transmitter
      - taken, because the abort holds the transmitter busy only from
@@ -1046,7 +1061,8 @@ from ``SEQ_NEXT``, but it emits nothing and does not move the AFE enables. It
 releases its buffer reference and gets a ``NO_POLL`` record with timestamp 0,
 written as a LATE record would be: after its predecessor's record, or in the
 cycle after its decision when there is none. The record sets
-``IRQ_STATUS.DONE`` but not ``LATE``.
+``IRQ_STATUS.DONE`` but not ``LATE``. The next descriptor is armed in the
+cycle after the decision, as after a late frame.
 
 Response block
 ~~~~~~~~~~~~~~
@@ -1163,7 +1179,8 @@ Let ``c_w`` be the data-phase cycle of the entering write and ``c_l`` that of
 the leaving write. In lane-bus cycles ``c_w + CW_LATENCY`` to
 ``c_l + CW_LATENCY - 1``, every lane carries ``TEST_CW`` and tx_en, pa_en and
 lo_en are high. From ``c_l + CW_LATENCY`` the lanes carry 0 and the enables
-are low, and ``ACTIVE`` falls in that cycle.
+are low, unless a frame's window (section AFE enables) still runs, and
+``ACTIVE`` falls in that cycle.
 
 PN
 ~~
@@ -1181,10 +1198,12 @@ with ``TEST_PN.SEED`` at entry: chip ``i`` is +1 when output ``i`` is 0 and
 After the leaving write in cycle ``c_l``, the stream ends with a whole 4-chip
 word (chips ``4K - 4`` to ``4K - 1``, ``K`` at least 1). The first chip of
 that last word has tap 0 on the lane bus no later than cycle
-``max(c_s, c_l + PN_STOP_BOUND)``. The shaper's tail then drains, the enables
-fall in the cycle after the one that carries tap 31 of chip ``4K - 1``, and
-``ACTIVE`` falls with them. Entering PN with ``TEST_PN.SEED`` = 0 is refused
-with ``MODE_REFUSED``.
+``max(c_s, c_l + PN_STOP_BOUND)``, and no word whose first chip has tap 0 on
+the lane bus by cycle ``c_l`` is dropped. The shaper's tail then drains, the
+enables fall in the cycle after the one that carries tap 31 of chip
+``4K - 1``, unless a frame's window still runs, and ``ACTIVE`` falls in that
+cycle. Entering PN with ``TEST_PN.SEED`` = 0 is refused with
+``MODE_REFUSED``.
 
 Repeated frame
 ~~~~~~~~~~~~~~
@@ -1208,10 +1227,11 @@ then has ``T_r(k) = T_r(0) + k * TEST_REPEAT`` (modulo 2^40), where
 ``T_r(0)`` is repetition 0's timestamp, and is judged by the late rule as an
 at-time frame with ``T_s = T_r(k)`` and no antenna delay. A repetition is
 armed only after the previous one has been decided, once that one's last
-chip has been produced if it is not late, and while no LATE record waits
-behind the record of an earlier frame. It is armed no earlier than two
-cycles after the previous decision, and never in the cycle an abort is
-applied. Each repetition takes its sequence number from
+chip has been produced if it is not late, and while no LATE record waited
+behind the record of an earlier frame in the previous cycle (a FLUSHED record
+belongs to no frame). It is armed in the first cycle these conditions allow,
+no earlier than two cycles after the previous decision, and never in the
+cycle an abort is applied. Each repetition takes its sequence number from
 ``SEQ_NEXT`` at its arm and gets its own SENT, LATE or ABORTED record. A late
 repetition sends nothing, and the next one is tried. Every record of a
 repetition leaves the buffer owned.
@@ -1260,6 +1280,10 @@ phase that is still waiting when reset begins is held in the same way, and its
 transfer is then performed from its start on the reset state. A held read of a
 TX buffer starts its RAM read only when reset ends, so it waits one cycle
 after reset. A transfer whose address phase is in the first cycle after reset
-is taken normally. Reset clears the queue, the records, the buffer references
-and every armed frame without writing records, clears the trigger latch and
-the response state, turns the slot timer off and leaves any test mode. TX buffer contents are not cleared.
+is taken normally. At power-up, ``i_hready`` must be high in at least one
+reset cycle, which it is where the bus resets its data-phase select, because
+the port keeps ``o_hreadyout`` low in reset and takes its data-phase state
+from the bus only while ``i_hready`` is high. Reset clears the queue, the
+records, the buffer references and every armed frame without writing records,
+clears the trigger latch and the response state, turns the slot timer off and
+leaves any test mode. TX buffer contents are not cleared.
