@@ -88,7 +88,7 @@ port runs on the same clock.
 
 The four ``o_poll_`` outputs are the event port (section Poll filter and
 event port), which is joined to the transmitter's ``i_poll_`` inputs on the
-same clock. Every output other than the AHB-Lite read path comes from a flop. other than the AHB-Lite read path comes from a flop.
+same clock. Every output other than the AHB-Lite read path comes from a flop.
 
 Constants
 ---------
@@ -116,7 +116,7 @@ Constants
      - from the cycle in which the ADC word holding the frame's last chip is presented to the cycle that ends its window
    * - ``RX_EN_FALL_MAX``
      - 128 cycles
-     - from the cycle in which the ADC word holding the frame's last chip is presented to the first cycle in which ``o_rx_en`` is low, for a frame without payload
+     - from the cycle in which the ADC word holding the frame's last chip is presented to the first cycle in which ``o_rx_en`` is low
    * - ``PHR_DECISION_MAX``
      - 3,276 cycles
      - from the cycle ``c_p`` that takes the PHR's last chip to the cycle ``c_h`` that decides the PHR (the time of 32 payload symbols of 128 chips)
@@ -190,13 +190,14 @@ registers are ignored.
      - ``STATUS``
      - RO
      - 0
-     - 2:0 ``PHASE``, 3 ``RX_EN``, 4 buffer 0 owned, 5 buffer 1 owned,
-       6 buffer 0 held, 7 buffer 1 held
+     - 2:0 ``PHASE``, 3 ``RX_EN`` (``o_rx_en`` of the same cycle), 4 buffer 0
+       owned, 5 buffer 1 owned, 6 buffer 0 held, 7 buffer 1 held
    * - 0x010
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - 0 ``DONE`` (a record was stored), 1 ``ERROR`` (a bit of ``ERROR`` was set)
+     - 0 ``DONE`` (a record was stored), 1 ``ERROR`` (a bit of ``ERROR`` was
+       set, whether or not it was already set)
    * - 0x014
      - ``IRQ_ENABLE``
      - RW
@@ -464,6 +465,11 @@ SFD fit within this limit with room for the decision wherever the preamble's
 first symbol falls in the detecting integration, from symbol ``d`` to symbol
 ``d + N - 1``.
 
+A window is meant for a frame of its own code index whose preamble it meets
+before the SFD. Its outcome on a beacon of another code, or on a frame whose
+SFD has already passed, is not specified, because another code's beacon can
+lock the window through the cross-correlation of the two codes.
+
 End of a window
 ~~~~~~~~~~~~~~~
 
@@ -492,7 +498,8 @@ and ``PHASE`` has been ``IDLE`` for a cycle.
    * - ``PHR_ERROR``
      - 3
      - the PHR is not decodable, or announces a length above 1023, a rate or
-       burst mode other than the configured one, or an STS
+       burst mode other than the configured one, or an STS, or has a bit of
+       23:17 set (the segment code is ignored when the STS is off)
    * - ``CRC_ERROR``
      - 4
      - the decoders end with an RS block not decodable or a wrong FCS
@@ -578,7 +585,7 @@ Records
        symbol to the next, that is when the frame's carrier lies above the receiver's own.
    * - RS corrections
      - 8
-     - symbols corrected in the PHR and payload, saturating at 255, once the decoders end, else 0
+     - symbols corrected in the PHR and payload (at most 104), once the decoders end, else 0
 
 A value found in the cycle that ends the window is still recorded.
 ``o_irq`` is high in exactly the cycles in which the ``IRQ_STATUS`` and
@@ -713,11 +720,12 @@ high and the window goes on. In ``c_h`` the held request acts as follows.
   ABORTED.
 
 A PHR decided before ``c_p`` leaves nothing to hold, and from ``c_h + 1`` on
-``i_tx_en`` acts as in the rest of ``DATA``. For a frame without payload
-``o_rx_en`` is low within ``RX_EN_FALL_MAX`` cycles of the ADC word that
-holds the frame's last chip, so a slot frame whose ``tx_en`` lead starts
-after the PHR's last chip never ends a received beacon without payload
-BLOCKED.
+``i_tx_en`` acts as in the rest of ``DATA``. For every frame, with or without
+payload, ``o_rx_en`` is low within ``RX_EN_FALL_MAX`` cycles of the ADC word
+that holds the frame's last chip, and from then on ``i_tx_en`` no longer ends
+the window BLOCKED. With the hold above, a slot frame whose ``tx_en`` lead
+starts after the PHR's last chip therefore never ends a received beacon
+without payload BLOCKED.
 
 Where requests meet
 -------------------
@@ -792,9 +800,11 @@ The port accepts every ``HSIZE`` up to a word and every ``HTRANS``. IDLE and
 BUSY transfers get a zero-wait OKAY. ``HBURST`` and ``HPROT`` are ignored.
 An access is answered ERROR, with no effect and ``ERROR.BAD_ACCESS`` set, when
 it is unaligned, when ``HSIZE`` is above 2, when it addresses an unmapped
-register, or when it writes a register with fewer than 32 bits. An ERROR is
-the usual two-cycle response: ``o_hreadyout`` low with ``o_hresp`` high, then
-both high. Register accesses have no wait state.
+register, or when it writes a register with fewer than 32 bits. This check
+comes before every other one, so such an access sets ``BAD_ACCESS`` alone,
+also on an owned RX buffer. An ERROR is the usual two-cycle response:
+``o_hreadyout`` low with ``o_hresp`` high, then both high. Register accesses
+have no wait state.
 
 Reset
 -----
@@ -808,10 +818,12 @@ the reset state. A data phase that is still waiting when reset begins is held
 in the same way, and its transfer is then performed from its start on the
 reset state. A held read of an RX buffer starts its RAM read only when reset
 ends, so it waits one cycle after reset. A transfer whose address phase is in
-the first cycle after reset is taken normally. Reset ends any window without a
-record or an event, clears the records and the poll filter, and frees both
-buffers. RX buffer contents are not
-cleared.
+the first cycle after reset is taken normally. At power-up, ``i_hready`` must
+be high in at least one reset cycle, which it is where the bus resets its
+data-phase select, because the port keeps ``o_hreadyout`` low in reset and
+takes its data-phase state from the bus only while ``i_hready`` is high.
+Reset ends any window without a record or an event, clears the records and
+the poll filter, and frees both buffers. RX buffer contents are not cleared.
 
 Signal processing
 -----------------

@@ -223,7 +223,7 @@ reads for the whole window.
 The first-path fraction must lie above the pulse's sidelobes and below the
 weakest first path you want found. Pulse shape 0 as the ADC samples it has
 sidelobes of up to 0.124 of its peak. Because a tap can sit half a sample from
-a pulse's peak, where it keeps 0.87 of it, the reset ``FP`` of 0x80 (one half)
+a pulse's peak, where it keeps 0.87 of it, an ``FP`` of 0x80 (one half)
 finds a first path at every arrival phase when its amplitude is at least 0.6
 of the strongest path's, and only at favourable phases down to 0.5 of it.
 
