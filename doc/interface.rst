@@ -80,7 +80,11 @@ The four ``i_poll_*`` inputs are read only in cycles with ``i_poll_valid``
 high. A transmitter used without the beacon receiver ties ``i_poll_valid``
 low, and a response pushed there waits until it is flushed.
 
-Every output other than the AHB-Lite read path comes from a flop.
+Every output other than the AHB-Lite read path comes from a flop. Every input
+other than ``i_clk`` must hold its value until 50 ps after the rising edge of
+``i_clk``. ``o_time`` and ``o_tx_en`` hold their values until at least 180 ps
+after the edge, as the beacon receiver's inputs need (Receiver interface
+specification, section Clock, reset and ports).
 
 Constants
 ---------

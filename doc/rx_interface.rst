@@ -90,6 +90,13 @@ The four ``o_poll_`` outputs are the event port (section Poll filter and
 event port), which is joined to the transmitter's ``i_poll_`` inputs on the
 same clock. Every output other than the AHB-Lite read path comes from a flop.
 
+Every input other than ``i_clk`` must hold its value until 180 ps after the
+rising edge of ``i_clk``. ``i_time`` and ``i_tx_en`` meet this when they come
+straight from the transmitter's ``o_time`` and ``o_tx_en``. The event port
+``o_poll_*`` holds its values for at least 50 ps after the edge, which is what
+the transmitter's ``i_poll_*`` inputs need. Both figures assume that the edge
+reaches the ``i_clk`` pins of the two blocks at the same time.
+
 Constants
 ---------
 
