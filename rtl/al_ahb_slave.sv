@@ -237,17 +237,23 @@ module al_ahb_slave
   end
 
 `ifndef SYNTHESIS
-  // Master holds a waited transfer
+  // Own OKAY wait
+  // A low HREADY alone does not bind the master, because it can be the first cycle of an ERROR
+  // (this block's own or another slave's) in which the waiting transfer may be cancelled.
+  logic okay_wait;
+  assign okay_wait = ap_active && !i_hready && dp_valid_r && !o_hreadyout && !o_hresp;
+
+  // Master holds a transfer waited by OKAY
   // One term a property, because the simulator takes a far slower engine for
   // a consequent that joins several $stable terms.
   a_ap_stable_addr :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_haddr));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) okay_wait |=> $stable(i_haddr));
   a_ap_stable_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_hwrite));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) okay_wait |=> $stable(i_hwrite));
   a_ap_stable_size :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> $stable(i_hsize));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) okay_wait |=> $stable(i_hsize));
   a_ap_stable_active :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ap_active && !i_hready |=> ap_active);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) okay_wait |=> ap_active);
   a_wdata_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    dp_valid_r && dp_write_r && !o_hreadyout |=> $stable(
