@@ -552,9 +552,12 @@ void Bench::step() {
   dut_->eval();
   dut_->i_clk = 0;
   dut_->eval();
+  // Clear the finish flag with the error flag. The first failed assertion sets both, and while
+  // the finish flag stays set every later failure is printed but no longer flagged.
   if (ctx_->gotError()) {
     fail("design assertion failed");
     ctx_->gotError(false);
+    ctx_->gotFinish(false);
   }
   cycle++;
 
