@@ -47,6 +47,9 @@ struct Xfer {
   int other_waits = 0;
   int idle_before = 0;
   bool busy_before = false;
+  bool other_error = false;   // the other slave answers ERROR after its waits
+  bool cancel = false;        // cancelled once in the second cycle of an ERROR ahead of it
+  bool cancel_moves = false;  // the cancelling IDLE also carries another address and control
   std::function<void(In&)> on_first;  // inputs of its first data-phase cycle
   std::function<void(In&)> on_after;  // inputs of the cycle after its data phase
   // Outcome
@@ -56,6 +59,7 @@ struct Xfer {
   uint32_t rdata = 0;
   int waits = 0;
   int resp_cycles = 0;  // cycles with HRESP high
+  int cancels = 0;
 };
 using XferPtr = std::shared_ptr<Xfer>;
 
@@ -247,6 +251,7 @@ class Bench {
   int idle_left_ = 0;
   bool busy_done_ = false;
   bool dp_first_ = false;
+  bool error_first_ = false;  // the last cycle was the first of an ERROR
   std::function<void(In&)> after_hook_;
   int rst_cycles_ = 0;
   bool first_reset_cycle_ = false;
@@ -415,6 +420,14 @@ void Bench::step() {
       in.htrans = 1;
       in.haddr = ap_->addr;
       busy_done_ = true;
+    } else if (ap_->cancel && error_first_) {
+      ap_->cancel = false;
+      ap_->cancels++;
+      in.hsel = ap_->sel;
+      in.htrans = 0;
+      in.haddr = ap_->cancel_moves ? ap_->addr ^ 0x004 : ap_->addr;
+      in.hwrite = ap_->cancel_moves ? !ap_->write : ap_->write;
+      in.hsize = ap_->cancel_moves ? (ap_->size + 1) % 3 : ap_->size;
     } else {
       presenting = true;
       in.hsel = ap_->sel;
@@ -562,6 +575,7 @@ void Bench::step() {
   cycle++;
 
   // Bus bookkeeping
+  error_first_ = false;
   if (dp_ && owner_ == kUs && hresp) dp_->resp_cycles++;
   if (dp_) {
     if (in.hready) {
@@ -579,6 +593,7 @@ void Bench::step() {
       dp_->waits++;
       dp_first_ = false;
       if (owner_ == kOther && other_left_ > 0) other_left_--;
+      error_first_ = in.rst_n && (owner_ == kUs ? hresp : dp_->other_error && other_left_ == 0);
       if (dp_->waits > kStallLimit && in.rst_n) {
         fail("data phase stalled");
         dp_ = nullptr;
@@ -818,6 +833,47 @@ void test_bad_access(Bench& b) {
     if (x->rdata != 0) b.fail("%s: ERROR read returned data", name);
     b.expect_read(err, txreg::kErrBadAccess, name);
     if (b.peek(txreg::kSeqNext) != seq) b.fail("%s: had an effect", name);
+  }
+}
+
+// Cancel a write queued behind an ERROR, this block's own or another slave's, and present it again
+void test_error_cancel(Bench& b) {
+  for (int form = 0; form < 4; form++) {
+    const bool own = form < 2;
+    char name[64];
+    std::snprintf(name, sizeof name, "%s ERROR, %s", own ? "own" : "other slave's",
+                  form % 2 ? "control changed" : "control held");
+    b.wr(txreg::kError, txreg::kErrAll);
+    b.drain();
+
+    // Queue the ERROR and the write behind it back to back
+    const uint32_t value = b.rand32();
+    XferPtr ahead;
+    if (own) {
+      ahead = b.wr(0x08C, b.rand32());
+    } else {
+      ahead = b.other(1);
+      ahead->other_error = true;
+    }
+    auto tag = b.wr(txreg::kDTag, value);
+    tag->cancel = true;
+    tag->cancel_moves = form % 2;
+    auto back = b.rd(txreg::kDTag);
+    auto error = b.rd(txreg::kError);
+    b.drain();
+
+    // Check the cancel and the outcome
+    if (own) {
+      b.expect_error(ahead, name);
+      if (ahead->resp_cycles != 2) b.fail("%s: ERROR took %d cycles with HRESP high", name, ahead->resp_cycles);
+    }
+    if (tag->cancels != 1) b.fail("%s: write cancelled %d times", name, tag->cancels);
+    if (tag->ap_cycle != ahead->ap_cycle + 3) {
+      b.fail("%s: write taken %ld cycles after the ERROR's address phase", name, tag->ap_cycle - ahead->ap_cycle);
+    }
+    b.expect_ok(tag, name);
+    b.expect_read(back, value & host::rw_mask(txreg::kDTag), name);
+    b.expect_read(error, own ? txreg::kErrBadAccess : 0, name);
   }
 }
 
@@ -1988,6 +2044,7 @@ int main(int argc, char** argv) {
   } tests[] = {{"reset values", test_reset_values},
                {"register read and write", test_register_rw},
                {"bad accesses", test_bad_access},
+               {"cancel after ERROR", test_error_cancel},
                {"descriptor push", test_push},
                {"response push", test_response_push},
                {"queue full", test_queue_full},
