@@ -23,7 +23,8 @@ Test targets
    * - ``test-host``
      - AHB-Lite protocol, every register, push checks, queue, buffer
        ownership, narrow writes, record FIFO, flush, reset with the address
-       phase captured in reset
+       phase captured in reset, a write cancelled by IDLE in the second cycle
+       of an ERROR from this block or from the other slave
      - the bench's own register model
    * - ``test-sched``
      - late rule and its boundary, lead need with high enables, go cycle and
