@@ -194,6 +194,14 @@ module al_desc_queue
   end
 
 `ifndef SYNTHESIS
+  record_t rec_fields;
+
+  // Record without its keep bit
+  always_comb begin
+    rec_fields = i_rec;
+    rec_fields.keep = 1'b0;
+  end
+
   // Queue bounds
   a_push_not_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r < QUEUE_FULL);
@@ -224,11 +232,14 @@ module al_desc_queue
   a_flush_releases :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flush_write |-> !o_rec_data.keep);
 
-  // Record offer held until taken, except on abort
+  // Record offer held until taken, except on abort. Only its keep bit may change, and only by
+  // falling, because a repeat stopped during the hold makes the record the releasing one.
   a_rec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rec_valid && !o_rec_ready && !i_abort |=> i_rec_valid && $stable(
-      i_rec
+      rec_fields
+  ) && !$rose(
+      i_rec.keep
   ));
 `endif
 

@@ -168,8 +168,6 @@ module al_frame_ctrl
   logic cmpl_underrun_nxt;
   logic expect_parity_r;
   logic expect_parity_nxt;
-  logic rec_stall_r;
-  logic rec_keep_r;
 
   logic arm_open;
   logic slot_wait;
@@ -408,15 +406,14 @@ module al_frame_ctrl
     underrun_take = i_underrun && cmpl_open && (i_underrun_parity == expect_parity_r) && !done_take;
   end
 
-  // Record from the tag FIFO head. The last record of a stopped repeat gives the buffer back. A
-  // record already on offer keeps its keep bit, so a stop that meets a stalled record leaves the
-  // release to o_release in a later cycle.
+  // Record from the tag FIFO head. The last record of a stopped repeat gives the buffer back. Its
+  // keep bit follows the stop of the write cycle, so it can fall while the record is held back.
   always_comb begin
     head_aborted = tag_aborted_r[tag_rd_ptr_r];
     rep_last = stop && (rep_count_r == REP_ONE);
 
     o_rec_valid = (tag_count_r != '0) && (head.late || cmpl_valid_r || head_aborted);
-    o_rec.keep = rec_stall_r ? rec_keep_r : (head.repetition && !rep_last);
+    o_rec.keep = head.repetition && !rep_last;
     o_rec.buffer = head.buffer;
     o_rec.seq = head.seq;
     o_rec.timestamp = head.t_r;
@@ -518,8 +515,6 @@ module al_frame_ctrl
       cmpl_valid_r <= 1'b0;
       cmpl_underrun_r <= 1'b0;
       expect_parity_r <= 1'b1;
-      rec_stall_r <= 1'b0;
-      rec_keep_r <= 1'b0;
     end else begin
       front_r <= front_nxt;
       start_r <= start;
@@ -549,8 +544,6 @@ module al_frame_ctrl
       cmpl_valid_r <= cmpl_valid_nxt;
       cmpl_underrun_r <= cmpl_underrun_nxt;
       expect_parity_r <= expect_parity_nxt;
-      rec_stall_r <= o_rec_valid && !i_rec_ready;
-      rec_keep_r <= o_rec.keep;
     end
   end
 
@@ -598,6 +591,7 @@ module al_frame_ctrl
   logic released_r;
   flags_e flag_state_r;
   logic cmpl_parity_r;
+  record_t rec_fields;
 
   // Late tags behind the head, counted from the FIFO itself
   always_comb begin
@@ -607,6 +601,12 @@ module al_frame_ctrl
         shadow_lates = shadow_lates + 1'b1;
       end
     end
+  end
+
+  // Record without its keep bit
+  always_comb begin
+    rec_fields = o_rec;
+    rec_fields.keep = 1'b0;
   end
 
   // Track armed frames, repeat releases and the flag sequence
@@ -720,11 +720,14 @@ module al_frame_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmpl_consume |-> cmpl_parity_r == head.parity);
 
-  // Record handshake
+  // Record handshake. A held record may drop its keep bit when a stop makes it the last of the
+  // repeat, and nothing else of it changes.
   a_rec_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
-      o_rec
+      rec_fields
+  ) && !$rose(
+      o_rec.keep
   ));
 
   // Repeat: queue held, nothing armed after the stop, one release that ends the context
@@ -749,9 +752,10 @@ module al_frame_ctrl
   a_repeat_release_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rep_active_r && !rep_active_nxt |-> release_done && rep_count_nxt == '0);
+  // The last repetition of a stopped repeat releases in its own write cycle, held back or not
   a_repeat_keep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tag_pop && head.repetition |-> (o_rec.keep != rep_last) || (rec_stall_r && o_rec.keep));
+    tag_pop && shadow_rep_r[shadow_rd_ptr_r] |-> o_rec.keep == !(stop && shadow_reps_r == REP_ONE));
 
   // Flags: first on the first preamble word, rmarker on the first word after the SFD, last on the
   // last word of the last section

@@ -324,6 +324,9 @@ class Bench {
   bool repeat_active() const { return rep_active_; }
   int rep_outstanding() const { return rep_outstanding_; }
 
+  // Record valid is registered, so a hook sees the offer of the coming cycle
+  bool record_offered() const { return top_->o_rec_valid; }
+
   // Frame whose tag is at the head of the tag FIFO, or -1
   int tag_head() const {
     for (size_t i = 0; i < frames.size(); ++i) {
@@ -673,17 +676,13 @@ class Bench {
 
     // Records, then the repeat context
     const bool keep_release = check_record(rec_ready, stop_now, reps_open);
-    if (top_->o_release) {
-      ++releases;
-      last_release = t;
-    }
+    if (top_->o_release) ++releases;
     const bool release_event = release_due || keep_release;
     if (release_event) {
       if (rep_released_) fail("second release of the repeat buffer");
       rep_released_ = true;
+      last_release = t;
     }
-    rec_stalled_ = top_->o_rec_valid && !rec_ready;
-    stalled_keep_ = top_->o_rec_keep;
     rep_stop_ = !release_event && (stop_now || (claim && abort));
     rep_released_last_ = release_event;
     if (claim) {
@@ -727,8 +726,6 @@ class Bench {
   int model_parity_ = -1;
   int parity_frame_ = -1;
   bool slot_pending_ = false;
-  bool rec_stalled_ = false;
-  bool stalled_keep_ = false;
   bool late_seen_ = false;
 
   // Repeat context
@@ -790,7 +787,6 @@ class Bench {
     model_parity_ = -1;
     parity_frame_ = -1;
     slot_pending_ = false;
-    rec_stalled_ = false;
     late_seen_ = false;
     rep_active_ = false;
     rep_stop_ = false;
@@ -919,8 +915,8 @@ class Bench {
   }
 
   // Records in arm order, each from its own frame. A repetition's record keeps its buffer unless it
-  // is the last one after a stop, and a record on offer keeps what it showed. Returns whether the
-  // record written in this cycle released the repeat buffer.
+  // is the last one and the repeat is stopped in this cycle, which holds for a record on offer too.
+  // Returns whether the record written in this cycle released the repeat buffer.
   bool check_record(bool rec_ready, bool stop_now, int reps_open) {
     Frame* head = rec_index_ < frames.size() ? &frames[rec_index_] : nullptr;
     long due = -1;
@@ -932,7 +928,7 @@ class Bench {
 
     if (top_->o_rec_valid) {
       bool keep = false;
-      if (head && head->repetition) keep = rec_stalled_ ? stalled_keep_ : !(stop_now && reps_open == 1);
+      if (head && head->repetition) keep = !(stop_now && reps_open == 1);
       if (!head || due < 0 || t < due) {
         fail("record offered before it is due");
       } else if (top_->o_rec_status != head->status || top_->o_rec_seq != head->seq ||
@@ -1482,7 +1478,8 @@ void test_repeat_stop_late_waiting(Bench& b, Result& r) {
   report(r, "repeat_stop_late_waiting", b, ok, "LATE record behind the frame on the air releases");
 }
 
-// Stop with nothing armed or waiting, which releases in the cycle of the stop request
+// Stop with nothing armed or waiting, which releases in the cycle of the stop request. With the
+// last record held back, the stop makes that record the releasing one when it is written.
 void test_repeat_stop_idle(Bench& b, Result& r) {
   for (int stall = 0; stall < 2; ++stall) {
     start_repeat(b, 1320 + stall, kAtTime, 0x3000000u);
@@ -1511,10 +1508,73 @@ void test_repeat_stop_idle(Bench& b, Result& r) {
       if (stop_at >= 0) bench.test_hold = false;
     };
     const bool drained = b.drain();
-    const bool ok = drained && stop_at > 0 && b.releases == 1 && b.keep_releases == 0 && b.rep_arms == 2 &&
-                    (stall ? b.last_release == stop_at + 1 : b.last_release == stop_at) && queued_after_release(b);
+    const bool by_record = stall && b.keep_releases == 1 && b.releases == 0 && !b.frames[2].keep &&
+                           b.frames[2].recorded == stop_at;
+    const bool by_release = !stall && b.releases == 1 && b.keep_releases == 0;
+    const bool ok = drained && stop_at > 0 && (by_record || by_release) && b.rep_arms == 2 &&
+                    b.last_release == stop_at && queued_after_release(b);
     report(r, stall ? "repeat_stop_with_stalled_record" : "repeat_stop_nothing_armed", b, ok,
-           "release without a record in the expected cycle");
+           stall ? "held record releases when written" : "release without a record in the stop cycle");
+  }
+}
+
+// A LATE last repetition waits behind the SENT record of the one on the air and is then held back by
+// record backpressure. The stop comes in the cycle before its first offer, while it is held, or in
+// the cycle it is written, and in each case the record releases the buffer in its write cycle.
+void test_repeat_stop_held_late(Bench& b, Result& r) {
+  static const char* const kNames[] = {"repeat_stop_before_held_late", "repeat_stop_while_held_late",
+                                       "repeat_stop_at_held_late_write"};
+  for (int variant = 0; variant < 3; ++variant) {
+    start_repeat(b, 1330 + variant, kAtTime, 0x3000000u);
+    b.rep_late = [](int k) { return k == 2; };
+    long offer_at = -1;
+    long stop_at = -1;
+    long write_at = -1;
+    bool waited = false;
+    b.hook = [&, variant](Bench& bench) {
+      // Arm no repetition after the LATE one
+      if (write_at >= 0) return;
+      if (bench.rep_arms == 2) bench.test_hold = true;
+      if (bench.frames.size() < 3) return;
+      const Frame& sent = bench.frames[1];
+      const Frame& late = bench.frames[2];
+      if (late.status == kLate && sent.recorded < 0 && bench.tag_head() == 1) waited = true;
+
+      // SENT record written in this cycle, so the LATE one is first offered in the next
+      if (variant == 0 && stop_at < 0 && late.status == kLate && sent.recorded < 0 && bench.record_offered() &&
+          bench.tag_head() == 1) {
+        stop_at = bench.t;
+        bench.repeat_mode = false;
+      }
+
+      // Hold the LATE record back from its first offer
+      if (offer_at < 0 && sent.recorded >= 0 && bench.record_offered()) {
+        offer_at = bench.t;
+        bench.rec_ready_p = 0.0;
+      }
+      if (offer_at < 0) return;
+      if (variant == 1 && bench.t == offer_at + 2) {
+        stop_at = bench.t;
+        bench.repeat_mode = false;
+      }
+      if (bench.t == offer_at + 4) {
+        if (variant == 2) {
+          stop_at = bench.t;
+          bench.repeat_mode = false;
+        }
+        write_at = bench.t;
+        bench.rec_ready_p = 1.0;
+        bench.test_hold = false;
+      }
+    };
+    const bool drained = b.drain();
+    const Frame* late = b.frames.size() > 2 ? &b.frames[2] : nullptr;
+    printf("    LATE record first offered in cycle %ld, stop in %ld, written in %ld, released in %ld\n", offer_at,
+           stop_at, late ? late->recorded : -1L, b.last_release);
+    const bool ok = drained && waited && stop_at > 0 && b.rep_arms == 2 && late && late->status == kLate &&
+                    !late->keep && late->recorded == write_at && b.frames[1].keep && b.keep_releases == 1 &&
+                    b.releases == 0 && b.last_release == write_at && queued_after_release(b);
+    report(r, kNames[variant], b, ok, "held LATE record of a stopped repeat releases when written");
   }
 }
 
@@ -1797,6 +1857,7 @@ int main(int argc, char** argv) {
   test_repeat_stop_at_arm(bench, result);
   test_repeat_stop_late_waiting(bench, result);
   test_repeat_stop_idle(bench, result);
+  test_repeat_stop_held_late(bench, result);
   test_repeat_abort(bench, result);
   test_repeat_stop_before_claim(bench, result);
   test_repeat_reset(bench, result);
