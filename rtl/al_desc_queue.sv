@@ -238,9 +238,10 @@ module al_desc_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rec_valid && !o_rec_ready && !i_abort |=> i_rec_valid && $stable(
       rec_fields
-  ) && !$rose(
-      i_rec.keep
   ));
+  a_rec_keep_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rec_valid && !o_rec_ready && !i_abort && !i_rec.keep |=> !i_rec.keep);
 `endif
 
 endmodule

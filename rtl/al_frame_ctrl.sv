@@ -726,9 +726,10 @@ module al_frame_ctrl
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_rec_valid && !i_rec_ready |=> o_rec_valid && $stable(
       rec_fields
-  ) && !$rose(
-      o_rec.keep
   ));
+  a_rec_keep_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rec_valid && !i_rec_ready && !o_rec.keep |=> !o_rec.keep);
 
   // Repeat: queue held, nothing armed after the stop, one release that ends the context
   // A response is armed only with an outcome, and its record is NO_POLL exactly when cancelled
