@@ -53,11 +53,6 @@ Transmitter weaknesses
        and one completion register. This holds because every start follows
        the previous frame's last tap by the fixed lead, and two assertions
        catch a violation, but no test can drive it.
-   * - Release of a repeated buffer after a stalled record
-     - A stop that meets a record held back by the record FIFO's flush
-       records releases the buffer one cycle after that record. This path is
-       exercised in ``test-fctrl`` only. The release with no record left
-       (``test-top``: repeat_stop_sweep) is covered at the top level.
    * - Decision cycle of a queued frame
      - The decision cycle of a frame armed behind another, of repetition 0
        and of a frame held back by a test mode is not visible at the ports,

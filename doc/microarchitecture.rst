@@ -325,12 +325,14 @@ repetitions carry ``repetition``, so their records carry ``keep``, except the
 last one after a stop request, which releases the buffer. When nothing is left
 to record at the stop, ``o_release`` drops the reference instead, in the
 first cycle that frame control sees the stop, and ``o_repeat_active`` stays
-high through the cycle after the release. A record stalled by a full record
-FIFO keeps the ``keep`` it was first shown with, so a stop that meets such a
-record releases the buffer by ``o_release`` one cycle after the record is
-written. The late check of the repetition arm rule is registered, and the
-decided ``T_r`` is registered before the interval is added, because that
-path runs on into the scheduler's first add. ``o_slot_pending`` is high from
+high through the cycle after the release. The ``keep`` of a record follows
+the stop of each cycle, also while the record is held back by flush records
+or a full record FIFO, so the last record releases the buffer in the cycle
+it is written. A held record can therefore drop ``keep``, but it does not
+take it back, and its other fields stay as offered. The late check of the
+repetition arm rule is registered, and the decided ``T_r`` is registered
+before the interval is added, because that path runs on into the
+scheduler's first add. ``o_slot_pending`` is high from
 the cycle after a slot frame's arm through its decision cycle.
 
 A response at the queue head is armed only while ``i_poll_ready`` is high, so

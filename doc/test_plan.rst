@@ -34,7 +34,9 @@ Test targets
      - the bench's own model of the timing rules
    * - ``test-fctrl``
      - arm, tags, records in arm order, abort in every phase of a frame,
-       underrun, record backpressure, reset
+       underrun, record backpressure, reset, repeat stops with the last
+       record held back (stop before its first offer, while it is held and
+       in its write cycle)
      - the bench's own model of the tag and record rules
    * - ``test-preamble``
      - all 18 m-sequences, preamble lengths 16 and 1024, SFD patterns,
