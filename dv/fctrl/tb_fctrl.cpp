@@ -1520,11 +1520,12 @@ void test_repeat_stop_idle(Bench& b, Result& r) {
 
 // A LATE last repetition waits behind the SENT record of the one on the air and is then held back by
 // record backpressure. The stop comes in the cycle before its first offer, while it is held, or in
-// the cycle it is written, and in each case the record releases the buffer in its write cycle.
+// the cycle it is written, and in each case the record releases the buffer in its write cycle. A
+// reset after the stop, with the record still held, drops the repeat without a release.
 void test_repeat_stop_held_late(Bench& b, Result& r) {
   static const char* const kNames[] = {"repeat_stop_before_held_late", "repeat_stop_while_held_late",
-                                       "repeat_stop_at_held_late_write"};
-  for (int variant = 0; variant < 3; ++variant) {
+                                       "repeat_stop_at_held_late_write", "repeat_reset_held_late"};
+  for (int variant = 0; variant < 4; ++variant) {
     start_repeat(b, 1330 + variant, kAtTime, 0x3000000u);
     b.rep_late = [](int k) { return k == 2; };
     long offer_at = -1;
@@ -1553,7 +1554,7 @@ void test_repeat_stop_held_late(Bench& b, Result& r) {
         bench.rec_ready_p = 0.0;
       }
       if (offer_at < 0) return;
-      if (variant == 1 && bench.t == offer_at + 2) {
+      if ((variant == 1 || variant == 3) && bench.t == offer_at + 2) {
         stop_at = bench.t;
         bench.repeat_mode = false;
       }
@@ -1567,7 +1568,30 @@ void test_repeat_stop_held_late(Bench& b, Result& r) {
         bench.test_hold = false;
       }
     };
+
+    // Reset with the stopped record held, and an ordinary frame for the first cycle after it
+    bool fired = false;
+    if (variant == 3) {
+      b.reset_trigger = [&](Bench& bench) {
+        if (fired || offer_at < 0 || bench.t != offer_at + 3) return false;
+        fired = true;
+        write_at = bench.t;
+        bench.rec_ready_p = 1.0;
+        bench.test_hold = false;
+        Spec s = bench.random_spec(0.0);
+        s.late = false;
+        bench.queue = {s};
+        return true;
+      };
+    }
     const bool drained = b.drain();
+    if (variant == 3) {
+      const bool ok = drained && fired && b.first_arm_after_reset == b.reset_end && b.frames.size() == 1 &&
+                      !b.frames[0].repetition && b.frames[0].status == kSent && b.releases == 0 &&
+                      b.keep_releases == 0;
+      report(r, kNames[variant], b, ok, "reset drops the held record and the repeat, arm right after");
+      continue;
+    }
     const Frame* late = b.frames.size() > 2 ? &b.frames[2] : nullptr;
     printf("    LATE record first offered in cycle %ld, stop in %ld, written in %ld, released in %ld\n", offer_at,
            stop_at, late ? late->recorded : -1L, b.last_release);
