@@ -36,7 +36,7 @@ Test targets
      - arm, tags, records in arm order, abort in every phase of a frame,
        underrun, record backpressure, reset, repeat stops with the last
        record held back (stop before its first offer, while it is held and
-       in its write cycle)
+       in its write cycle, and a reset after the stop)
      - the bench's own model of the tag and record rules
    * - ``test-preamble``
      - all 18 m-sequences, preamble lengths 16 and 1024, SFD patterns,
