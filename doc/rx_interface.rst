@@ -453,8 +453,8 @@ The window then runs as follows.
      - the cycle after the SFD is found
    * - ``DECODE``
      - 6
-     - the cycle after the frame's last chip, or after the PHR of a frame
-       without payload is decided, with ``o_rx_en`` low
+     - the cycle after the window takes the frame's last chip, or after the
+       PHR of a frame without payload is decided, with ``o_rx_en`` low
 
 ``o_rx_en`` is high exactly in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``.
 
@@ -785,7 +785,8 @@ Where requests meet
      - ``o_rx_en`` is high in ``c_r`` alone, BLOCKED
    * - ``i_tx_en`` high in cycle ``c_r - 1``
      - ``o_rx_en`` never rises, BLOCKED
-   * - ``i_tx_en`` high in the cycle of the frame's last chip
+   * - ``i_tx_en`` high in the cycle in which the window takes the frame's
+       last chip
      - the window goes on to ``DECODE`` and ends with its decoders
    * - ``i_tx_en`` high in the cycle ``c_p`` of the PHR's last chip, or
        later before the PHR is decided
