@@ -11,6 +11,9 @@ namespace ahb {
 
 enum Trans : uint8_t { kIdle = 0, kBusy = 1, kNonSeq = 2, kSeq = 3 };
 
+// What the master does with a beat in address phase when the data phase ahead of it ends in ERROR
+enum Cancel : uint8_t { kKeep = 0, kCancelRetry = 1, kCancelDrop = 2 };
+
 constexpr uint32_t kAddrMask = 0xFFF;
 constexpr uint32_t kBufferBase = 0x800;
 
@@ -22,12 +25,21 @@ struct Beat {
   uint32_t wdata = 0;
   bool sel = true;
   int other_waits = 0;  // wait states another slave inserts in this beat's data phase when sel is low
+  bool other_error = false;  // another slave ends this beat's data phase with ERROR when sel is low
+  // Cancel in the second ERROR cycle ahead: HTRANS IDLE, with the address and control below if moved
+  uint8_t cancel = kKeep;
+  bool cancel_moved = false;
+  uint32_t cancel_addr = 0;
+  bool cancel_write = false;
+  uint8_t cancel_size = 2;
   // Results
   uint32_t rdata = 0;
   bool error = false;
   int waits = 0;
   uint64_t addr_cycle = 0;
   uint64_t data_cycle = 0;  // last cycle of the data phase, the second of an ERROR's two cycles
+  bool cancelled = false;
+  uint64_t cancel_cycle = 0;  // the IDLE address phase; a dropped beat has no data phase
 };
 
 // Build single beats of a transfer
@@ -106,6 +118,7 @@ class Master {
   bool hready_ = true;
   int release_after_accepts_ = -1;
   int other_hold_ = 0;
+  bool other_error_ = false;
   uint64_t reset_from_ = 0;
   uint64_t reset_to_ = 0;
   uint32_t sampled_rdata_ = 0;
@@ -123,6 +136,7 @@ void Master<Bench, Top>::idle(uint64_t cycles) {
     if (hready_) {
       dp_ours_ = false;
       dp_active_ = false;
+      other_error_ = false;
     }
   }
 }
@@ -151,7 +165,8 @@ void Master<Bench, Top>::transfer(std::vector<Beat>& beats) {
       [&](const Beat& beat, size_t index) { beats[index] = beat; });
 }
 
-// Address phases come from next until it returns false; done gets each beat after its data phase
+// Address phases come from next until it returns false; done gets each beat after its data phase,
+// and a dropped beat right after the ERROR that cancelled it
 template <class Bench, class Top>
 void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
                                 const std::function<void(const Beat&, size_t)>& done) {
@@ -162,7 +177,9 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
   size_t addr_index = 0;
   size_t data_index = 0;
   bool data_in_reset = false;
+  bool error_second = false;
   while (have_addr || have_data) {
+    bool cancel = error_second && have_addr && addr_beat.cancel != kKeep && !addr_beat.cancelled;
     if (have_addr) {
       port().i_hsel = addr_beat.sel;
       port().i_haddr = addr_beat.addr & address_mask_;
@@ -175,6 +192,19 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
       port().i_hsel = 0;
       port().i_htrans = kIdle;
     }
+
+    // Cancel the waiting transfer in the second ERROR cycle, the one cycle in which
+    // AHB-Lite lets the master change HTRANS, and with IDLE also the address and control
+    if (cancel) {
+      port().i_htrans = kIdle;
+      port().i_hburst = 0;
+      if (addr_beat.cancel_moved) {
+        port().i_haddr = addr_beat.cancel_addr & address_mask_;
+        port().i_hwrite = addr_beat.cancel_write;
+        port().i_hsize = addr_beat.cancel_size;
+      }
+    }
+
     if (have_data && data_beat.write) {
       port().i_hwdata = data_beat.wdata;
     } else {
@@ -185,10 +215,11 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
     if (port().i_rst_n == 0 && have_data) data_in_reset = true;
     bench().tick();
     if (have_data && !hready_) data_beat.waits++;
+    error_second = have_data && !hready_ && sampled_resp_;
     if (!hready_) continue;
 
     // Leave reset once the planned address phase has been taken
-    if (release_after_accepts_ > 0 && have_addr && --release_after_accepts_ == 0) {
+    if (release_after_accepts_ > 0 && have_addr && !cancel && --release_after_accepts_ == 0) {
       port().i_rst_n = 1;
       release_after_accepts_ = -1;
     }
@@ -203,6 +234,24 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
       done(data_beat, data_index);
     }
 
+    // The IDLE took the address phase, and its own zero-wait data phase follows
+    if (cancel) {
+      addr_beat.cancelled = true;
+      addr_beat.cancel_cycle = bench().cycle() - 1;
+      have_data = false;
+      dp_ours_ = addr_beat.sel;
+      dp_active_ = false;
+      other_error_ = false;
+      other_hold_ = 0;
+      if (addr_beat.cancel == kCancelDrop) {
+        done(addr_beat, addr_index);
+        addr_index++;
+        addr_beat = Beat();
+        have_addr = next(addr_beat);
+      }
+      continue;
+    }
+
     have_data = have_addr;
     data_index = addr_index;
     if (have_addr) {
@@ -210,13 +259,15 @@ void Master<Bench, Top>::stream(const std::function<bool(Beat&)>& next,
       data_beat = addr_beat;
       dp_ours_ = addr_beat.sel;
       dp_active_ = addr_beat.trans == kNonSeq || addr_beat.trans == kSeq;
-      other_hold_ = !dp_ours_ && dp_active_ ? addr_beat.other_waits : 0;
+      other_error_ = !dp_ours_ && dp_active_ && addr_beat.other_error;
+      other_hold_ = !dp_ours_ && dp_active_ ? addr_beat.other_waits + (other_error_ ? 1 : 0) : 0;
       addr_index++;
       addr_beat = Beat();
       have_addr = next(addr_beat);
     } else {
       dp_ours_ = false;
       dp_active_ = false;
+      other_error_ = false;
     }
   }
 }
@@ -266,19 +317,22 @@ uint32_t Master<Bench, Top>::expect_read(uint32_t addr, bool error, const char* 
 template <class Bench, class Top>
 void Master<Bench, Top>::sample_bus() {
   bool other_ready = other_wait_ <= 0.0 || std::uniform_real_distribution<double>(0, 1)(bench().rng()) >= other_wait_;
+  bool other_resp = false;
   if (dp_ours_) {
     port().eval();
     hready_ = port().o_hreadyout != 0;
   } else if (other_hold_ > 0) {
     other_hold_--;
     hready_ = false;
+    other_resp = other_error_ && other_hold_ == 0;
   } else {
-    hready_ = other_ready;
+    hready_ = other_error_ || other_ready;
+    other_resp = other_error_;
   }
   port().i_hready = hready_;
   port().eval();
   sampled_rdata_ = port().o_hrdata;
-  sampled_resp_ = port().o_hresp != 0;
+  sampled_resp_ = other_error_ && !dp_ours_ ? other_resp : port().o_hresp != 0;
 }
 
 template <class Bench, class Top>
