@@ -379,6 +379,7 @@ std::vector<Case> directed_cases() {
   add_sync_cases(list);
   add_edge_cases(list);
   add_reset_cases(list);
+  add_bus_cases(list);
   return list;
 }
 

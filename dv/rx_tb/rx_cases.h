@@ -30,6 +30,7 @@ void add_edge_cases(std::vector<Case>& list);
 void add_reset_cases(std::vector<Case>& list);
 void add_poll_cases(std::vector<Case>& list);
 void add_lock_cases(std::vector<Case>& list);
+void add_bus_cases(std::vector<Case>& list);
 
 // Least number of the SFD's symbols and the preamble symbol before it in which a polarity byte's
 // pattern differs from an alternative that explains the same symbols

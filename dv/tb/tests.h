@@ -26,6 +26,7 @@ std::vector<Test> mode_tests(const std::string& build);
 std::vector<Test> meet_tests(const std::string& build);
 std::vector<Test> register_tests(const std::string& build);
 std::vector<Test> response_tests(const std::string& build);
+std::vector<Test> bus_tests(const std::string& build);
 
 // Directed and test-mode cases in one list
 inline std::vector<Test> all_tests(const std::string& build) {
@@ -34,6 +35,7 @@ inline std::vector<Test> all_tests(const std::string& build) {
   for (auto& t : meet_tests(build)) tests.push_back(std::move(t));
   for (auto& t : register_tests(build)) tests.push_back(std::move(t));
   for (auto& t : response_tests(build)) tests.push_back(std::move(t));
+  for (auto& t : bus_tests(build)) tests.push_back(std::move(t));
   return tests;
 }
 RandomResult random_schedules(Bench& bench, int frames);
