@@ -155,6 +155,27 @@ register transfer is held over reset, it must be performed in the first cycle
 after it and the next address phase must be taken in that cycle (the second
 cycle of an ERROR response instead).
 
+The cases ahb_error_cancel and ahb_other_error_cancel cancel a transfer in
+the second cycle of an ERROR response, as AHB-Lite allows. In
+ahb_error_cancel the ERROR is the block's own, to a write of the unmapped
+address 0x08C (in one step a read of 0x7FC). In ahb_other_error_cancel it
+comes from another slave while ``i_hsel`` is low, in one step after two wait
+states. The transfer waiting behind the ERROR is a write or read of
+``D_TAG`` or a word access to a TX buffer. In the second ERROR cycle the bus
+model drives HTRANS IDLE, with the address and control unchanged or moved (a
+word write of ``D_TIME_LO``, a halfword write of the other buffer, a byte
+read of an unmapped address), and then presents the transfer again in the
+next cycle or drops it. Each step checks that the IDLE falls in the second
+ERROR cycle and the next address phase in the cycle after it. Neither the
+cancelled transfer nor the IDLE may change ``D_TAG``, ``D_TIME_LO`` or the
+buffer words, and a transfer presented again must complete OKAY with its
+effect read back. ``ERROR`` must hold ``BAD_ACCESS`` alone after the block's
+own ERROR and read 0 after another slave's, with ``IRQ_STATUS.ERROR`` and the
+enabled ``o_irq`` following it. Two more steps place the ERROR and the cancel
+in the first two cycles after reset, and a reset in the cycle after the
+cancel, so that the transfer presented again waits through the reset and is
+taken in the first cycle after it.
+
 At every reset the bench checks that ``o_hreadyout``, ``o_hresp`` and
 ``o_hrdata`` are low from the first reset cycle and that every other
 output, ``o_rmarker_lane`` and ``o_time`` included, is low from the second.
@@ -1058,6 +1079,18 @@ Receiver top-level cases
    * - config_latched
      - ``W_`` writes during a window leave it alone and take effect in the next
        window
+   * - ahb_error_cancel, ahb_other_error_cancel
+     - the transfer behind an ERROR (the block's own to 0x08C or 0x7FC, or
+       another slave's with ``i_hsel`` low, once after two wait states)
+       cancelled with IDLE in the second ERROR cycle, with the address and
+       control unchanged or moved, then presented again or dropped. It is a
+       write or read of ``W_LEAD`` or a word access to an RX buffer. The
+       cancelled transfer and the IDLE change nothing, the transfer presented
+       again completes OKAY with its effect read back, and ``ERROR`` holds
+       ``BAD_ACCESS`` alone after the own ERROR and reads 0 after the other
+       slave's, with ``IRQ_STATUS.ERROR`` and ``o_irq`` following it. The
+       ERROR and cancel are also placed in the first cycles after reset, and
+       a reset in the cycle after the cancel.
    * - rs_four_corrections
      - four symbol errors in a full payload codeword (41-byte PSDU, 63
        coded symbols), in a shortened one (20-byte PSDU, two errors at each
