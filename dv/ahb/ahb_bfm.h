@@ -333,6 +333,9 @@ void Master<Bench, Top>::sample_bus() {
   port().eval();
   sampled_rdata_ = port().o_hrdata;
   sampled_resp_ = other_error_ && !dp_ours_ ? other_resp : port().o_hresp != 0;
+
+  // Forget an ERROR cut by reset, because the held transfer is answered again from its start
+  if (port().i_rst_n == 0) error_first_ = false;
 }
 
 template <class Bench, class Top>
