@@ -172,10 +172,14 @@ cancelled transfer nor the IDLE may change ``D_TAG``, ``D_TIME_LO`` or the
 buffer words, and a transfer presented again must complete OKAY with its
 effect read back. ``ERROR`` must hold ``BAD_ACCESS`` alone after the block's
 own ERROR and read 0 after another slave's, with ``IRQ_STATUS.ERROR`` and the
-enabled ``o_irq`` following it. Two more steps place the ERROR and the cancel
-in the first two cycles after reset, and a reset in the cycle after the
-cancel, so that the transfer presented again waits through the reset and is
-taken in the first cycle after it.
+enabled ``o_irq`` following it. Three more steps place the ERROR and the
+cancel in the first two cycles after reset, a reset in the cycle after the
+cancel, and a reset from the second ERROR cycle on. In the second of these
+the transfer presented again waits through the reset and is taken in the
+first cycle after it. In the third the block's own ERROR transfer is held
+through the reset and answered with ERROR again after it, so the cancel
+follows in that second ERROR cycle, while another slave's ERROR ends as
+usual.
 
 At every reset the bench checks that ``o_hreadyout``, ``o_hresp`` and
 ``o_hrdata`` are low from the first reset cycle and that every other
@@ -1090,8 +1094,10 @@ Receiver top-level cases
        again completes OKAY with its effect read back, and ``ERROR`` holds
        ``BAD_ACCESS`` alone after the own ERROR and reads 0 after the other
        slave's, with ``IRQ_STATUS.ERROR`` and ``o_irq`` following it. The
-       ERROR and cancel are also placed in the first cycles after reset, and
-       a reset in the cycle after the cancel.
+       ERROR and cancel are also placed in the first cycles after reset, a
+       reset in the cycle after the cancel, and a reset from the second ERROR
+       cycle on, which holds the block's own ERROR transfer until it is
+       answered again after reset.
    * - rs_four_corrections
      - four symbol errors in a full payload codeword (41-byte PSDU, 63
        coded symbols), in a shortened one (20-byte PSDU, two errors at each

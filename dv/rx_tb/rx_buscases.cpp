@@ -290,6 +290,32 @@ void error_cancel(Bench& b, bool own) {
   known.poll_value = 0;
   expect_known(b, known, what);
   expect_error_state(b, false, false, what);
+
+  // Reset from the second ERROR cycle. The block's own ERROR transfer is then held through the
+  // reset and performed again after it, while another slave's ends in that cycle.
+  label("reset from the second ERROR cycle, W_LEAD write presented again after it");
+  b.note("%s", what);
+  beats = {ahead_of(own), cancelled(write_beat(kLeadRegister, 0x0000CAFE), ahb::kCancelRetry),
+           read_beat(kLeadRegister)};
+  first = b.cycle() + 3;
+  reset_during(b, first + 2, kResetCycles, first, beats);
+  uint64_t error_end = own ? b.reset_end() + 1 : first + 2;
+  uint64_t next_address = own ? b.reset_end() + 2 : b.reset_end();
+  if (!beats[0].error || beats[0].data_cycle != error_end)
+    b.fail("%s: transfer ahead ended %s in cycle %llu, expected ERROR ending in %llu", what,
+           beats[0].error ? "ERROR" : "OKAY", static_cast<unsigned long long>(beats[0].data_cycle),
+           static_cast<unsigned long long>(error_end));
+  if (!beats[1].cancelled || beats[1].cancel_cycle != error_end || beats[1].addr_cycle != next_address ||
+      beats[1].error)
+    b.fail("%s: W_LEAD write cancelled %d in cycle %llu, presented in %llu with %s, expected %llu and %llu, OKAY",
+           what, beats[1].cancelled, static_cast<unsigned long long>(beats[1].cancel_cycle),
+           static_cast<unsigned long long>(beats[1].addr_cycle), beats[1].error ? "ERROR" : "OKAY",
+           static_cast<unsigned long long>(error_end), static_cast<unsigned long long>(next_address));
+  known.lead = 0x0000CAFE & kLeadMask;
+  if (beats[2].rdata != known.lead)
+    b.fail("%s: W_LEAD reads 0x%08x, expected 0x%08x", what, beats[2].rdata, known.lead);
+  expect_known(b, known, what);
+  expect_error_state(b, own, false, what);
 }
 
 }  // namespace
