@@ -95,7 +95,7 @@ Host port (``al_host_port``)
    * - ``o_seq[7:0]``
      - ``SEQ_NEXT``, taken by frame control in the pop cycle
    * - ``i_rec_valid``, ``i_rec`` (``record_t``), ``o_rec_ready``
-     - completion records from frame control; accepting one releases the reference on ``i_rec.buffer``
+     - completion records from frame control; accepting one without ``keep`` releases the reference on ``i_rec.buffer``
    * - ``i_underrun``
      - pulse, sets ``ERROR.UNDERRUN``
    * - ``i_afe_en[2:0]``

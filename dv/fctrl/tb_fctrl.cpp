@@ -740,11 +740,14 @@ class Bench {
   long rep_decided_ = -1000;
 
   // Count a failed design assertion as a bench error and go on
+  // The first failed assertion also sets the finish flag, and while it stays set every later
+  // failure is printed but no longer flagged, so clear both.
   void eval() {
     top_->eval();
     if (context_->gotError()) {
       fail("design assertion failed");
       context_->gotError(false);
+      context_->gotFinish(false);
     }
   }
 
