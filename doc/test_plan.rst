@@ -177,7 +177,19 @@ repeat_late, repeat_owned_buffer, repeat_flush, repeat_abort,
 repeat_exit_armed, repeat_interval (below the airtime refused, at it
 accepted), repeat_stop_sweep (a stop write and an abort at 16 consecutive
 cycles around the repetition arms, with the release checked against the
-last record or the stop), reset_modes (reset in CW, PN and repeated-frame mode, each
+last record or the stop), repeat_release_behind_flush (a blink repeated at
+exactly its airtime with three descriptors on buffer 1 queued behind it, and
+a flush with a stop write two cycles later swept from 48 cycles before to 3
+after the lane-bus cycle of a repetition's last sample, at every cycle for
+repetition 0 and at every fourth cycle below 12 before it for repetition 2.
+``STATUS`` is read in each remaining cycle until ``ACTIVE`` falls. The first
+read that counts the repeated descriptor's last record must show buffer 0
+free with ``ACTIVE`` still set, and buffer 1 must be free once the three
+FLUSHED records are written. Two further runs of each point write buffer 0
+with the address phase in the release cycle, which must get ERROR with
+``BUF_OWNED``, and in the cycle after it, which must get OKAY. The case fails
+unless some point writes SENT, three FLUSHED and a last LATE record in that
+order), reset_modes (reset in CW, PN and repeated-frame mode, each
 with a transfer held over the last reset cycle and an access in the first
 cycle after reset) and reset_wait_push (a reset of 1 to 3 cycles in each of
 the four wait states of a repeated push, which is then answered at once with

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -950,6 +951,314 @@ void test_repeat_stop_sweep(Bench& b) {
   }
 }
 
+// Release of the repeated buffer behind FLUSHED records
+
+// The flush write is swept from 48 cycles before to 3 cycles after the lane-bus cycle c31 that carries the last
+// sample of repetition k, because its SENT record is bounded only by RECORD_LATENCY. The window reaches from a stop
+// ahead of the next repetition's arm to a stop after that repetition's LATE record. The stop write follows two
+// cycles after the flush write. STATUS is read in all other cycles from 40 cycles before the flush on.
+constexpr int kReleaseFirst = -48;
+constexpr int kReleaseLast = 3;
+constexpr int kReleaseDense = -12;
+constexpr int kReleaseLeadReads = 40;
+
+enum class BufferProbe { kNone, kBefore, kAt };
+
+struct ReleaseRun {
+  bool valid = false;
+  uint64_t flush = 0;       // data phase of the flush write
+  uint64_t release_lo = 0;  // bounds on the release cycle that the reads leave
+  uint64_t release_hi = 0;
+  std::string order;     // records written from the first read on, in FIFO order
+  bool issue_order = false;
+};
+
+char record_letter(int status) { return "SLAFUN"[std::min(std::max(status, 0), 5)]; }
+
+// One entry into repeated-frame mode with a flush at c31 + offset of repetition k and a stop two cycles later
+ReleaseRun release_run(Bench& b, int k, int offset, BufferProbe probe, uint64_t access_after_flush) {
+  ReleaseRun run;
+
+  // Repeat a blink at exactly its airtime, so that every repetition after a SENT one is LATE
+  al::Desc d = base_desc();
+  d.psdu_len = 0;
+  uint64_t airtime = checked_airtime(b, d);
+  std::vector<Expect> statuses;
+  for (int j = 0; j <= k; j++) statuses.push_back(j % 2 ? Expect::kLate : Expect::kSent);
+  Repeat r = start_repeat(b, d, airtime, distance_for(d, 40, 2, 11), statuses);
+  if (r.base < 0) return run;
+
+  // Queue three descriptors on buffer 1 behind it
+  al::Desc q = base_desc();
+  q.buffer = 1;
+  for (int j = 0; j < 3; j++) {
+    int id = push_held(b, q, b.now_time() + 400000 * 80);
+    if (id >= 0) b.frame(id).expect = Expect::kFlushed;
+  }
+
+  uint64_t c31 = r.tail_cycle(b, k);
+  uint64_t flush = static_cast<uint64_t>(static_cast<int64_t>(c31) + offset);
+  uint64_t stop = flush + 2;
+  uint64_t access_cycle = flush + access_after_flush;
+  run.flush = flush;
+  b.run_until(flush - kReleaseLeadReads);
+  size_t drained = b.records().size();
+  for (const Record& rec : b.records())
+    if (rec.status == al::kFlushed) b.fail("FLUSHED record before the flush");
+
+  // Read STATUS in every cycle around the flush and the stop until ACTIVE has fallen
+  uint32_t access_data = 0xA5000000u | (static_cast<uint32_t>(k) << 16) | (static_cast<uint32_t>(offset) & 0xFFFF);
+  std::vector<Beat> beats;
+  bool ended = false;
+  int after_end = 0;
+  uint64_t give_up = stop + 3 * airtime / 80;
+  b.stream(
+      [&](Beat& beat) {
+        uint64_t c = b.cycle();
+        if (c + 1 == flush) beat = write_beat(reg::kCtrl, 2);
+        else if (c + 1 == stop) beat = write_beat(reg::kTestCtrl, 0);
+        else if (probe != BufferProbe::kNone && c == access_cycle) beat = write_beat(reg::kTxBuf0, access_data);
+        else if ((ended && after_end >= 4) || c > give_up) return false;
+        else beat = read_beat(reg::kStatus);
+        return true;
+      },
+      [&](const Beat& beat, size_t) {
+        beats.push_back(beat);
+        if (beat.addr == reg::kStatus && beat.data_cycle > stop && !(beat.rdata & reg::kStatusTestActive)) ended = true;
+        if (ended) after_end++;
+      });
+
+  // Sort the beats
+  std::vector<SweepPoll> polls;
+  const Beat* access = nullptr;
+  for (const Beat& beat : beats) {
+    if (beat.addr == reg::kStatus) {
+      if (beat.error) b.fail("STATUS read in cycle %llu got ERROR", static_cast<unsigned long long>(beat.data_cycle));
+      polls.push_back({beat.data_cycle, beat.rdata});
+    } else if (beat.addr == reg::kCtrl || beat.addr == reg::kTestCtrl) {
+      uint64_t planned = beat.addr == reg::kCtrl ? flush : stop;
+      if (beat.error || beat.data_cycle != planned)
+        b.fail("%s write in cycle %llu%s, planned for cycle %llu", beat.addr == reg::kCtrl ? "CTRL.FLUSH" : "TEST_CTRL",
+               static_cast<unsigned long long>(beat.data_cycle), beat.error ? " got ERROR" : "",
+               static_cast<unsigned long long>(planned));
+    } else {
+      access = &beat;
+    }
+  }
+  if (!ended) {
+    b.fail("k %d, flush at c31 %+d: TEST_ACTIVE still set in cycle %llu", k, offset, static_cast<unsigned long long>(give_up));
+    return run;
+  }
+
+  // Bound each record's write cycle by the reads on either side of its step in the record count
+  auto count_of = [](uint32_t v) { return static_cast<int>((v >> 4) & 15); };
+  struct Written {
+    uint64_t lo;
+    uint64_t hi;
+  };
+  std::vector<Written> written;
+  int first_count = count_of(polls.front().status);
+  int count = first_count;
+  for (size_t j = 1; j < polls.size(); j++) {
+    int now = count_of(polls[j].status);
+    if (now < count) {
+      b.fail("record count fell from %d to %d in cycle %llu", count, now, static_cast<unsigned long long>(polls[j].cycle));
+      return run;
+    }
+    for (; count < now; count++) written.push_back({polls[j - 1].cycle, polls[j].cycle - 1});
+  }
+
+  // Register the repetitions that the records show, then take the records
+  int repetitions = static_cast<int>(drained) + count - 3;
+  if (repetitions < k + 1) {
+    b.fail("k %d, flush at c31 %+d: %d records, too few for %d repetitions and three FLUSHED", k, offset,
+           static_cast<int>(drained) + count, k + 1);
+    return run;
+  }
+  uint64_t t_r0 = al::t_r_at_time(b.frame(r.base).d);
+  for (int j = k + 1; j < repetitions; j++)
+    b.add_repetition(r.base, al::t_r_repetition(t_r0, static_cast<uint32_t>(airtime), static_cast<uint64_t>(j)),
+                     Expect::kEither);
+  b.drain_records();
+  const std::vector<Record>& records = b.records();
+  size_t window_from = drained + static_cast<size_t>(first_count);
+  if (records.size() != window_from + written.size()) {
+    b.fail("%zu records read back, the record count gave %zu", records.size(), window_from + written.size());
+    return run;
+  }
+
+  // Check the FLUSHED cycles and the SENT bound, and find the last repetition record
+  int flushed = 0;
+  int last_repetition = -1;
+  for (size_t j = 0; j < written.size(); j++) {
+    const Record& rec = records[window_from + j];
+    run.order += std::string(j ? " " : "") + record_letter(rec.status);
+    if (rec.status == al::kFlushed) {
+      uint64_t want = flush + 2 + static_cast<uint64_t>(flushed);
+      if (written[j].lo > want || written[j].hi < want)
+        b.fail("k %d, flush at c31 %+d: FLUSHED record %d written in cycles %llu to %llu, expected %llu", k, offset,
+               flushed, static_cast<unsigned long long>(written[j].lo), static_cast<unsigned long long>(written[j].hi),
+               static_cast<unsigned long long>(want));
+      flushed++;
+      continue;
+    }
+    // Allow the SENT record a cycle of delay for each FLUSHED record written ahead of it
+    int repetition = static_cast<int>(window_from + j) - flushed;
+    uint64_t readable_by = c31 + kRecordLatency + static_cast<uint64_t>(flushed);
+    if (repetition == k && rec.status == al::kSent && written[j].lo + 1 > readable_by)
+      b.fail("k %d, flush at c31 %+d: SENT record of repetition %d readable from cycle %llu at the earliest, last sample "
+             "in cycle %llu, %d FLUSHED records ahead",
+             k, offset, k, static_cast<unsigned long long>(written[j].lo + 1), static_cast<unsigned long long>(c31), flushed);
+    last_repetition = static_cast<int>(j);
+  }
+  if (flushed != 3) b.fail("k %d, flush at c31 %+d: %d FLUSHED records, expected 3", k, offset, flushed);
+  if (last_repetition < 0 || static_cast<int>(window_from) + last_repetition - flushed != repetitions - 1) {
+    b.fail("k %d, flush at c31 %+d: the last repetition record was written before the first read", k, offset);
+    return run;
+  }
+  const Record& last = records[window_from + static_cast<size_t>(last_repetition)];
+  run.issue_order = run.order == "S F F F L" && repetitions == k + 2;
+
+  // Release in the cycle of the last record, or in the cycle after the stop when nothing was left to finish
+  const Written& at = written[static_cast<size_t>(last_repetition)];
+  uint64_t release_lo = ~uint64_t{0};
+  uint64_t release_hi = 0;
+  for (uint64_t w = at.lo; w <= at.hi; w++) {
+    uint64_t lo = w < stop ? stop + 1 : w;
+    uint64_t hi = w <= stop ? stop + 1 : w;
+    release_lo = std::min(release_lo, lo);
+    release_hi = std::max(release_hi, hi);
+  }
+  run.release_lo = release_lo;
+  run.release_hi = release_hi;
+
+  // Check buffer ownership and ACTIVE in every read against the record cycles
+  bool reported = false;
+  uint64_t free_seen = 0;
+  for (const SweepPoll& p : polls) {
+    uint32_t want = p.status;
+    auto set_bit = [&](uint32_t bit, bool value) { want = value ? want | bit : want & ~bit; };
+    if (p.cycle <= flush + 4) set_bit(reg::kStatusBuf1, true);
+    if (p.cycle >= flush + 5) set_bit(reg::kStatusBuf1, false);
+    if (p.cycle <= release_lo) set_bit(reg::kStatusBuf0, true);
+    if (p.cycle > release_hi) set_bit(reg::kStatusBuf0, false);
+    if (p.cycle <= release_lo + 1) set_bit(reg::kStatusTestActive, true);
+    if (p.cycle >= release_hi + 2) set_bit(reg::kStatusTestActive, false);
+    if (free_seen && (p.status & reg::kStatusBuf0)) set_bit(reg::kStatusBuf0, false);
+    if (!free_seen && !(p.status & reg::kStatusBuf0)) free_seen = p.cycle;
+    if (want != p.status && !reported) {
+      reported = true;
+      b.fail("k %d, flush at c31 %+d (cycle %llu): STATUS read in cycle %llu gives 0x%08x, expected 0x%08x; the last "
+             "repetition record (%s) was written in cycle %llu%s, so buffer 0 is released in cycle %llu%s",
+             k, offset, static_cast<unsigned long long>(flush), static_cast<unsigned long long>(p.cycle), p.status, want,
+             record_name(last.status), static_cast<unsigned long long>(at.lo),
+             at.hi > at.lo ? (" or later up to " + std::to_string(at.hi)).c_str() : "",
+             static_cast<unsigned long long>(release_lo),
+             release_hi > release_lo ? (" to " + std::to_string(release_hi)).c_str() : "");
+    }
+  }
+
+  // ACTIVE falls one cycle after the release is first seen, where the reads show both cycles
+  auto poll_at = [&](uint64_t cycle) -> const SweepPoll* {
+    for (const SweepPoll& p : polls)
+      if (p.cycle == cycle) return &p;
+    return nullptr;
+  };
+  const SweepPoll* seen_free = free_seen ? poll_at(free_seen) : nullptr;
+  const SweepPoll* before_free = free_seen ? poll_at(free_seen - 1) : nullptr;
+  const SweepPoll* after_free = free_seen ? poll_at(free_seen + 1) : nullptr;
+  if (seen_free && before_free && after_free &&
+      (!(seen_free->status & reg::kStatusTestActive) || (after_free->status & reg::kStatusTestActive)))
+    b.fail("k %d, flush at c31 %+d: buffer 0 free from cycle %llu with STATUS 0x%08x then 0x%08x, ACTIVE must fall a cycle "
+           "after the release is seen",
+           k, offset, static_cast<unsigned long long>(free_seen), seen_free->status, after_free->status);
+
+  // A buffer 0 write is refused while STATUS shows the buffer owned in its address phase or in its data phase
+  if (probe != BufferProbe::kNone) {
+    if (!access) {
+      b.fail("buffer 0 write missing");
+    } else {
+      if (access->addr_cycle != access_cycle)
+        b.fail("buffer 0 write with address phase in cycle %llu, planned for %llu",
+               static_cast<unsigned long long>(access->addr_cycle), static_cast<unsigned long long>(access_cycle));
+      bool owned = probe == BufferProbe::kBefore;
+      if (access->error != owned)
+        b.fail("k %d, flush at c31 %+d: buffer 0 write with address phase in cycle %llu got %s, expected %s for a "
+               "release in cycle %llu",
+               k, offset, static_cast<unsigned long long>(access->addr_cycle), access->error ? "ERROR" : "OKAY",
+               owned ? "ERROR" : "OKAY", static_cast<unsigned long long>(access_cycle - (owned ? 0 : 1)));
+      if (!access->error) mirror_write(b, 0, 0, access_data, 0xF);
+    }
+  }
+  expect_errors(b, access && access->error ? reg::kErrBufOwned : 0, "buffer 0 write around the release");
+  uint32_t ctrl = b.expect_read(reg::kTestCtrl, false, "TEST_CTRL after the stop");
+  if (ctrl != 0) b.fail("TEST_CTRL reads 0x%08x after the stop, expected 0", ctrl);
+  if (probe == BufferProbe::kNone) {
+    uint32_t data = 0x5A000000u | (static_cast<uint32_t>(k) << 16) | (static_cast<uint32_t>(offset) & 0xFFFF);
+    b.expect_write(reg::kTxBuf1, data, false, "buffer 1 write after the mode");
+    mirror_write(b, 1, 0, data, 0xF);
+  }
+  settle(b);
+
+  // Send a frame from the written buffer 0 once the mode has been left
+  if (probe == BufferProbe::kAt) {
+    al::Desc after = base_desc();
+    after.psdu_len = 4;
+    push_exact(b, after, distance_for(after, 12, 3, 5));
+    settle(b);
+  }
+  run.valid = true;
+  return run;
+}
+
+// Every flush cycle near the SENT record, and every fourth further out, or every cycle throughout
+void release_sweep(Bench& b, int k, bool every, int& issue_points) {
+  std::map<std::string, int> orders;
+  for (int offset = kReleaseFirst; offset <= kReleaseLast; offset++) {
+    if (!every && offset < kReleaseDense && (offset - kReleaseFirst) % 4 != 0) continue;
+    int before = b.failures();
+    ReleaseRun trace = release_run(b, k, offset, BufferProbe::kNone, 0);
+    if (!trace.valid) continue;
+    orders[trace.order]++;
+    issue_points += trace.issue_order;
+    uint64_t release_after_flush = trace.release_lo - trace.flush;
+    if (trace.release_hi != trace.release_lo) {
+      std::printf("  k %d, flush at c31 %+d: %s, release at flush + %llu to %llu, buffer 0 writes left out\n", k, offset,
+                  trace.order.c_str(), static_cast<unsigned long long>(release_after_flush),
+                  static_cast<unsigned long long>(trace.release_hi - trace.flush));
+      continue;
+    }
+
+    // Write buffer 0 with the address phase in the release cycle, then in the cycle after it, in runs that must
+    // repeat the first one cycle for cycle
+    ReleaseRun refused = release_run(b, k, offset, BufferProbe::kBefore, release_after_flush);
+    ReleaseRun taken = release_run(b, k, offset, BufferProbe::kAt, release_after_flush + 1);
+    for (const ReleaseRun* again : {&refused, &taken}) {
+      if (again->valid && (again->order != trace.order || again->release_lo - again->flush > release_after_flush ||
+                           again->release_hi - again->flush < release_after_flush))
+        b.fail("k %d, flush at c31 %+d: a later run gave %s with the release at flush + %llu to %llu, the first %s at "
+               "flush + %llu",
+               k, offset, again->order.c_str(), static_cast<unsigned long long>(again->release_lo - again->flush),
+               static_cast<unsigned long long>(again->release_hi - again->flush), trace.order.c_str(),
+               static_cast<unsigned long long>(release_after_flush));
+    }
+    std::printf("  k %d, flush at c31 %+d: %s, released at flush + %llu%s%s\n", k, offset, trace.order.c_str(),
+                static_cast<unsigned long long>(release_after_flush), trace.issue_order ? ", the reported order" : "",
+                b.failures() > before ? ", FAILED" : "");
+  }
+  for (const auto& [order, points] : orders) std::printf("  k %d: %s at %d flush cycles\n", k, order.c_str(), points);
+}
+
+void test_repeat_release_behind_flush(Bench& b) {
+  fill_buffer(b, 0, 87);
+  fill_buffer(b, 1, 88);
+  int issue_points = 0;
+  release_sweep(b, 0, true, issue_points);
+  release_sweep(b, 2, false, issue_points);
+  std::printf("  %d sweep points wrote SENT, three FLUSHED and a last LATE record in that order\n", issue_points);
+  if (issue_points == 0) b.fail("no sweep point wrote SENT, three FLUSHED and a last LATE record in that order");
+}
+
 }  // namespace
 
 std::vector<Test> mode_tests(const std::string& build) {
@@ -965,6 +1274,7 @@ std::vector<Test> mode_tests(const std::string& build) {
       {"repeat_exit_armed", test_repeat_exit_armed, "design review rows 4 and 11"},
       {"repeat_interval", test_repeat_interval, "design review row 12"},
       {"repeat_stop_sweep", test_repeat_stop_sweep, "design review rows 4 and 11"},
+      {"repeat_release_behind_flush", test_repeat_release_behind_flush, "design review rows 4 and 11"},
       {"reset_modes", test_reset_modes, "design review row 5"},
       {"reset_wait_push", test_reset_wait_push, "design review row 5"},
   };

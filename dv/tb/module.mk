@@ -36,7 +36,7 @@ test-top-random: tb-build
 
 # Test-mode cases alone, in one process, for the mutants of the test-mode unit
 TB_MODE_TESTS := cw pn repeat_on_time repeat_late repeat_owned_buffer repeat_flush repeat_abort \
-	repeat_exit_armed repeat_interval repeat_stop_sweep reset_modes pn_stop_sweep_early pn_stop_sweep_steady
+	repeat_exit_armed repeat_interval repeat_stop_sweep reset_modes pn_stop_sweep_early pn_stop_sweep_steady repeat_release_behind_flush
 
 test-top-modes: tb-build
 	$(TB_BIN) $(TB_ARGS) +verilator+seed+5 $(addprefix --test ,$(TB_MODE_TESTS))
