@@ -453,8 +453,8 @@ The window then runs as follows.
      - the cycle after the SFD is found
    * - ``DECODE``
      - 6
-     - the cycle after the frame's last chip, or after the PHR of a frame
-       without payload is decided, with ``o_rx_en`` low
+     - the cycle after the window takes the frame's last chip, or after the
+       PHR of a frame without payload is decided, with ``o_rx_en`` low
 
 ``o_rx_en`` is high exactly in ``LEAD``, ``SEARCH``, ``SFD`` and ``DATA``.
 
@@ -785,7 +785,8 @@ Where requests meet
      - ``o_rx_en`` is high in ``c_r`` alone, BLOCKED
    * - ``i_tx_en`` high in cycle ``c_r - 1``
      - ``o_rx_en`` never rises, BLOCKED
-   * - ``i_tx_en`` high in the cycle of the frame's last chip
+   * - ``i_tx_en`` high in the cycle in which the window takes the frame's
+       last chip
      - the window goes on to ``DECODE`` and ends with its decoders
    * - ``i_tx_en`` high in the cycle ``c_p`` of the PHR's last chip, or
        later before the PHR is decided
@@ -823,14 +824,16 @@ whenever ``i_hready`` is high. Such a transfer's data phase is held with
 ``o_hreadyout`` low until reset ends, and the transfer is then performed on
 the reset state. A data phase that is still waiting when reset begins is held
 in the same way, and its transfer is then performed from its start on the
-reset state. A held read of an RX buffer starts its RAM read only when reset
-ends, so it waits one cycle after reset. A transfer whose address phase is in
-the first cycle after reset is taken normally. At power-up, ``i_hready`` must
-be high in at least one reset cycle, which it is where the bus resets its
-data-phase select, because the port keeps ``o_hreadyout`` low in reset and
-takes its data-phase state from the bus only while ``i_hready`` is high.
-Reset ends any window without a record or an event, clears the records and
-the poll filter, and frees both buffers. RX buffer contents are not cleared.
+reset state. This includes a data phase in the second cycle of an ERROR
+response, which is answered ERROR again after reset. A held read of an RX
+buffer starts its RAM read only when reset ends, so it waits one cycle after
+reset. A transfer whose address phase is in the first cycle after reset is
+taken normally. At power-up, ``i_hready`` must be high in at least one reset
+cycle, which it is where the bus resets its data-phase select, because the
+port keeps ``o_hreadyout`` low in reset and takes its data-phase state from
+the bus only while ``i_hready`` is high. Reset ends any window without a
+record or an event, clears the records and the poll filter, and frees both
+buffers. RX buffer contents are not cleared.
 
 Signal processing
 -----------------
