@@ -841,10 +841,10 @@ a latched outcome is dropped with it. ``QUEUE_STATUS`` and the queue count of
 taken. FLUSHED records are written from the cycle after the flush is applied
 and can therefore precede the record of a frame that is still on the air.
 Pending FLUSHED records are written ahead of every other record, which waits
-behind them, so a SENT record can then become readable later than
-``RECORD_LATENCY``. With both bits set in one
-write, the abort is applied and then the flush, and the ABORTED records and
-any LATE or SENT records still pending go first.
+behind them, so a SENT record can then become readable up to one cycle
+later than ``RECORD_LATENCY`` for each FLUSHED record written ahead of it.
+With both bits set in one write, the abort is applied and then the flush,
+and the ABORTED records and any LATE or SENT records still pending go first.
 
 Where requests meet
 -------------------
