@@ -18,7 +18,7 @@ test-sched: $(SCHED_BIN)
 SCHED_FORMAL := $(abspath $(BUILD))/sched/formal
 
 # Each task is a target of its own, so the runner can take them in parallel
-LATE_TASKS := small lead cover
+LATE_TASKS := small lead cover cover_response
 
 .PHONY: $(addprefix formal-late-,$(LATE_TASKS))
 formal-late: $(addprefix formal-late-,$(LATE_TASKS))

@@ -2,6 +2,7 @@
 small
 lead
 cover
+cover_response
 
 [options]
 small: mode prove
@@ -10,6 +11,8 @@ lead: mode prove
 lead: depth 2
 cover: mode cover
 cover: depth 30
+cover_response: mode cover
+cover_response: depth 30
 
 [engines]
 smtbmc bitwuzla
@@ -17,7 +20,8 @@ smtbmc bitwuzla
 [script]
 small: read_slang -DSYNTHESIS --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
 lead: read_slang -DSYNTHESIS -G TIME_BITS=18 -G LEAD_BITS=7 -G LEAD_FIXED_CYCLES=128 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
-cover: read_slang -DSYNTHESIS --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
+cover: read_slang -DSYNTHESIS -G FRAME_MODES=7 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
+cover_response: read_slang -DSYNTHESIS -G FRAME_MODES=10 --top late_rule_tb al_pkg.sv al_timebase.sv al_scheduler.sv late_rule_tb.sv
 prep -top late_rule_tb
 
 [files]

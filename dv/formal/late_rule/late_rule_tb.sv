@@ -7,8 +7,8 @@ module late_rule_tb
     parameter int TIME_BITS = 16,
     parameter int LEAD_BITS = 5,
     parameter int LEAD_FIXED_CYCLES = 8,
-    // Timing modes armed, one bit each: immediate, at time, at slot
-    parameter logic [2:0] FRAME_MODES = 3'b111
+    // Timing modes armed, one bit each: immediate, at time, at slot, response
+    parameter logic [3:0] FRAME_MODES = 4'b1111
 ) (
     input logic                                    i_clk,
     input logic                                    i_load,
@@ -16,6 +16,8 @@ module late_rule_tb
     input logic                                    i_arm,
     input logic [              1:0]                i_timing,
     input logic [    TIME_BITS-1:0]                i_sched_time,
+    input logic [    TIME_BITS-1:0]                i_poll_time,
+    input logic                                    i_cancel,
     input logic [SLOT_OFFSET_W-1:0]                i_slot_offset,
     input logic [              1:0][TIME_BITS-1:0] i_slot_start,
     input logic [              1:0][ JITTER_W-1:0] i_slot_jitter,
@@ -95,8 +97,8 @@ module late_rule_tb
       .i_time           (sys_time),
       .i_arm            (i_arm),
       .i_arm_desc       (arm_desc),
-      .i_arm_poll_time  ('0),
-      .i_arm_cancel     (1'b0),
+      .i_arm_poll_time  (i_poll_time),
+      .i_arm_cancel     (i_cancel),
       .i_slot_cand      (slot_cand),
       .i_afe_high       (i_afe_high),
       .i_afe_high_cycles(i_afe_high_cycles),
@@ -115,6 +117,9 @@ module late_rule_tb
   logic [DECIDE_LATENCY-1:0]                pend_r = '0;
   logic                                     ref_immediate_r;
   logic                                     ref_slot_r;
+  logic                                     ref_response_r;
+  logic                                     ref_cancel_r;
+  logic [     TIME_BITS-1:0]                ref_poll_r;
   logic [     TIME_BITS-1:0]                ref_sched_time_r;
   logic [ SLOT_OFFSET_W-1:0]                ref_offset_r;
   logic [               1:0][TIME_BITS-1:0] ref_start_r;
@@ -134,6 +139,8 @@ module late_rule_tb
   logic                                     aborted_r = 1'b0;
   logic                                     second_r = 1'b0;
   logic [     TIME_BITS-1:0]                dec_time_r;
+  logic                                     follow_r = 1'b0;
+  logic                                     ref_follow_r = 1'b0;
 
   // Decision from the specification's formulas
   logic                                     want_decide;
@@ -145,6 +152,7 @@ module late_rule_tb
   logic [               1:0][TIME_BITS-1:0] cand_distance;
   logic [               1:0]                cand_late;
   logic                                     second;
+  logic [     TIME_BITS-1:0]                resp_marker;
   logic [     TIME_BITS-1:0]                want_t_r;
   logic [     TIME_BITS-1:0]                t_first;
   logic [     TIME_BITS-1:0]                distance;
@@ -191,6 +199,9 @@ module late_rule_tb
     second = cand_late[0];
   end
 
+  // Response RMARKER on the lane bus, the transmit path ahead of the antenna
+  assign resp_marker = ref_poll_r + ref_sched_time_r - TIME_BITS'(ref_antd_r);
+
   always_comb begin
     if (ref_immediate_r) begin
       t_first  = sys_time + min_units;
@@ -198,6 +209,9 @@ module late_rule_tb
     end else if (ref_slot_r) begin
       want_t_r = cand_t_r[second];
       t_first  = cand_first[second];
+    end else if (ref_response_r) begin
+      want_t_r = ref_poll_r + ref_sched_time_r;
+      t_first  = resp_marker - span;
     end else begin
       want_t_r = ref_sched_time_r + TIME_BITS'(ref_antd_r);
       t_first  = want_t_r - span;
@@ -205,6 +219,8 @@ module late_rule_tb
     distance = t_first - sys_time;
     if (ref_immediate_r) begin
       want_late = 1'b0;
+    end else if (ref_cancel_r) begin
+      want_late = 1'b1;
     end else if (ref_slot_r) begin
       want_late = cand_late[0] && cand_late[1];
     end else begin
@@ -265,6 +281,9 @@ module late_rule_tb
       if (i_arm) begin
         ref_immediate_r  <= i_timing == TIMING_IMMEDIATE;
         ref_slot_r       <= i_timing == TIMING_AT_SLOT;
+        ref_response_r   <= i_timing == TIMING_RESPONSE;
+        ref_cancel_r     <= i_timing == TIMING_RESPONSE && i_cancel;
+        ref_poll_r       <= i_poll_time;
         ref_sched_time_r <= i_sched_time;
         ref_offset_r     <= i_slot_offset;
         ref_start_r      <= i_slot_start;
@@ -303,6 +322,10 @@ module late_rule_tb
       second_r   <= ref_slot_r && second;
       dec_time_r <= sys_time;
     end
+    follow_r <= rst_n && live_r && !i_abort && to_first < CYCLE;
+    if (i_arm) begin
+      ref_follow_r <= follow_r;
+    end
   end
 
   // Inputs as the rest of the block drives them
@@ -311,7 +334,7 @@ module late_rule_tb
       assume (!i_arm && !i_load && !i_abort && i_afe_high == '0);
     end
     assume (i_preamble_len >= 11'(PREAMBLE_MIN) && i_preamble_len <= 11'(PREAMBLE_MAX));
-    assume (i_timing != 2'd3 && FRAME_MODES[i_timing]);
+    assume (FRAME_MODES[i_timing]);
 
     // Arm and load only while idle, and never load in an arm cycle
     assume (!i_arm || (pend_r == '0 && !live_r));
@@ -339,8 +362,12 @@ module late_rule_tb
       assert (decide == want_decide);
       if (want_decide) begin
         assert (late == want_late);
-        assert (t_r == want_t_r);
-        assert (phase == t_first[PHASE_W-1:0]);
+
+        // Skip the timestamp of a cancel, because frame control writes 0 for it
+        if (!ref_cancel_r) begin
+          assert (t_r == want_t_r);
+          assert (phase == t_first[PHASE_W-1:0]);
+        end
       end
       assert (go == want_go);
       if (want_go) begin
@@ -365,13 +392,20 @@ module late_rule_tb
       // Arm stage: fields as taken, and the decision time ahead
       if (pend_r != '0 || live_r) begin
         assert (!(ref_immediate_r && ref_slot_r));
+        assert (!(ref_response_r && (ref_immediate_r || ref_slot_r)));
+        assert (ref_response_r || !ref_cancel_r);
         assert (FRAME_MODES[TIMING_IMMEDIATE] || !ref_immediate_r);
-        assert (FRAME_MODES[TIMING_AT_TIME] || ref_immediate_r || ref_slot_r);
+        assert (FRAME_MODES[TIMING_AT_TIME] || ref_immediate_r || ref_slot_r || ref_response_r);
         assert (FRAME_MODES[TIMING_AT_SLOT] || !ref_slot_r);
+        assert (FRAME_MODES[TIMING_RESPONSE] || !ref_response_r);
         assert (u_scheduler.immediate_r == ref_immediate_r);
         assert (u_scheduler.slot_r == ref_slot_r);
-        assert (!u_scheduler.response_r && !u_scheduler.cancel_r);
+        assert (u_scheduler.response_r == ref_response_r);
+        assert (u_scheduler.cancel_r == ref_cancel_r);
         assert (u_scheduler.lead_r == ref_lead_r);
+      end
+      if (live_r) begin
+        assert (!ref_cancel_r);
       end
       for (int k = 0; k < DECIDE_LATENCY; k++) begin
         if (pend_r[k]) begin
@@ -380,6 +414,7 @@ module late_rule_tb
         end
       end
       if (pend_r != '0) begin
+        assert (u_scheduler.poll_time_r == ref_poll_r);
         assert (u_scheduler.offset_r == arm_offset);
         assert (u_scheduler.antd_r == ref_antd_r);
         assert (32'(u_scheduler.r8_r) == 32'(ref_preamble_r) + SFD_SYMBOLS);
@@ -406,6 +441,10 @@ module late_rule_tb
                   (32'(ref_lead_r[e]) + LEAD_FIXED_CYCLES) * UNITS_PER_CYCLE);
           assert (32'(u_scheduler.lead_units_r[e]) == 32'(ref_lead_r[e]) * UNITS_PER_CYCLE);
         end
+        if (ref_response_r) begin
+          assert (u_scheduler.resp_t_r_r == ref_poll_r + ref_sched_time_r);
+          assert (u_scheduler.path_rel_r == ref_poll_r - TIME_BITS'(ref_antd_r));
+        end
       end
 
       // Stage 2: RMARKER times and their distances
@@ -415,12 +454,20 @@ module late_rule_tb
           assert (u_scheduler.t_r_r[x] == arm_t_r[x]);
           assert (u_scheduler.diff_r[x] == arm_t_r[x] - u_scheduler.t_dec_r);
         end
+        if (ref_response_r) begin
+          assert (u_scheduler.resp_phase_r == resp_marker[PHASE_W-1:0]);
+          assert (u_scheduler.resp_diff_r == resp_marker - u_scheduler.t_dec_r);
+        end
       end
 
       // Stage 3: distances to the first chip, and needs and immediate sums of each enable
       if (pend_r[DECIDE_LATENCY-1]) begin
         for (int x = 0; x < 2; x++) begin
-          assert (u_scheduler.d_dec_r[x] == arm_t_r[x] - span - sys_time);
+          if (ref_response_r) begin
+            assert (u_scheduler.d_dec_r[x] == resp_marker - span - sys_time);
+          end else begin
+            assert (u_scheduler.d_dec_r[x] == arm_t_r[x] - span - sys_time);
+          end
         end
         for (int e = 0; e < AFE_N; e++) begin
           if (32'(ref_lead_r[e]) > 32'(prev_cycles_r[e]) + 1) begin
@@ -457,22 +504,37 @@ module late_rule_tb
   end
 
   // Reachability of the cases above, out of reset only because the first state is free
-  always_comb begin
-    if (rst_n) begin
-      cover (want_decide && want_late && distance >= HALF && !ref_slot_r);
-      cover (want_decide && want_late && distance < HALF && !ref_slot_r);
-      cover (go && go_lane == LANE_W'(LANES - 1) && !ref_immediate_r);
-      cover (go && ref_immediate_r);
-      cover (go && sys_time < dec_time_r);
-      cover (rise != '0 && want_decide);
-      cover (want_decide && ref_slot_r && !want_late && !second);
-      cover (want_decide && ref_slot_r && !want_late && second);
-      cover (want_decide && ref_slot_r && want_late);
-      cover (go && ref_slot_r && second_r);
-      cover (go && started_r);
-      cover (go && late_seen_r);
-      cover (go && aborted_r);
-      cover (i_abort && live_r);
+  if (FRAME_MODES[TIMING_IMMEDIATE] && FRAME_MODES[TIMING_AT_SLOT]) begin : g_frame_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (want_decide && want_late && distance >= HALF && !ref_slot_r);
+        cover (want_decide && want_late && distance < HALF && !ref_slot_r);
+        cover (go && go_lane == LANE_W'(LANES - 1) && !ref_immediate_r);
+        cover (go && ref_immediate_r);
+        cover (go && sys_time < dec_time_r);
+        cover (rise != '0 && want_decide);
+        cover (want_decide && ref_slot_r && !want_late && !second);
+        cover (want_decide && ref_slot_r && !want_late && second);
+        cover (want_decide && ref_slot_r && want_late);
+        cover (go && ref_slot_r && second_r);
+        cover (go && started_r);
+        cover (go && late_seen_r);
+        cover (go && aborted_r);
+        cover (i_abort && live_r);
+      end
+    end
+  end
+
+  // Response cases, the last one armed in the first idle cycle after a start
+  if (FRAME_MODES[TIMING_RESPONSE]) begin : g_response_cover
+    always_comb begin
+      if (rst_n) begin
+        cover (go && ref_response_r);
+        cover (want_decide && want_late && ref_response_r && !ref_cancel_r);
+        cover (want_decide && ref_cancel_r);
+        cover (go && ref_response_r && sys_time < dec_time_r);
+        cover (go && ref_response_r && ref_follow_r);
+      end
     end
   end
 
