@@ -25,12 +25,17 @@ Transmitter weaknesses
      - ``formal-late-small`` and ``formal-late-lead`` prove the late rule
        unbounded on a 16-bit and an 18-bit time with 5-bit and 7-bit leads.
        At the shipped 40-bit time and 12-bit leads each timing mode took
-       over 6 minutes, so the shipped sizes are checked by the scheduler's
-       concurrent assertions in simulation only. The late-rule tasks run
-       with no time limit, and ``formal-late-lead``, the longest proof task,
-       took 4.6 minutes in the release 1.2 CI run, slot waits left out.
-       The proofs apply reset in the first cycle only and leave out
-       ``al_afe_seq``.
+       over 6 minutes, and response frames were not tried there, so the
+       shipped sizes are checked by the scheduler's concurrent assertions in
+       simulation only. The late-rule tasks run with no time limit. The
+       proofs apply reset in the first cycle only and leave out
+       ``al_afe_seq``. They do not check ``o_t_r`` or ``o_phase`` of a
+       cancelled response, because frame control writes the ``NO_POLL``
+       record's timestamp 0 itself. The trigger latch, ``POLL_ARM_LATENCY``
+       and the least reply delay are outside the proof and are checked by the
+       response cases of ``test-top``. The cover tasks arm only the timing
+       modes that their cover points need, because one task with all 19
+       points took 13.4 minutes.
    * - Limits of the gearbox proof
      - ``formal-gearbox`` replaces frame control, the scheduler and the
        test-mode multiplexer by a model of their rules. It assumes that no go

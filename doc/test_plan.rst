@@ -109,11 +109,13 @@ Test targets
    * - ``formal-late``
      - a frame is emitted at exactly its time, on its lane, or is decided
        late and emits nothing, with free arm times, leads, distances, slot
-       candidates, wraps, aborts and back-to-back arms of every timing mode,
-       unbounded by k-induction at scaled sizes (tasks ``formal-late-small``
-       with a 16-bit time and ``formal-late-lead`` with an 18-bit time and the
-       shipped fixed lead, and ``formal-late-cover``, 14 cover points to
-       depth 30)
+       candidates, poll times, cancels and reply delays, wraps, aborts and
+       back-to-back arms of all four timing modes, and a cancelled response
+       is decided late with no start and no enable rise, unbounded by
+       k-induction at scaled sizes (tasks ``formal-late-small`` with a 16-bit
+       time and ``formal-late-lead`` with an 18-bit time and the shipped fixed
+       lead), with 19 cover points to depth 30 in ``formal-late-cover`` (14)
+       and ``formal-late-cover_response`` (5)
      - proof
 
 Top-level cases

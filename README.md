@@ -244,7 +244,7 @@ matter most:
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
 | Line and branch coverage of the transmitter's RTL (Verilator, 168 points excluded with reasons) | 100% lines (2,390), 100% branches (983) | 90% each | `coverage` |
 | Planted faults (105 deliberate test bugs, 58 in the transmitter and 47 in the receiver's units and the RAM wrapper) | 98 in CI: 89 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; outside CI M84 (release 1.2) and M104 proved equivalent by eqy; M91, M95, M102, M105 and M107 survive, not in CI (Known issues) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84`, `equiv-M104` |
-| Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, every timing mode, back-to-back arms and aborts | | `formal` |
+| Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, all four timing modes (responses with a free poll time, cancel and reply delay), back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 42,425 cells, 6,723 um^2 | | `synth` |
 | Setup slack at 399.36 MHz, slow corner, after synthesis | +113.5 ps | >= 0 | `synth` |
 | Routed nets, router DRC, block laid out whole | 63,770 of 63,770, 0 | all, 0 | `pnr-tx` |
