@@ -33,7 +33,7 @@ FANOUT := coverage mutants test-top test-top-random test-rx-top test-sys
 
 # Everything CI runs, in one run of the test runner
 CI_TARGETS := coverage test-top-random mutants test-rx-top test-top test-sys $(FORMAL) \
-	$(filter-out test-top test-top-random test-rx-top test-sys,$(TESTS)) ci-lint ci-elab sqnr
+	$(filter-out test-top test-top-random test-rx-top test-sys,$(TESTS)) ci-lint ci-elab ci-budgets sqnr
 
 ci: model-lib rx-channel
 	-$(MAKE) --no-print-directory ci-builds
@@ -48,8 +48,8 @@ ci-builds: tb-build rx-top-build $(SYS_BIN)
 		tb-build rx-top-build $(COV_DIR)/sys/$(notdir $(SYS_BIN))
 
 # Stages without a summary line of their own, judged by their exit status
-.PHONY: ci-lint ci-elab
-ci-lint ci-elab: ci-%:
+.PHONY: ci-lint ci-elab ci-budgets
+ci-lint ci-elab ci-budgets: ci-%:
 	@if $(MAKE) --no-print-directory $*; then echo "$*: 1 passed, 0 failed"; else echo "$*: 0 passed, 1 failed"; exit 1; fi
 
 # Lint both shipped builds with both tools
@@ -86,6 +86,11 @@ mutants:
 # Synthesis at the slow corner
 synth:
 	$(SYNTH_RUN)
+
+# Hold budgets of the nets between the blocks
+.PHONY: budgets
+budgets:
+	$(PYTHON) syn/check_budgets.py
 
 # Sign-off of both blocks, outside CI
 pnr: pnr-tx pnr-rx

@@ -7,10 +7,14 @@ set output_min 50
 
 # Every input comes from a register of the system on this clock, whose tree
 # reaches its earliest registers no sooner than this block's own (about 130 ps
-# at the fast corner), so an input holds until 180 ps after the ideal edge.
-# With 50 ps, hold repair put over a nanosecond of buffers between the AHB-Lite
-# write data and the RX buffer macros, and that path then missed setup.
+# at the fast corner), and 50 ps are kept beyond that. A smaller figure makes
+# hold repair put long buffer chains before the RX buffer macros, whose data
+# pins have one set of timing tables for both corners.
 set input_min 180
+
+# Transmitter's input budget, which must equal al_uwb_tx.sdc
+set transmitter_input_max 750
+set transmitter_input_min 50
 
 # Define the clock
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
@@ -29,10 +33,14 @@ set_input_delay -clock core_clk -min $input_min $data_inputs
 set_output_delay -clock core_clk -max $output_max [all_outputs]
 set_output_delay -clock core_clk -min $output_min [all_outputs]
 
-# The event port joins the transmitter's i_poll_ inputs with no register
-# between, and the transmitter's constraints leave 750 ps before those inputs.
-# The event port is held to that budget here, which its flops meet with room.
-set poll_output_max [expr {$clock_period - 50 - 750}]
+# Fit the event port into the transmitter's input budget, because it joins the
+# i_poll_ inputs with no register between. Its flops meet that with room.
+set poll_output_max [expr {$clock_period - 50 - $transmitter_input_max}]
 set_output_delay -clock core_clk -max $poll_output_max [get_ports o_poll_*]
+set_output_delay -clock core_clk -min [expr {-$transmitter_input_min}] [get_ports o_poll_*]
+
+# Hold hready for this block's own input hold, the later of the two, because
+# the system's decoder returns it to the i_hready of both blocks
+set_output_delay -clock core_clk -min [expr {-$input_min}] [get_ports o_hreadyout]
 
 set_load 2 [all_outputs]
