@@ -23,7 +23,8 @@ Test targets
    * - ``test-host``
      - AHB-Lite protocol, every register, push checks, queue, buffer
        ownership, narrow writes, record FIFO, flush, reset with the address
-       phase captured in reset
+       phase captured in reset, a write cancelled by IDLE in the second cycle
+       of an ERROR from this block or from the other slave
      - the bench's own register model
    * - ``test-sched``
      - late rule and its boundary, lead need with high enables, go cycle and
@@ -34,7 +35,9 @@ Test targets
      - the bench's own model of the timing rules
    * - ``test-fctrl``
      - arm, tags, records in arm order, abort in every phase of a frame,
-       underrun, record backpressure, reset
+       underrun, record backpressure, reset, repeat stops with the last
+       record held back (stop before its first offer, while it is held and
+       in its write cycle, and a reset after the stop)
      - the bench's own model of the tag and record rules
    * - ``test-preamble``
      - all 18 m-sequences, preamble lengths 16 and 1024, SFD patterns,
