@@ -943,10 +943,14 @@ configuration, and checks:
   after it in its last word zero and every later word unchanged, the
   timestamp within one ADC sample (32 units) of the true arrival less
   ``W_ANTD``, the window's end within ``RX_RECORD_LATENCY_MAX`` cycles of the
-  ADC word that holds the last chip, ``o_rx_en`` not falling before that word
-  and, for a frame without payload, falling within ``RX_EN_FALL_MAX`` cycles
-  of it, and lock within 64 preamble symbols of the first preamble symbol
-  inside the window;
+  ADC word that holds the last chip, ``o_rx_en`` not falling before that word,
+  and lock within 64 preamble symbols of the first preamble symbol inside the
+  window;
+* for every window that finds the SFD of a frame of its own code, with or
+  without payload, ``o_rx_en`` low within ``RX_EN_FALL_MAX`` cycles of the ADC
+  word that holds the frame's last chip, whatever the record's status. A
+  PHR_ERROR window is left out, because it ends at the PHR decision, whose
+  bound this bench does not check;
 * in a clean channel, the carrier-offset estimate within 0.03 turn per
   preamble symbol of the channel's, and no RS correction.
 

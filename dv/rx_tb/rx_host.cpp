@@ -64,10 +64,15 @@ void Figures::print(const char* title) const {
   std::printf("%s: %d of %d beacons received", title, received, beacons);
   if (received > 0) {
     std::printf(", timestamp error max %.1f units (%d within 16, %d within 64), acquisition %.1f symbols mean, "
-                "%.1f max, record %" PRId64 " cycles after the last chip's word at most, o_rx_en fall %" PRId64
-                " to %" PRId64 " cycles after it, CFO error max %.4f turns",
+                "%.1f max, record %" PRId64 " cycles after the last chip's word at most, CFO error max %.4f turns",
                 timestamp_max, timestamp_half, timestamp_two, acquire_sum / received, acquire_max, record_gap_max,
-                fall_gap_min, fall_gap_max, cfo_error_max);
+                cfo_error_max);
+  }
+  if (falls_checked > 0) {
+    std::printf(", o_rx_en fall %" PRId64 " to %" PRId64 " cycles after the last chip's word over %d frames",
+                fall_gap_min, fall_gap_max, falls_checked);
+    if (fall_gap_max_payload > INT64_MIN) std::printf(", %" PRId64 " at most with payload", fall_gap_max_payload);
+    if (fall_gap_max_bare > INT64_MIN) std::printf(", %" PRId64 " at most without", fall_gap_max_bare);
   }
   if (irq_latency_max >= 0) std::printf(", o_irq %d to %d cycles after the end", irq_latency_min, irq_latency_max);
   if (psdu_errors + timestamp_misses + acquire_late + early_falls > 0)
@@ -514,6 +519,7 @@ void Host::finish(Window& w, const Expect& given, Record* out) {
       b_.fail("window ended %" PRId64 " cycles after the ADC word of the last chip, more than %d", record_gap,
               kRecordLatencyMax);
   }
+  check_fall(w, e, own ? r.status : given.status);
   if (!own) return;
   if (e.beacon) figures_.beacons++;
 
@@ -560,6 +566,41 @@ void Host::finish(Window& w, const Expect& given, Record* out) {
   }
   if (e.beacon && sfd_found) check_beacon(w, r, e);
   if (e.pop) pop();
+}
+
+// o_rx_en against the ADC word that holds the last chip of a frame the window took
+void Host::check_fall(const Window& w, const Expect& e, int status) {
+  if (!e.beacon || !w.taken || !w.ended || !w.rose) return;
+  const al::Desc& d = e.beacon->config().desc;
+  if (d.code_index != w.cfg.code || !w.saw(kPhaseData)) return;
+
+  // Skip a window whose status is not known to the bench unless it reached the decoders
+  if (status < 0 && !w.saw(kPhaseDecode)) return;
+
+  uint64_t c_word = last_chip_word(b_, *e.beacon);
+  const char* outcome = status < 0 ? "status unknown" : status_name(status);
+  if (!w.fell) {
+    b_.fail("o_rx_en did not fall after the ADC word of the last chip in cycle %" PRIu64 " (%s, window started in "
+            "cycle %" PRIu64 ", PSDU %d bytes, burst mode %d)",
+            c_word, outcome, w.c_d, d.psdu_len, d.burst_mode);
+    return;
+  }
+  int64_t fall_gap = static_cast<int64_t>(w.fall) - static_cast<int64_t>(c_word);
+  b_.note("o_rx_en fell %" PRId64 " cycles after the last chip's word (%s, PSDU %d bytes, burst mode %d)", fall_gap,
+          outcome, d.psdu_len, d.burst_mode);
+
+  // A refused PHR ends the window at the PHR decision, which has its own bound
+  if (status == AL_RX_PHR_ERROR) return;
+
+  figures_.falls_checked++;
+  figures_.fall_gap_min = std::min(figures_.fall_gap_min, fall_gap);
+  figures_.fall_gap_max = std::max(figures_.fall_gap_max, fall_gap);
+  int64_t& largest = d.psdu_len > 0 ? figures_.fall_gap_max_payload : figures_.fall_gap_max_bare;
+  largest = std::max(largest, fall_gap);
+  if (fall_gap > kEnFallMax)
+    b_.fail("o_rx_en fell in cycle %" PRIu64 ", %" PRId64 " cycles after the ADC word of the last chip in cycle %" PRIu64
+            ", more than %d (%s, window started in cycle %" PRIu64 ", PSDU %d bytes, burst mode %d)",
+            w.fall, fall_gap, c_word, kEnFallMax, outcome, w.c_d, d.psdu_len, d.burst_mode);
 }
 
 double Host::first_symbol_in_window(const Window& w, const ChannelSource& s) const {
@@ -639,11 +680,6 @@ void Host::check_beacon(Window& w, const Record& r, const Expect& e) {
   uint64_t c_word = last_chip_word(b_, s);
   if (w.fell) {
     int64_t fall_gap = static_cast<int64_t>(w.fall) - static_cast<int64_t>(c_word);
-    figures_.fall_gap_min = std::min(figures_.fall_gap_min, fall_gap);
-    figures_.fall_gap_max = std::max(figures_.fall_gap_max, fall_gap);
-    if (d.psdu_len == 0 && fall_gap > kEnFallMax)
-      b_.fail("o_rx_en fell %" PRId64 " cycles after the ADC word of a PHR-only frame's last chip, more than %d",
-              fall_gap, kEnFallMax);
     if (fall_gap < 0 && e.soft) figures_.early_falls++;
     if (fall_gap < 0 && !e.soft)
       b_.fail("o_rx_en fell %" PRId64 " cycles before the ADC word of the last chip", -fall_gap);

@@ -25,7 +25,7 @@ constexpr int kPhaseDecode = AL_RX_PHASE_DECODE;
 constexpr int kStartLatency = AL_RX_START_LATENCY;
 constexpr int kEndLatency = AL_RX_END_LATENCY;
 constexpr int kRecordLatencyMax = AL_RX_RECORD_LATENCY_MAX;
-constexpr int kEnFallMax = 128;  // RX_EN_FALL_MAX, for a frame without payload
+constexpr int kEnFallMax = 128;  // RX_EN_FALL_MAX
 constexpr int kSfdLimitSymbols = 1040;
 constexpr int kAcquireSymbolsMax = 64;
 
@@ -124,8 +124,11 @@ struct Figures {
   double acquire_max = 0.0;   // symbols from the first preamble symbol in the window to lock
   double acquire_sum = 0.0;
   int64_t record_gap_max = 0; // cycles from the last chip's ADC word to the window's end
-  int64_t fall_gap_min = INT64_MAX;
+  int64_t fall_gap_min = INT64_MAX;  // o_rx_en fall after that word, every frame the window took
   int64_t fall_gap_max = INT64_MIN;
+  int64_t fall_gap_max_payload = INT64_MIN;
+  int64_t fall_gap_max_bare = INT64_MIN;  // frames without payload
+  int falls_checked = 0;
   double cfo_error_max = 0.0;
   int irq_latency_min = 99;
   int irq_latency_max = -1;
@@ -183,6 +186,7 @@ class Host {
  private:
   void sample(Window& w, const Beat& beat);
   void expect_timing(Window& w);
+  void check_fall(const Window& w, const Expect& e, int status);
   bool rx_en_at(uint64_t cycle) const;
 
   Bench& b_;
