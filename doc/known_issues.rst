@@ -58,6 +58,17 @@ Transmitter weaknesses
        and one completion register. This holds because every start follows
        the previous frame's last tap by the fixed lead, and two assertions
        catch a violation, but no test can drive it.
+   * - Status and record checks that allow a cycle
+     - Some older top-level checks accept a read one cycle late: the trace
+       check of the test-mode cases, the enable bits of the bench's STATUS
+       check, and record_latency, which allows ``RECORD_LATENCY`` + 1 after
+       tap 31 of the last chip. A fault that moves a status bit or a record
+       by one cycle can pass them. repeat_release_behind_flush checks the
+       release and the records around a flush to the exact cycle, and it
+       allows a SENT record one cycle for each FLUSHED record ahead of it, as
+       the specification gives. The top-level runner's summary of a case
+       that stops at a design assertion gives only its exit status, and the
+       assertion's message is in the case's log.
    * - Decision cycle of a queued frame
      - The decision cycle of a frame armed behind another, of repetition 0
        and of a frame held back by a test mode is not visible at the ports,
@@ -281,6 +292,14 @@ Beacon receiver
        The bound of the timing offset that the limit keeps is argued from the
        depth of the symbols in flight and checked by an assertion, not
        proved.
+   * - Beacon of another code
+     - The receiver interface specification leaves open what a window does
+       with a beacon of another code index, or with a frame whose SFD has
+       passed. A window can lock on another code's preamble through the
+       cross-correlation of the two codes and then end PHR_ERROR, and nothing
+       in the design keeps such a frame from being received OK at a high
+       signal level, because the PHR and payload do not depend on the code.
+       No test sends another code's beacon into a window.
    * - Acquisition rule refines the plan
      - The plan adds the neighbouring hypotheses at the peak and verifies
        over all 508 hypotheses. Chip-rate sums put a path almost wholly on
@@ -324,13 +343,30 @@ Beacon receiver
        between runs of the same build could pass its clean run and then fail
        on a mutated copy for a reason of its own, which would count as a kill.
    * - Hold requirement on the inputs
-     - The receiver's constraints take every input as held for 180 ps after
-       the clock edge, as a register on a clock tree like the receiver's own
-       holds it (Synthesis and layout, Receiver). With the transmitter's
-       50 ps and 50 ps of hold uncertainty, the layout of release 1.3 missed
-       setup by 30.5 ps, because hold buffers behind the AHB-Lite write data
-       delayed it into the RX buffer macros. A system that launches the
-       inputs from an earlier clock leaf must meet this.
+     - Every input of the receiver must hold its value until 180 ps after
+       the clock edge (Receiver interface specification, Clock, reset and
+       ports), and its hold checks use 20 ps of uncertainty against the
+       transmitter's 50 ps. The transmitter's constraints hold ``o_time``,
+       ``o_tx_en`` and ``o_hreadyout`` that long, and ``make budgets`` checks
+       that the two constraint files agree on every net between the blocks.
+       The AHB-Lite inputs, the ADC bus and the reset come from the system,
+       which must meet the 180 ps itself. This figure was kept because with
+       the transmitter's 50 ps and 50 ps the receiver's layout missed setup at
+       WC by 30.5 ps (hold buffers between the AHB-Lite write data and the RX
+       buffer macros).
+   * - Setup budget of the bus's hready between the blocks
+     - The maximum delays are not budgeted between the blocks as the minimum
+       delays are. Each block's ``o_hreadyout`` follows ``i_rst_n`` through
+       logic, and with reset at its full 750 ps input budget it arrives at
+       1,633 ps (transmitter) and 1,561 ps (receiver) at WC, while both
+       blocks time ``i_hready`` from 750 ps. Taken together, the path from
+       reset through the transmitter's ``o_hreadyout`` and the decoder into
+       its own ``i_hready`` is 76 ps short at WC before the decoder's own
+       delay, and the path through the receiver's ``o_hreadyout`` into the
+       transmitter's ``i_hready`` is 4 ps short (``make pnr-tx``,
+       ``make pnr-rx``). Neither block's sign-off covers these paths. A
+       system whose reset reaches the blocks well inside its 750 ps budget
+       meets them.
    * - Memories left in flops
      - The correlator bank's 128 accumulators and 128 holding registers
        (3,584 bits each) stay in flops, because up to 20 taps add into them

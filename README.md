@@ -1,11 +1,14 @@
 # Alloa-UWB transmit baseband and beacon receiver
 
-Release 1.3 of the transmitter and the beacon receiver (`VERSION` reads
-0x00010003 in both). It brings the poll response for two-way ranging (the
-receiver's poll filter and event port, the transmitter's response mode) and
-the receiver's second synchronisation revision. It also mends a fault of
-release 1.2, in which a PSDU of 1,023 bytes without the automatic header read
-no TX buffer word and the chip path ran dry.
+Release 1.4 of the transmitter and the beacon receiver (`VERSION` reads
+0x00010004 in both). It mends two faults of release 1.3 and adds no feature.
+The AHB-Lite port's address-phase assertions of both blocks no longer stop a
+simulation when the master cancels a transfer in the second cycle of an
+ERROR response, and a repeated frame's buffer is released in the cycle its
+last record is written also when that record waited behind FLUSHED records.
+The hold budgets of the nets between the two blocks now agree and are
+checked, the late-rule proof covers response frames, and both blocks were
+laid out again on this release.
 
 Alloa-UWB is the impulse-radio UWB transmit baseband of a player-tracking tag.
 It takes a frame descriptor and a payload over AHB-Lite and places the frame's
@@ -92,7 +95,9 @@ The test command is
 make ci
 ```
 
-which runs `make lint` (Verilator -Wall and slang), `make elab` (design read
+which runs `make lint` (Verilator -Wall and slang), `make budgets` (the
+hold budgets of the nets between the two blocks' constraints agree),
+`make elab` (design read
 with no latch, loop, undriven or multiply driven net), `make test` (every unit
 and top-level test), `make sqnr` (SQNR of the frame that the top-level tests
 dump), `make formal` (the SymbiYosys proofs), `make coverage` (line and branch
@@ -224,10 +229,10 @@ matter most:
 | Frame errors and timestamps over Eb/N0 4 to 12 dB, 20 beacons a point | 70%, 10%, 0, 0 and 0 frame errors at 4, 6, 8, 10 and 12 dB; every received timestamp within one sample; 103 s of shard time, 33 s on four processes | | `test-rx-curves CURVE_BEACONS=20` (outside CI) |
 | Line and branch coverage of the receiver's RTL (Verilator, 84 points excluded with reasons) | 99.8% lines (4,757 of 4,767), 99.0% branches (1,759 of 1,776) | 90% each | `coverage` |
 | Proofs | buffer ownership, at most one record per window, record order, POLL only with OK and the event port, unbounded (abc pdr) at the shipped sizes | | `formal` |
-| Cells, area (slow corner) | 255,782 cells, 43,223 um^2 (219,473 cells and 35,075 um^2 at release 1.2) | | `synth-rx` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +57.7 ps | >= 0 | `synth-rx` |
-| Routed nets, router DRC, block laid out whole | 299,110 of 299,110, 0 | all, 0 | `pnr-rx` |
-| Setup and hold slack after layout, WC and BC | +37.3 / +421.0 ps setup, +54.6 / +15.1 ps hold | >= 0 | `pnr-rx` |
+| Cells, area (slow corner) | 257,327 cells, 43,367 um^2 (255,782 cells and 43,223 um^2 at release 1.3) | | `synth-rx` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +55.9 ps | >= 0 | `synth-rx` |
+| Routed nets, router DRC, block laid out whole (315.7 um square die) | 301,181 of 301,181, 0 | all, 0 | `pnr-rx` |
+| Setup and hold slack after layout, WC and BC, with every input held 180 ps after the edge (Receiver interface specification, Clock, reset and ports) and `o_poll_*` held 50 ps for the transmitter | +135.4 / +434.2 ps setup, +45.6 / +15.6 ps hold | >= 0 | `pnr-rx` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr-rx` |
 | Gate-level reset from unknown state, and the top-level case `psdu_shortest` on the synthesized netlist | every output known, pass | pass | `pnr-rx` |
 
@@ -245,9 +250,10 @@ matter most:
 | Line and branch coverage of the transmitter's RTL (Verilator, 168 points excluded with reasons) | 100% lines (2,390), 100% branches (983) | 90% each | `coverage` |
 | Planted faults (105 deliberate test bugs, 58 in the transmitter and 47 in the receiver's units and the RAM wrapper) | 98 in CI: 89 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; outside CI M84 (release 1.2) and M104 proved equivalent by eqy; M91, M95, M102, M105 and M107 survive, not in CI (Known issues) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84`, `equiv-M104` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, all four timing modes (responses with a free poll time, cancel and reply delay), back-to-back arms and aborts | | `formal` |
-| Cells, area (slow corner) | 42,425 cells, 6,723 um^2 | | `synth` |
-| Setup slack at 399.36 MHz, slow corner, after synthesis | +113.5 ps | >= 0 | `synth` |
-| Routed nets, router DRC, block laid out whole | 63,770 of 63,770, 0 | all, 0 | `pnr-tx` |
-| Setup and hold slack after layout, WC and BC | +127.8 / +544.6 ps setup, +46.6 / +16.3 ps hold | >= 0 | `pnr-tx` |
+| Cells, area (slow corner) | 42,640 cells, 6,714 um^2 | | `synth` |
+| Setup slack at 399.36 MHz, slow corner, after synthesis | +47.8 ps | >= 0 | `synth` |
+| Routed nets, router DRC, block laid out whole (133.7 um square die) | 64,974 of 64,974, 0 | all, 0 | `pnr-tx` |
+| Setup and hold slack after layout, WC and BC, with `o_time`, `o_tx_en` and `o_hreadyout` held 180 ps for the receiver | +57.0 / +522.4 ps setup, +84.3 / +13.9 ps hold | >= 0 | `pnr-tx` |
 | Routed netlist equal to RTL | equivalent | equivalent | `pnr-tx` |
 | Gate-level reset from unknown state, and the top-level case `immediate` on the synthesized netlist | every output known, pass | pass | `pnr-tx` |
+| Hold budgets of the nets between the two blocks (`o_time`, `o_tx_en`, `o_poll_*` and the bus's `hready`), each driver's minimum output delay against its loads' minimum input delay | 8 of 8 drivers agree | every one | `budgets` |
