@@ -295,11 +295,11 @@ Beacon receiver
    * - Beacon of another code
      - The receiver interface specification leaves open what a window does
        with a beacon of another code index, or with a frame whose SFD has
-       passed. A window can lock on another code's preamble through the
-       cross-correlation of the two codes and then end PHR_ERROR, and nothing
-       in the design keeps such a frame from being received OK at a high
-       signal level, because the PHR and payload do not depend on the code.
-       No test sends another code's beacon into a window.
+       passed. Another code's preamble can lock a window through the
+       cross-correlation of the two codes. The window can then end PHR_ERROR
+       or, because the PHR and payload do not depend on the code, receive the
+       frame at a high signal level. No test sends another code's beacon into
+       a window, so neither outcome was measured.
    * - Acquisition rule refines the plan
      - The plan adds the neighbouring hypotheses at the peak and verifies
        over all 508 hypotheses. Chip-rate sums put a path almost wholly on
