@@ -117,6 +117,13 @@ Test targets
        lead), with 19 cover points to depth 30 in ``formal-late-cover`` (14)
        and ``formal-late-cover_response`` (5)
      - proof
+   * - ``budgets``
+     - every net between the two blocks (``o_time``, ``o_tx_en``,
+       ``o_poll_*`` and the bus's ``hready`` through the system bench's
+       decoder) has a minimum output delay of minus the largest minimum input
+       delay of its loads in the two constraint files, and every line and
+       port pattern of both files is read
+     - the constraint files and the port lists
 
 Top-level cases
 ---------------
