@@ -292,6 +292,14 @@ Beacon receiver
        The bound of the timing offset that the limit keeps is argued from the
        depth of the symbols in flight and checked by an assertion, not
        proved.
+   * - Fall of o_rx_en after a refused PHR
+     - ``test-rx-top`` checks ``RX_EN_FALL_MAX`` on every window that finds
+       the SFD of a frame of its own code, except windows that end
+       PHR_ERROR, which end at the PHR's decision. Nothing in the benches
+       checks ``PHR_DECISION_MAX``. In ``test-rx-top`` the 9 PHR_ERROR windows
+       that found the SFD saw ``o_rx_en`` fall at most 83 cycles after the ADC
+       word of the frame's last chip, and the other 233 windows at most 83
+       without payload and 17 with payload.
    * - Beacon of another code
      - The receiver interface specification leaves open what a window does
        with a beacon of another code index, or with a frame whose SFD has
