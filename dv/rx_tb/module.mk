@@ -12,7 +12,7 @@ RX_TOP_SRC += dv/rx_tb/rx_pollwatch.cpp dv/rx_tb/rx_pollcases.cpp
 RX_TOP_SRC += dv/rx_tb/rx_buscases.cpp
 RX_TOP_HDR := dv/rx_tb/rx_bench.h dv/rx_tb/rx_sources.h dv/rx_tb/rx_host.h dv/rx_tb/rx_cases.h \
 	dv/rx_channel/channel.h dv/ahb/ahb_bfm.h sw/al_uwb_rx_regs.h dv/cov/coverage_dump.h dv/common/case_log.h \
-	dv/common/case_run.h dv/common/rx_names.h dv/rx_tb/rx_pollwatch.h
+	dv/common/case_run.h dv/common/rx_names.h dv/common/bus_cases.h dv/rx_tb/rx_pollwatch.h
 RX_TOP_RTL := $(shell cat $(RX_TOP_F) dv/models/models.f 2>/dev/null)
 RX_TOP_ARGS := +verilator+rand+reset+2 +verilator+seed+7
 

@@ -5,6 +5,7 @@ TB_BIN := $(TB_DIR)/Val_uwb_tx
 TB_SRC := dv/tb/bench.cpp dv/tb/directed.cpp dv/tb/modes.cpp dv/tb/random.cpp dv/tb/meet.cpp dv/tb/regs.cpp dv/tb/response.cpp dv/tb/main.cpp
 TB_SRC += dv/tb/bus.cpp
 TB_HDR := dv/tb/bench.h dv/tb/tests.h dv/ahb/ahb_bfm.h dv/common/tx_regs.h dv/common/case_run.h sw/al_uwb_tx_regs.h
+TB_HDR += dv/common/bus_cases.h
 TB_RTL := $(shell cat rtl/al_uwb_tx.f dv/models/models.f 2>/dev/null)
 TB_ARGS := +verilator+rand+reset+2 --coef $(COEF_TABLE) --build $(TB_DIR)
 TB_RANDOM_SEEDS := $(shell seq 1001 1016)
