@@ -97,11 +97,13 @@ Transmitter weaknesses
        30, and the late-rule tasks have no limit. Each limit is at least
        five times the longest time seen under a full CI load, and a mutant's
        equivalence proof stops at the proof's own limit. The last run for
-       release 1.3 took 14.6 minutes on an 8-core machine with little else
-       running, within the requirements' aim of half an hour, and used about
-       86 minutes of processor time, so a 2-core machine would take about
-       45 to 50 minutes, inside CI's limit of two hours but not the aim. This
-       was estimated from the 8-core run and not measured.
+       release 1.4 took 26.3 minutes on an 8-core machine (2.0 GHz) with
+       nothing else running, within the requirements' aim of half an hour
+       but with little to spare, and used 176 minutes of processor time
+       (release 1.3's run took 14.6 minutes and about 86 minutes, and why the
+       processor time doubled was not traced). A 2-core machine would take about an hour and a half,
+       inside CI's limit of two hours but not the aim. This was estimated
+       from the 8-core run and not measured.
    * - Least reply delay is a loose bound
      - The least reply delay of the interface specification (Poll response)
        counts the receiver's whole record latency bound of 2,000 cycles. In

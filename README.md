@@ -114,26 +114,26 @@ lies several times above its longest time under a full load, so that only a
 hang reaches it. A case stopped by its limit fails the run, even where its
 target is a known failure.
 
-The table gives the last `.ci/run` of release 1.3, on a clean clone with an
-empty HOME, on an 8-core machine with little else running. A target's time
-runs from its start to its end, slot waits included, so the shorter targets
-show the time they waited behind the long cases.
+The table gives the last `.ci/run` of release 1.4, on a clean clone with an
+empty HOME, on an 8-core machine (2.0 GHz) with nothing else running. A
+target's time runs from its start to its end, slot waits included, so the
+shorter targets show the time they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 3 min |
-| `coverage` | 11.6 min |
-| `test-rx-top` (129 cases) | 11.2 min |
-| `test-top` (83 cases) | 10.7 min |
-| `mutants` (98 rows, and the 19 tests they name on the unchanged design) | 8.7 min |
-| `test-rx-top-known` (three cases, known failures) | 8.7 min |
-| longest proof task (`formal-late-small`) | 7.8 min |
-| `test-sys` (12 cases) | 7.1 min |
-| `test-rx-demod-sweep` (200 frames) | 4.5 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 3.9 min |
-| `test-rx-sync-edges` (a known failure) | 2.7 min |
-| `lint`, `elab`, `sqnr` | 3.1, 6.3 and 0.1 min |
-| `make ci` in all (`.ci/run`) | 14.6 min |
+| packages, Python environment and bench builds before the run | about 5.7 min |
+| `coverage` | 20.6 min |
+| `test-rx-top` (131 cases) | 20.5 min |
+| `test-top` (86 cases) | 20.0 min |
+| `mutants` (98 rows, and the tests they name on the unchanged design) | 17.1 min |
+| longest proof task (`formal-late-cover`) | 16.4 min |
+| `test-rx-sync-edges` (a known failure) | 15.1 min |
+| `test-sys` (12 cases) | 14.0 min |
+| `test-rx-demod-sweep` (200 frames) | 12.8 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 9.6 min |
+| `test-rx-top-known` (three cases, known failures) | 3.1 min |
+| `lint`, `elab`, `budgets`, `sqnr` | 9.2, 9.2, 10.5 and 0.3 min |
+| `make ci` in all (`.ci/run`) | 26.3 min, 176 min of processor time |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
@@ -213,8 +213,9 @@ matter most:
 
 | Figure | Result | Target | Make target |
 | --- | --- | --- | --- |
-| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits, lock at preamble symbol 87, cuts around a reload, the poll filter and the event port | 129 of 129 pass, and 3 known failures run by `test-rx-top-known` (first_path_tap_0, loop_step_0p03, sync_first_path_full_sum); each clean-channel timestamp checked within 32 units | within 32 units | `test-rx-top` |
+| Top-level cases: rates, burst modes, codes, SFD patterns, arrival phases, carrier and clock offsets at 0 and +/-40 ppm, timing steps, preambles of 128 and 1,024 symbols, PSDU lengths, RS corrections, every status, meeting requests, resets in every phase, the synchronisation rules at their limits, lock at preamble symbol 87, cuts around a reload, the poll filter and the event port, a transfer cancelled after an ERROR response | 131 of 131 pass, and 3 known failures run by `test-rx-top-known` (first_path_tap_0, loop_step_0p03, sync_first_path_full_sum); each clean-channel timestamp checked within 32 units | within 32 units | `test-rx-top` |
 | Record after the ADC word of the frame's last chip | checked on every window that runs to the decoders | 2,000 cycles | `test-rx-top` |
+| `o_rx_en` low after the ADC word of the frame's last chip, every window that finds the SFD of its own code, PHR_ERROR windows left out | 233 windows, 17 cycles at most with payload and 83 without | 128 cycles | `test-rx-top` |
 | Beacon's slot assignment programs the slot timer, tag's slot frame at the lane bus; poll and response | every sample exact, 12 of 12 (three slot cases, one with both blocks reset in the slot frame, and nine poll cases) cases | exact | `test-sys` |
 | Carrier estimate in the hardest mode at Eb/N0 8 dB, 1,000 windows | 99% within 0.0263 turns per symbol, 0.0369 at most | 0.03 in 99% of locked windows | `test-rx-sync-estimate` (outside CI) |
 | Lock to the estimate's hand-over, every payload mode | 28.0 symbols | about 30 | `test-rx-sync-budget` (outside CI) |
@@ -247,7 +248,7 @@ matter most:
 | Response on time with no unit to spare, LATE one unit below | pass | pass | `test-top` (response_boundary) |
 | Time of flight from the inserted timestamps and estimate, clean channel across +/-40 ppm, nonzero tag path delays | within 2.66 units of the channel's delay; at Eb/N0 8 dB every received poll answered exact, within 5.3 units | within 32 units | `test-sys` |
 | SQNR at full gain, frame of 64 preamble, 8 SFD and 996 data symbols with a one-segment STS (shape 0) | 44.9 dB (preamble 43.2, SFD 43.2, STS 41.5, PHR 48.1, payload 47.3) | 40 dB | `sqnr` |
-| Line and branch coverage of the transmitter's RTL (Verilator, 168 points excluded with reasons) | 100% lines (2,390), 100% branches (983) | 90% each | `coverage` |
+| Line and branch coverage of the transmitter's RTL (Verilator, 170 points excluded with reasons) | 100% lines (2,386), 100% branches (981) | 90% each | `coverage` |
 | Planted faults (105 deliberate test bugs, 58 in the transmitter and 47 in the receiver's units and the RAM wrapper) | 98 in CI: 89 killed, 7 proved equivalent (eqy, and M83 by a property proof), 2 waived as equivalent; outside CI M84 (release 1.2) and M104 proved equivalent by eqy; M91, M95, M102, M105 and M107 survive, not in CI (Known issues) | every one killed or proved, at most 2 waived | `mutants`, `equiv-M84`, `equiv-M104` |
 | Proofs | gearbox unbounded by chip position with the underrun path (abc pdr); late rule unbounded by k-induction on a 16-bit and an 18-bit time, all four timing modes (responses with a free poll time, cancel and reply delay), back-to-back arms and aborts | | `formal` |
 | Cells, area (slow corner) | 42,640 cells, 6,714 um^2 | | `synth` |
