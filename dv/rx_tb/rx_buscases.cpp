@@ -30,7 +30,8 @@ bus_cases::Block<Bench> receiver() {
   block.word1 = AL_RX_BUF_OFFSET(1) + 0x40;
   block.error = AL_RX_ERROR_OFFSET;
   block.error_bad_access = AL_RX_ERROR_BAD_ACCESS;
-  block.error_all = 0x3F;
+  block.error_all = AL_RX_ERROR_START_BUSY | AL_RX_ERROR_NO_BUFFER | AL_RX_ERROR_CONFIG_INVALID | AL_RX_ERROR_BUF_OWNED |
+                    AL_RX_ERROR_BAD_ACCESS | AL_RX_ERROR_RECORD_OVF;
   block.irq_status = AL_RX_IRQ_STATUS_OFFSET;
   block.irq_enable = AL_RX_IRQ_ENABLE_OFFSET;
   block.irq_error = AL_RX_IRQ_ERROR;
