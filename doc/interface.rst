@@ -1282,14 +1282,15 @@ phase. Such a transfer's data phase is held with ``o_hreadyout`` low until
 reset ends, and the transfer is then performed on the reset state. A data
 phase that is still waiting when reset begins is held in the same way, and its
 transfer is then performed from its start on the reset state. This includes a
-data phase in the second cycle of an ERROR response, which is answered ERROR
-again after reset. A held read of a TX buffer starts its RAM read only when
-reset ends, so it waits one cycle after reset. A transfer whose address phase
-is in the first cycle after reset is taken normally. At power-up, ``i_hready``
-must be high in at least one reset cycle, which it is where the bus resets its
-data-phase select, because the port keeps ``o_hreadyout`` low in reset and
-takes its data-phase state from the bus only while ``i_hready`` is high. Reset
-clears the queue, the records, the buffer references and every armed frame
-without writing records, clears the trigger latch and the response state,
-turns the slot timer off and leaves any test mode. TX buffer contents are not
-cleared.
+data phase in the second cycle of an ERROR response, which is then checked
+again on the reset state, so a ``BAD_ACCESS`` is answered ERROR again and an
+access refused with ``BUF_OWNED`` is performed. A held read of a TX buffer
+starts its RAM read only when reset ends, so it waits one cycle after reset. A
+transfer whose address phase is in the first cycle after reset is taken
+normally. At power-up, ``i_hready`` must be high in at least one reset cycle,
+which it is where the bus resets its data-phase select, because the port keeps
+``o_hreadyout`` low in reset and takes its data-phase state from the bus only
+while ``i_hready`` is high. Reset clears the queue, the records, the buffer
+references and every armed frame without writing records, clears the trigger
+latch and the response state, turns the slot timer off and leaves any test
+mode. TX buffer contents are not cleared.

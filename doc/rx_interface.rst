@@ -825,15 +825,16 @@ whenever ``i_hready`` is high. Such a transfer's data phase is held with
 the reset state. A data phase that is still waiting when reset begins is held
 in the same way, and its transfer is then performed from its start on the
 reset state. This includes a data phase in the second cycle of an ERROR
-response, which is answered ERROR again after reset. A held read of an RX
-buffer starts its RAM read only when reset ends, so it waits one cycle after
-reset. A transfer whose address phase is in the first cycle after reset is
-taken normally. At power-up, ``i_hready`` must be high in at least one reset
-cycle, which it is where the bus resets its data-phase select, because the
-port keeps ``o_hreadyout`` low in reset and takes its data-phase state from
-the bus only while ``i_hready`` is high. Reset ends any window without a
-record or an event, clears the records and the poll filter, and frees both
-buffers. RX buffer contents are not cleared.
+response, which is then checked again on the reset state, so a ``BAD_ACCESS``
+is answered ERROR again and an access refused with ``BUF_OWNED`` is performed.
+A held read of an RX buffer starts its RAM read only when reset ends, so it
+waits one cycle after reset. A transfer whose address phase is in the first
+cycle after reset is taken normally. At power-up, ``i_hready`` must be high in
+at least one reset cycle, which it is where the bus resets its data-phase
+select, because the port keeps ``o_hreadyout`` low in reset and takes its
+data-phase state from the bus only while ``i_hready`` is high. Reset ends any
+window without a record or an event, clears the records and the poll filter,
+and frees both buffers. RX buffer contents are not cleared.
 
 Signal processing
 -----------------
