@@ -9,7 +9,7 @@ below) and ``test-rx-top-known`` (the cases named under First path at the
 rake window's edges, Loop start at the estimate's bound and First-path case
 written for the old fraction, below). Every feature of the transmitter's
 requirements, of the beacon receiver's plan and of the poll response plan is
-built. Release 1.3 misses the SFD rule's rates per polarity-byte distance
+built. Release 1.4 misses the SFD rule's rates per polarity-byte distance
 and the 1,024-symbol preamble target of the receiver plan, as listed under
 Beacon receiver.
 
@@ -229,10 +229,10 @@ Beacon receiver
        symbol raked with new weights, from that one symbol, so it is noisy at
        low SNR.
    * - Timing margin of the receiver
-     - Synthesis meets 399.36 MHz with +57.7 ps (``make synth-rx``), above the
+     - Synthesis meets 399.36 MHz with +55.9 ps (``make synth-rx``), above the
        30 ps kept for every receiver path. The carrier-offset multiplier of
        the channel estimate and the path from the first-path index to the
-       SFD unit's position register are now pipelined.
+       SFD unit's position register are pipelined.
    * - Size of the synchronisation units
      - ``al_rx_sfd_window`` holds about 790 lines with its ports and
        declarations, ``al_rx_chest`` about 870 and ``al_rx_sfd`` about 690,
