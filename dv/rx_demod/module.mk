@@ -26,8 +26,13 @@ $(RX_DEMOD_BIN): $(RX_DEMOD_RTL) $(RX_DEMOD_BENCH) dv/rx_demod/waivers.vlt dv/co
 	  --top-module al_rx_demod_tb --Mdir $(RX_DEMOD_DIR) -o Val_rx_demod_tb \
 	  dv/rx_demod/waivers.vlt $(RX_DEMOD_RTL) $(RX_DEMOD_BENCH)
 
-.PHONY: test-rx-demod test-rx-demod-sweep
-test-rx-demod: $(RX_DEMOD_BIN)
+.PHONY: rx-demod-build test-rx-demod test-rx-demod-sweep
+# Both test targets can start at once, so the build is serialised by a lock
+rx-demod-build:
+	@mkdir -p $(RX_DEMOD_DIR)
+	flock $(RX_DEMOD_DIR).lock $(MAKE) --no-print-directory $(RX_DEMOD_BIN)
+
+test-rx-demod: rx-demod-build
 	$(RX_DEMOD_BIN) $(RX_DEMOD_RUN_ARGS)
 
 TESTS += test-rx-demod
@@ -35,7 +40,7 @@ TESTS += test-rx-demod
 # Random frames over every mode and offset, one shard a job
 RX_DEMOD_SWEEP ?= 200
 RX_DEMOD_SHARDS ?= $(JOBS)
-test-rx-demod-sweep: $(RX_DEMOD_BIN)
+test-rx-demod-sweep: rx-demod-build
 	sh dv/rx_demod/run_sweep.sh $(RX_DEMOD_BIN) $(RX_DEMOD_DIR) $(RX_DEMOD_SHARDS) $(RX_DEMOD_SWEEP) 7 \
 		"$(RX_DEMOD_RUN_ARGS)"
 

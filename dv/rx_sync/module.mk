@@ -21,24 +21,29 @@ $(RX_SYNC_BIN): $(RX_SYNC_RTL) $(RX_SYNC_BENCH) dv/rx_sync/waivers.vlt dv/cov/co
 	  --top-module al_rx_sync_tb --Mdir $(RX_SYNC_DIR) -o Val_rx_sync_tb \
 	  dv/rx_sync/waivers.vlt $(RX_SYNC_RTL) $(RX_SYNC_BENCH)
 
-.PHONY: test-rx-sync test-rx-sync-sweep test-rx-sync-edges test-rx-sync-estimate test-rx-sync-budget
-test-rx-sync: $(RX_SYNC_BIN)
+.PHONY: rx-sync-build test-rx-sync test-rx-sync-sweep test-rx-sync-edges test-rx-sync-estimate test-rx-sync-budget
+# Both test targets can start at once, so the build is serialised by a lock
+rx-sync-build:
+	@mkdir -p $(RX_SYNC_DIR)
+	flock $(RX_SYNC_DIR).lock $(MAKE) --no-print-directory $(RX_SYNC_BIN)
+
+test-rx-sync: rx-sync-build
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS)
 
 # Random windows over every setting, outside the test list
-test-rx-sync-sweep: $(RX_SYNC_BIN)
+test-rx-sync-sweep: rx-sync-build
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --sweep
 
 # The rake window's edge cases at eight arrival draws, the tap-31 case among them; listed as a known failure
-test-rx-sync-edges: $(RX_SYNC_BIN)
+test-rx-sync-edges: rx-sync-build
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --edges 8
 
 # Carrier estimate's error over 1,000 windows in the hardest mode at Eb/N0 8 dB, outside the test list
-test-rx-sync-estimate: $(RX_SYNC_BIN)
+test-rx-sync-estimate: rx-sync-build
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --estimate 1000 8
 
 # Lock to first rake symbol in each payload mode at Eb/N0 8 dB, outside the test list
-test-rx-sync-budget: $(RX_SYNC_BIN)
+test-rx-sync-budget: rx-sync-build
 	$(RX_SYNC_BIN) $(RX_SYNC_RUN_ARGS) --budget 100 8
 
 TESTS += test-rx-sync test-rx-sync-edges
