@@ -90,20 +90,20 @@ Transmitter weaknesses
        after reset, not that it is low. That outputs are low in reset is
        checked on the RTL by the top-level benches only.
    * - Run time
-     - ``make ci`` runs every stage side by side in shared slots, and the
-       time of each target is listed under Building and testing in the
-       overview. A top-level case or random seed stops after 90 minutes, a
-       mutant's test after 60, a gearbox or receiver host proof task after
-       30, and the late-rule tasks have no limit. Each limit is at least
-       five times the longest time seen under a full CI load, and a mutant's
-       equivalence proof stops at the proof's own limit. The last run for
-       release 1.4 took 26.3 minutes on an 8-core machine (2.0 GHz) with
-       nothing else running, within the requirements' aim of half an hour
-       but with little to spare, and used 176 minutes of processor time
-       (release 1.3's run took 14.6 minutes and about 86 minutes, and why the
-       processor time doubled was not traced). A 2-core machine would take about an hour and a half,
-       inside CI's limit of two hours but not the aim. This was estimated
-       from the 8-core run and not measured.
+     - ``make ci`` runs every stage side by side in shared slots, and the time
+       of each target is listed under Building and testing in the overview. A
+       top-level case or random seed stops after 90 minutes, a mutant's test
+       after 60, a gearbox or receiver host proof task after 30, and the
+       late-rule tasks have no limit. Each limit is at least five times the
+       longest time seen under a full CI load, and a mutant's equivalence proof
+       stops at the proof's own limit. The last run for release 1.4 took 12.6
+       minutes on an 8-core machine (2.0 GHz) with nothing else running and
+       used 88 minutes of processor time, within the requirements' aim of half
+       an hour. An earlier run of release 1.4 on the same machine took 26.3
+       minutes and 176 minutes of processor time; why that run took twice as
+       long was not traced. A 2-core machine would take about 45 minutes,
+       inside CI's limit of two hours but not the aim. This was estimated from
+       the 8-core run's processor time and not measured.
    * - Least reply delay is a loose bound
      - The least reply delay of the interface specification (Poll response)
        counts the receiver's whole record latency bound of 2,000 cycles. In

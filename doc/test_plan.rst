@@ -1904,7 +1904,7 @@ not repeated on release 1.2, except where a row gives a release 1.2 figure.
    * - SFD_TIMEOUT of the 1,150-symbol preamble
      - 5 cycles after the ADC word of window sample ``1016 x 1040``
    * - run time of ``test-rx-top``
-     - 20.5 minutes for 131 cases in the last release 1.4 CI run, slot
+     - 10.0 minutes for 131 cases in the last release 1.4 CI run, slot
        waits included (overview, Building and testing)
 
 On release 1.1 or earlier, on the synchronisation path that release 1.2

@@ -121,19 +121,19 @@ shorter targets show the time they waited behind the long cases.
 
 | Step | Time |
 | --- | --- |
-| packages, Python environment and bench builds before the run | about 5.7 min |
-| `coverage` | 20.6 min |
-| `test-rx-top` (131 cases) | 20.5 min |
-| `test-top` (86 cases) | 20.0 min |
-| `mutants` (98 rows, and the tests they name on the unchanged design) | 17.1 min |
-| longest proof task (`formal-late-cover`) | 16.4 min |
-| `test-rx-sync-edges` (a known failure) | 15.1 min |
-| `test-sys` (12 cases) | 14.0 min |
-| `test-rx-demod-sweep` (200 frames) | 12.8 min |
-| `test-top-random` (16 seeds, 2,000 schedules) | 9.6 min |
-| `test-rx-top-known` (three cases, known failures) | 3.1 min |
-| `lint`, `elab`, `budgets`, `sqnr` | 9.2, 9.2, 10.5 and 0.3 min |
-| `make ci` in all (`.ci/run`) | 26.3 min, 176 min of processor time |
+| packages, Python environment and bench builds before the run | about 2.3 min |
+| `coverage` | 10.3 min |
+| `test-rx-top` (131 cases) | 10.0 min |
+| `test-top` (86 cases) | 9.2 min |
+| `mutants` (98 rows, and the tests they name on the unchanged design) | 8.2 min |
+| longest proof task (`formal-late-cover`) | 7.5 min |
+| `test-sys` (12 cases) | 7.1 min |
+| `test-rx-demod-sweep` (200 frames) | 6.3 min |
+| `test-top-random` (16 seeds, 2,000 schedules) | 4.8 min |
+| `test-rx-top-known` (three cases, known failures) | 3.9 min |
+| `test-rx-sync-edges` (a known failure) | 3.3 min |
+| `lint`, `elab`, `budgets`, `sqnr` | 0.5, 7.3, 4.9 and 0.3 min |
+| `make ci` in all (`.ci/run`) | 12.6 min, 88 min of processor time |
 
 Outside CI,
 `make synth` and `make synth-rx` synthesize the two blocks at the slow
