@@ -22,7 +22,7 @@ $(RX_SYNC_BIN): $(RX_SYNC_RTL) $(RX_SYNC_BENCH) dv/rx_sync/waivers.vlt dv/cov/co
 	  dv/rx_sync/waivers.vlt $(RX_SYNC_RTL) $(RX_SYNC_BENCH)
 
 .PHONY: rx-sync-build test-rx-sync test-rx-sync-sweep test-rx-sync-edges test-rx-sync-estimate test-rx-sync-budget
-# Both test targets can start at once, so the build is serialised by a lock
+# Its test targets can start at once, so the build is serialised by a lock
 rx-sync-build:
 	@mkdir -p $(RX_SYNC_DIR)
 	flock $(RX_SYNC_DIR).lock $(MAKE) --no-print-directory $(RX_SYNC_BIN)
