@@ -820,7 +820,8 @@ Abort and flush
 
 A write of ``CTRL.ABORT`` is applied in cycle ``c_a``, one cycle after its data
 phase. Every armed frame (the one on the air and one armed behind it) ends with
-an ABORTED record, written in arm order with any LATE records still pending.
+an ABORTED record, written in arm order with any LATE or SENT records still
+pending.
 No chip whose tap 0 would reach the lane bus in cycle ``c_a + PIPE`` or later
 is emitted. Chips with tap 0 in earlier cycles are emitted in full, so the
 lane bus returns to 0 by cycle ``c_a + ABORT_TAIL``. Queued descriptors are
@@ -841,10 +842,12 @@ a latched outcome is dropped with it. ``QUEUE_STATUS`` and the queue count of
 taken. FLUSHED records are written from the cycle after the flush is applied
 and can therefore precede the record of a frame that is still on the air.
 Pending FLUSHED records are written ahead of every other record, which waits
-behind them, so a SENT record can then become readable up to one cycle
-later than ``RECORD_LATENCY`` for each FLUSHED record written ahead of it.
-With both bits set in one write, the abort is applied and then the flush,
-and the ABORTED records and any LATE or SENT records still pending go first.
+behind them, except after a write with both bits (below), so a SENT record
+can then become readable up to one cycle later than ``RECORD_LATENCY`` for
+each FLUSHED record written ahead of it. With both bits set in one write, the
+abort is applied and then the flush, and the ABORTED records and any LATE or
+SENT records still pending go first, also ahead of FLUSHED records still
+pending from an earlier flush.
 
 Where requests meet
 -------------------
